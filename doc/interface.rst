@@ -1,0 +1,227 @@
+=========================
+Darter-DFE interface
+=========================
+
+Darter-DFE is one synchronous block on a single 368.64 MHz clock. Eight
+transmit paths each turn up to four carrier streams into a 737.28 MS/s
+composite, reduce its crest factor, predistort it and gate it to the DAC at
+two samples per cycle. This document specifies what is seen at the ports and
+registers, with the bit-exact arithmetic of every stage, so that the block
+can be verified from it alone. The unit sections it includes give the
+arithmetic of each stage.
+
+Top-level ports
+===============
+
+The top module is ``dr_dfe``. Its only parameter is ``CFG`` of type
+``dr_cfg_t`` from ``dr_pkg``, whose default ``DR_CFG_DEFAULT`` is the
+product. Port widths below use ``P = CFG.paths`` and ``C = CFG.carriers``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 368.64 MHz, the only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous assert, released through ``dr_reset_sync``
+   * - ``frame_strobe``
+     - in
+     - 1
+     - One-cycle pulse at each radio frame boundary
+   * - ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_awaddr``
+     - in, out, in
+     - 1, 1, 18
+     - AXI4-Lite write address (``awprot`` is not used)
+   * - ``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_wdata``, ``s_axil_wstrb``
+     - in, out, in, in
+     - 1, 1, 32, 4
+     - AXI4-Lite write data
+   * - ``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_bresp``
+     - out, in, out
+     - 1, 1, 2
+     - AXI4-Lite write response
+   * - ``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_araddr``
+     - in, out, in
+     - 1, 1, 18
+     - AXI4-Lite read address
+   * - ``s_axil_rvalid``, ``s_axil_rready``, ``s_axil_rdata``, ``s_axil_rresp``
+     - out, in, out, out
+     - 1, 1, 32, 2
+     - AXI4-Lite read data
+   * - ``irq``
+     - out
+     - 1
+     - Level, OR of the enabled interrupt status bits
+   * - ``s_axis_car_tvalid``, ``s_axis_car_tready``
+     - in, out
+     - ``[P-1:0][C-1:0]``
+     - One AXI4-Stream per carrier per path
+   * - ``s_axis_car_tdata``
+     - in
+     - ``[P-1:0][C-1:0][31:0]``
+     - I in bits 15:0, Q in bits 31:16
+   * - ``dac_data``
+     - out
+     - ``[P-1:0][1:0][31:0]``
+     - Two samples per cycle, lane 0 is the earlier one, I in bits 15:0
+   * - ``dac_valid``
+     - out
+     - ``[P-1:0]``
+     - High in every cycle once the path is out of reset
+   * - ``obs_select``, ``obs_select_valid``
+     - out
+     - 3, 1
+     - Observation switch position and its valid level
+   * - ``obs_data``
+     - in
+     - ``[1:0][31:0]``
+     - Observation receiver, two samples per cycle, I in bits 15:0
+   * - ``obs_valid``, ``obs_overrange``
+     - in
+     - 1, 1
+     - Sample valid, and overrange covering both samples of the cycle
+
+Reset
+=====
+
+There is one clock domain, so a reset resets the whole block. ``rst_n`` is
+asserted asynchronously and released through a two-flop synchronizer. While
+``rst_n`` is low, and for the two cycles after it rises, every ``tready``,
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and every
+``dac_valid`` is low, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low and
+``irq`` is low. A transfer offered in the first cycle in which the ready
+signals are high is accepted normally.
+
+Reset clears every configuration register, shadow and active, to the values
+given in the register tables. Every counter, status bit and interrupt bit
+reads zero. Both actuator banks of every path are invalid, so the actuator
+is in bypass. Every CFR pulse bank is invalid, so both stages pass the
+delayed signal. The TDD timer is unsynchronized and every window is closed,
+so every DAC output is zero until a commit opens a window.
+
+Samples
+=======
+
+Every sample is signed 16-bit I and Q with full scale at plus or minus 1, so
+code ``k`` stands for ``k / 32768``. Power values are ``|x|^2 = I^2 + Q^2``,
+an unsigned 32-bit code in units of ``2^-30``. Gains are unsigned 16-bit
+codes in units of ``2^-14``, so ``0x4000`` is unity and the largest gain is
+just below 4.
+
+Rounding is round half up (add half an LSB, then shift right arithmetically)
+and saturation clips to ``[-32768, 32767]`` unless a unit section says
+otherwise.
+
+Inside a path the stages hand each other a ``dr_pair_t`` every cycle: two
+``dr_iq_t`` lanes and one ``dr_side_t`` sideband for the cycle. There is no
+valid signal and no backpressure after the carrier FIFOs.
+
+Sideband
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``window``
+     - 1
+     - The cycle is inside a TX window of this path
+   * - ``window_seq``
+     - 1
+     - Toggles on the first cycle of every window and holds until the next
+   * - ``epoch``
+     - 1
+     - Configuration epoch, toggles on the first cycle computed with a newly
+       applied commit
+   * - ``ramp``
+     - 2
+     - ``DR_RAMP_UP`` in the first ramp cycles of a window,
+       ``DR_RAMP_DOWN`` in the last ramp cycles, otherwise ``DR_RAMP_NONE``
+   * - ``ramp_log2``
+     - 4
+     - The ramp length of the table that made this window, ``R = 2^ramp_log2``
+       samples, 0 for no ramp
+   * - ``ramp_step``
+     - 7
+     - Cycle index inside the current ramp, 0 to ``R/2 - 1``
+
+Path latency
+============
+
+The path latency is fixed, identical for every path and independent of every
+run-time setting. A bypassed stage keeps its delay. The budget is fixed in
+``dr_pkg`` and each unit pads to it exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - CFR stage 1 (``DR_LAT_CFR_STAGE``)
+     - 128
+   * - CFR stage 2
+     - 128
+   * - Hard clipper (``DR_LAT_CLIP``)
+     - 8
+   * - Actuator (``DR_LAT_DPD``)
+     - 24
+   * - Output stage (``DR_LAT_TXOUT``)
+     - 8
+   * - DUC output to DAC (``DR_LAT_DUC_TO_DAC``)
+     - 296
+
+A pair that leaves the DUC in cycle ``t`` reaches ``dac_data`` in cycle
+``t + 296``. The latency from a carrier handshake to the DAC is given in the
+DUC section.
+
+Configuration and commit
+========================
+
+Configuration registers are shadowed. Software writes the shadows, then sets
+``CTRL.COMMIT_ARM``. The TDD timer predicts each frame boundary from the last
+strobe and the active frame length. The commit is decided once, in the cycle
+at which the timer's look-ahead count reaches the next frame boundary, which
+is ``DR_LAT_DUC_TO_DAC`` cycles before the predicted strobe:
+
+* If the commit is armed and every pulse build of every path has finished,
+  the commit is taken. From this cycle on the window table of the commit
+  makes the window flags, and shadow writes are held (their write response
+  is delayed) until the commit has been applied. In the cycle after the
+  predicted strobe every shadow copies to the active set, the epoch toggles
+  and ``COMMIT_ARM`` clears.
+* Otherwise an armed commit is deferred whole, the window table included, and
+  ``EVENT_STATUS.COMMIT_DEFERRED`` is set. It is decided again at the next
+  boundary.
+
+A commit armed after the decision cycle of a frame waits for the next one.
+While the timer is unsynchronized (after reset, until the first strobe) an
+armed commit is applied whole in the cycle after the first strobe, and the
+windows of its table open from the following frame on.
+
+The details of the timer, the strobe check and the pulse builds are in the
+TDD and CFR sections.
+
+Unit sections
+=============
+
+.. include:: interface/common.rst
+.. include:: interface/registers.rst
+.. include:: interface/tdd.rst
+.. include:: interface/duc.rst
+.. include:: interface/cfr.rst
+.. include:: interface/dpd.rst
+.. include:: interface/txout.rst
+.. include:: interface/adapt.rst
+.. include:: interface/orders.rst
