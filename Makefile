@@ -1,0 +1,114 @@
+# Darter-DFE build and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILD ?= build
+SEED ?= 1
+JOBS ?= 4
+TEST_TIMEOUT ?= 600
+
+VERILATOR ?= verilator
+PYTHON ?= python3
+FLOW_HOME ?= /opt/orfs/flow
+MULT_LIMIT ?= 56
+
+# Shipped builds: the product, and one path for layout
+PRODUCT_TOP := dr_dfe
+PRODUCT_F := rtl/dr_dfe.f
+PATH_TOP := dr_path
+SIM_F := rtl/sim/sim.f
+
+export TMPDIR ?= /tmp
+
+# Never add -march=native here, gcc 12 miscompiles under it on some hosts.
+VL_TEST_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -x-assign unique -x-initial unique -j 2 -CFLAGS -O1
+VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+RESULTS := $(BUILD)/results
+
+# Keep this the first rule, so fragments cannot change the default goal
+.PHONY: all
+all: test
+
+TESTS :=
+-include $(wildcard dv/unit/*/unit.mk dv/tests/*.mk)
+
+.PHONY: test list-tests
+
+list-tests:
+	@for name in $(TESTS); do echo $$name; done
+
+# Each test runs in its own make with -k semantics. A result counts as a pass
+# only when the target exits 0 and the last PASS or FAIL line of its log is PASS.
+test:
+	@if [ -z "$(strip $(TESTS))" ]; then echo "no tests in TESTS"; echo "0 passed, 0 failed"; exit 1; fi
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) \
+	  $(addprefix $(RESULTS)/,$(addsuffix .result,$(TESTS))) || true
+	@bash scripts/run_tests.sh summary $(RESULTS) $(TESTS)
+
+$(RESULTS)/%.result:
+	@mkdir -p $(RESULTS)
+	@bash scripts/run_tests.sh one $(RESULTS) $* $(TEST_TIMEOUT) \
+	  $(MAKE) --no-print-directory test-$*
+
+# Static checks
+
+.PHONY: lint elab mults
+
+lint:
+	@test -f $(PRODUCT_F) || { echo "lint: missing $(PRODUCT_F)"; exit 1; }
+	@mkdir -p $(BUILD)/lint
+	@bash scripts/lint.sh product $(PRODUCT_TOP) $(BUILD)/lint/product $(PRODUCT_F) $(SIM_F) \
+	  >$(BUILD)/lint/product.txt 2>&1 & first=$$!; \
+	bash scripts/lint.sh path $(PATH_TOP) $(BUILD)/lint/path $(PRODUCT_F) $(SIM_F) \
+	  >$(BUILD)/lint/path.txt 2>&1; second=$$?; \
+	wait $$first; first=$$?; \
+	cat $(BUILD)/lint/product.txt $(BUILD)/lint/path.txt; \
+	if [ $$first -ne 0 ] || [ $$second -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
+	echo "lint: passed"
+
+elab:
+	@test -f $(PRODUCT_F) || { echo "elab: missing $(PRODUCT_F)"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@bash syn/elab.sh $(PRODUCT_TOP) $(BUILD)/elab/product $(PRODUCT_F) $(PATH_TOP) \
+	  >$(BUILD)/elab/product.txt 2>&1 & first=$$!; \
+	bash syn/elab.sh $(PATH_TOP) $(BUILD)/elab/path $(PRODUCT_F) \
+	  >$(BUILD)/elab/path.txt 2>&1; second=$$?; \
+	wait $$first; first=$$?; \
+	cat $(BUILD)/elab/product.txt $(BUILD)/elab/path.txt; \
+	if [ $$first -ne 0 ] || [ $$second -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; \
+	echo "elab: passed"
+
+mults:
+	@bash syn/mults.sh $(BUILD)/mults $(MULT_LIMIT) rtl/common/common.f rtl/dpd/dr_dpd_act.f
+
+# Synthesis and layout in the OpenROAD flow, outside CI
+
+SYNTH_TOP ?= $(PRODUCT_TOP)
+PNR_TOP ?= $(PATH_TOP)
+FLOW_F ?= $(PRODUCT_F)
+ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  DR_ROOT=$(CURDIR) DR_FILE_LIST=$(FLOW_F)
+
+.PHONY: synth pnr
+
+synth:
+	@test -d $(FLOW_HOME) || { echo "synth: no flow at $(FLOW_HOME)"; exit 1; }
+	$(ORFS) DR_TOP=$(SYNTH_TOP) WORK_HOME=$(abspath $(BUILD)/orfs/$(SYNTH_TOP)) synth
+	@bash syn/check_flow.sh synth $(abspath $(BUILD)/orfs/$(SYNTH_TOP)) $(SYNTH_TOP)
+
+pnr:
+	@test -d $(FLOW_HOME) || { echo "pnr: no flow at $(FLOW_HOME)"; exit 1; }
+	$(ORFS) DR_TOP=$(PNR_TOP) WORK_HOME=$(abspath $(BUILD)/orfs/$(PNR_TOP)) finish
+	@bash syn/check_flow.sh pnr $(abspath $(BUILD)/orfs/$(PNR_TOP)) $(PNR_TOP)
+
+# One-line RTL faults, the rows of units marked for CI
+
+.PHONY: mutants
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --ci-only

@@ -1,0 +1,155 @@
+==============
+Build and flow
+==============
+
+Everything is driven from the ``Makefile`` at the top of the repository and
+runs from a clean clone. The tools are Verilator 5, slang, Yosys with
+``read_slang``, Icarus Verilog and Python 3 with NumPy and SciPy. Synthesis and
+layout use the OpenROAD flow scripts with the ASAP7 platform, found through
+``FLOW_HOME`` (``/opt/orfs/flow`` by default). Every target writes under
+``build/`` (``BUILD``), which is not versioned.
+
+File lists
+==========
+
+Each unit has ``rtl/<dir>/<unit>.f`` with its own files in compile order,
+relative to the repository root, one per line. ``rtl/common/common.f`` holds
+``dr_pkg.sv`` and the shared blocks. ``rtl/dr_dfe.f`` is the product, with the
+shared files first. The simulation models of the memory macros are in
+``rtl/sim/sim.f`` and are never given to synthesis, which sees the macros as
+black boxes through their liberty views.
+
+Targets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Target
+     - What it runs
+     - What makes it fail
+   * - ``lint``
+     - Verilator ``--lint-only -Wall`` and slang on the product (``dr_dfe``)
+       and on one path (``dr_path``), with ``rtl/lint_waivers.vlt``
+     - Any Verilator or slang warning or error, or a missing file list
+   * - ``elab``
+     - Yosys ``read_slang -D SYNTHESIS``, ``hierarchy`` and ``proc`` on a
+       flattened design, a count of latch cells, then ``opt -fast`` and
+       ``check -assert``. One path (``dr_path``) is checked whole, and the
+       product with the paths as black boxes, which keeps the run short
+     - A latch cell, a combinational loop, an undriven or multiply driven net,
+       or a log without the check summary
+   * - ``mults``
+     - Counts the multipliers of one actuator (``dr_dpd_act``)
+     - More than 56, none at all, or no count in the Yosys output
+   * - ``test``
+     - Every test in ``TESTS``, in parallel
+     - Any failed test, or no test at all
+   * - ``synth``
+     - The OpenROAD flow up to synthesis on the product
+     - No netlist, or no cell count and area in the synthesis report
+   * - ``pnr``
+     - The OpenROAD flow to the end on one path
+     - A missing report, a router DRC violation, or negative setup or hold
+       slack at either corner
+   * - ``mutants``
+     - The fault table rows of the units that are in CI
+     - A fault that no test catches
+
+CI runs ``.ci/run``, which checks that the tools are on the path, installs
+NumPy and SciPy into ``build/ci-venv`` and then runs
+``make lint elab mults test`` with one test job per core. ``synth``, ``pnr`` and ``mutants`` are run by
+hand.
+
+Tests
+=====
+
+A test plugs in through a fragment, ``dv/unit/<unit>/unit.mk`` for unit tests
+or ``dv/tests/*.mk`` for tests of the whole block. The fragment appends the
+test name to ``TESTS`` and defines ``test-<name>``, which builds into
+``$(BUILD)/<name>``, runs the test and exits non-zero on failure. A fragment
+uses these variables:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Variable
+     - Meaning
+   * - ``BUILD``
+     - Output folder, ``build`` by default
+   * - ``VERILATOR``
+     - The Verilator command
+   * - ``VL_TEST_FLAGS``
+     - Common flags for a test build (``--binary --timing --assert``, random
+       initial values, two compile jobs)
+   * - ``VL_RUN_FLAGS``
+     - Run-time flags, random reset values and the seed ``SEED``
+   * - ``SEED``
+     - Seed of the run, 1 by default
+
+Every test starts from random initial state with assertions on, uses a fixed
+seed, has a cycle watchdog and ends by printing a line ``PASS`` or ``FAIL``.
+``make test`` runs the tests with ``-k``, ``JOBS`` at a time (4 by default),
+each under a wall-clock limit of ``TEST_TIMEOUT`` seconds (600). A test passes
+only when its target exits with 0 and the last ``PASS`` or ``FAIL`` line of its
+log is ``PASS``, and no line of the log starts with ``%Error``. The logs are in
+``$(BUILD)/results``. The summary gives one line per test and ends with a line
+such as ``12 passed, 1 failed``. ``make list-tests`` prints the test names, and
+a single test runs with ``make test-<name>``.
+
+Counting multipliers
+====================
+
+The actuator's budget is in real multipliers as Yosys counts them. We read the
+actuator and the shared blocks with ``read_slang -D SYNTHESIS``, flatten it,
+run ``proc``, ``opt -full`` and ``wreduce``, and count the ``$mul`` cells that
+are left. We stop before ``alumacc``, which would fold multipliers into
+``$macc`` cells, and we run no ``abc``. A product by a power of two becomes a
+shift and is not counted. Every other product is one multiplier whatever its
+width, and so is a square. A three-multiplier complex product therefore counts
+3, and the actuator comes to 8 branches x 2 lanes x 3 plus 4 for the squared
+magnitude, which is 52.
+
+Synthesis and layout
+====================
+
+``syn/config.mk`` is the flow configuration and ``syn/constraint.sdc`` the
+constraints. The make targets pass the top module, the file list and the
+repository path, and the flow writes to ``$(BUILD)/orfs/<top>``. The design is
+read with the slang frontend and synthesized without ``abc`` at the slow
+corner. The memory macros (``fakeram7_*`` and ``fakeregfile_*``) are given by
+their LEF and liberty files, have a placement halo of 2 um and no GDS. The clock
+is 2.713 ns, and every input and output has its own minimum (50 ps) and maximum
+(800 ps) delay. The only exception is a false path from ``rst_n``, whose
+assertion is asynchronous and whose release is timed through the reset
+synchronizer. The product top is ``dr_dfe`` (``SYNTH_TOP``) and the layout is
+run on one path, ``dr_path`` (``PNR_TOP``).
+
+Mutants
+=======
+
+``scripts/mutants.py`` keeps one-line RTL faults in ``dv/mutants/mutants.tsv``
+with the columns ``id``, ``file``, ``line``, ``old``, ``new``, ``unit`` and
+``test``. ``old`` and ``new`` are the whole line without its indentation.
+
+``scripts/mutants.py draw --count 30 --seed N`` draws lines with ``shuf``
+across the unit RTL, leaving out the simulation models, generated tables,
+declarations and the assertion blocks. Half the lines come from control logic
+(conditions, handshakes, states and counters) and half from the datapath. Each
+line gets the first fault, from a fixed list starting at a drawn position,
+that applies to it: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<``
+to ``<=``, ``>`` to ``>=``, ``1'b1`` and ``1'b0`` swapped, a ``!`` dropped,
+``+`` and ``-`` swapped, ``>>`` and ``<<`` swapped, and ``&`` and ``|``
+swapped. The unit is the file list that names the file, and the test is the
+first one named after the module or the unit, which can be edited in the
+table. A draw only appends rows, so earlier rows keep their ids.
+
+``scripts/mutants.py run [ID...]`` copies the tree without ``build`` and
+``.git`` to ``$(BUILD)/mutants/<id>``, replaces the line, runs
+``make test-<test>`` there and keeps the log as ``mutant.log``. A fault is
+killed when the test reports ``FAIL``, an assertion fails or its watchdog
+fires. A build error, a wall-clock timeout or a line that is no longer there
+counts as not killed and is reported as such. ``make mutants`` runs the rows
+whose unit is listed in ``dv/mutants/ci_units.txt``.

@@ -1,0 +1,94 @@
+// Flop FIFO with valid/ready on both sides. The output is driven straight from
+// the storage array, and a full FIFO takes no input even in a cycle that pops.
+module dr_fifo #(
+    parameter type T = logic [7:0],
+    parameter int unsigned DEPTH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic in_valid,
+    output logic in_ready,
+    input  T     in_data,
+
+    output logic out_valid,
+    input  logic out_ready,
+    output T     out_data
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
+
+  T                   storage   [DEPTH];
+  logic [  PTR_W-1:0] write_ptr;
+  logic [  PTR_W-1:0] read_ptr;
+  logic [COUNT_W-1:0] count;
+  logic               push;
+  logic               pop;
+
+  assign in_ready  = (count != COUNT_W'(DEPTH));
+  assign out_valid = (count != '0);
+  assign push      = in_valid && in_ready;
+  assign pop       = out_valid && out_ready;
+  assign out_data  = storage[read_ptr];
+
+  // Pointers and level
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      count     <= '0;
+    end else begin
+      if (push) begin
+        write_ptr <= (write_ptr == LAST) ? '0 : write_ptr + 1'b1;
+      end
+      if (pop) begin
+        read_ptr <= (read_ptr == LAST) ? '0 : read_ptr + 1'b1;
+      end
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
+    end
+  end
+
+  // Storage
+  always_ff @(posedge clk) begin
+    if (push) begin
+      storage[write_ptr] <= in_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_level_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count == COUNT_W'(DEPTH) && !pop |=> count == COUNT_W'(DEPTH));
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) count == '0 && !push |=> count == '0);
+
+  a_level_step :
+  assert property (@(posedge clk) disable iff (!rst_n) (push == pop) |=> $stable(count));
+
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> in_valid && $stable(
+      in_data
+  ));
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+
+  a_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_data));
+`endif
+
+endmodule

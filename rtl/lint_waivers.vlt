@@ -1,0 +1,12 @@
+`verilator_config
+
+// Assertions read rst_n in their disable clauses, which Verilator counts as a
+// synchronous use of a net that also resets flops asynchronously
+lint_off -rule SYNCASYNCNET
+
+// The shared package holds constants for every unit and configuration, and a
+// single build never uses all of them
+lint_off -rule UNUSEDPARAM -file "*rtl/common/dr_pkg.sv"
+
+// dr_delay reads rst_n only when built with RESET = 1
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dr_delay.sv" -match "*rst_n*"

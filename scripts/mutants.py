@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+"""One-line RTL faults: draw rows into dv/mutants/mutants.tsv, or run them."""
+import argparse
+import pathlib
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+CI_UNITS = ROOT / "dv/mutants/ci_units.txt"
+COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
+
+# Fault operators, tried in this order on a drawn line. Each is a pattern and
+# its replacement, applied to the first match only.
+OPERATORS = [
+    ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_to_eq", r"!=(?!=)", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("lt_to_le", r"(?<![<\-=])<(?![<=])", "<="),
+    ("gt_to_ge", r"(?<![>\-=])>(?![>=])", ">="),
+    ("true_to_false", r"1'b1", "1'b0"),
+    ("false_to_true", r"1'b0", "1'b1"),
+    ("drop_not", r"!(?![=])(?=[A-Za-z_(])", ""),
+    ("add_to_sub", r"(?<=[\w)\]] )\+(?= [\w(])", "-"),
+    ("sub_to_add", r"(?<=[\w)\]] )-(?= [\w(])", "+"),
+    ("shift_right_to_left", r"(?<![>])>>(?![>=])", "<<"),
+    ("shift_left_to_right", r"(?<![<])<<(?![<=])", ">>"),
+    ("bit_and_to_or", r"(?<=[\w)\]] )&(?= [\w(])", "|"),
+    ("bit_or_to_and", r"(?<=[\w)\]] )\|(?= [\w(])", "&"),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|enable|en|busy|done|start|count|pending|"
+                     r"commit|bank|full|empty)\b|==|!=|&&|\|\|")
+SKIP = re.compile(r"^\s*(//|/\*|\*|`|assert|assume|cover|a_\w+\s*:|import|module|endmodule|"
+                  r"input|output|parameter|localparam|typedef|logic|function|task)|rst_n|\$display")
+
+
+def rtl_files():
+    """Unit RTL, without simulation models and generated tables."""
+    files = []
+    for path in sorted((ROOT / "rtl").rglob("*.sv")):
+        relative = path.relative_to(ROOT)
+        if relative.parts[1] == "sim":
+            continue
+        first = path.read_text().splitlines()[:1]
+        if first and "Generated" in first[0]:
+            continue
+        files.append(relative)
+    return files
+
+
+def unit_of(relative):
+    """The unit is the file list in the file's folder that names the file."""
+    for flist in sorted((ROOT / relative.parent).glob("*.f")):
+        if str(relative) in flist.read_text().split():
+            return flist.stem.removeprefix("dr_")
+    return relative.parent.name
+
+
+def known_tests():
+    result = subprocess.run(["make", "--no-print-directory", "-s", "list-tests"], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def test_for(relative, unit, tests):
+    """Prefer a test named after the module, then one named after the unit or folder."""
+    stem = relative.stem.removeprefix("dr_")
+    keys = [stem, unit, relative.parent.name]
+    if relative.parent.name == "common":
+        keys = [stem, stem.split("_")[0], "common"]
+    for key in keys:
+        for test in tests:
+            if key in test:
+                return test
+    return ""
+
+
+def candidate_lines():
+    """Lines an operator applies to, outside assertion blocks."""
+    control = []
+    datapath = []
+    for relative in rtl_files():
+        checks = False
+        for number, text in enumerate((ROOT / relative).read_text().splitlines(), start=1):
+            if text.startswith("`ifndef SYNTHESIS"):
+                checks = True
+            elif text.startswith("`endif"):
+                checks = False
+            if checks or not text.strip() or SKIP.search(text):
+                continue
+            if not any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
+                continue
+            entry = f"{relative}:{number}"
+            (control if CONTROL.search(text) else datapath).append(entry)
+    return control, datapath
+
+
+def shuffle(entries, count, seed):
+    """shuf with a seeded byte stream, so a draw can be repeated."""
+    seed_file = ROOT / "build" / "mutants_seed.bin"
+    seed_file.parent.mkdir(parents=True, exist_ok=True)
+    seed_file.write_bytes(random.Random(seed).randbytes(1 << 20))
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
+                            input="\n".join(entries), capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    lines = TABLE.read_text().splitlines()
+    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def mutate(text, offset):
+    """Apply the first operator that matches, starting at a drawn offset."""
+    for index in range(len(OPERATORS)):
+        name, pattern, replacement = OPERATORS[(offset + index) % len(OPERATORS)]
+        new = re.sub(pattern, replacement, text, count=1)
+        if new != text:
+            return name, new
+    return None, text
+
+
+def draw(arguments):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    tests = known_tests()
+    control, datapath = candidate_lines()
+    control = [entry for entry in control if tuple(entry.split(":")) not in taken]
+    datapath = [entry for entry in datapath if tuple(entry.split(":")) not in taken]
+    half = arguments.count // 2
+    picked = shuffle(control, half, arguments.seed)
+    picked += shuffle(datapath, arguments.count - half, arguments.seed + 1)
+
+    new_rows = []
+    for position, entry in enumerate(picked):
+        file_name, number = entry.split(":")
+        text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+        _, mutated = mutate(text, position + arguments.seed)
+        if mutated == text:
+            continue
+        relative = pathlib.Path(file_name)
+        unit = unit_of(relative)
+        new_rows.append({
+            "id": f"m{next_id:03d}",
+            "file": file_name,
+            "line": number,
+            "old": text.strip(),
+            "new": mutated.strip(),
+            "unit": unit,
+            "test": test_for(relative, unit, tests),
+        })
+        next_id += 1
+
+    write_header = not TABLE.exists()
+    with TABLE.open("a") as table:
+        if write_header:
+            table.write("\t".join(COLUMNS) + "\n")
+        for row in new_rows:
+            table.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    print(f"appended {len(new_rows)} rows to {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    ignore = shutil.ignore_patterns(".git", "build")
+    shutil.copytree(ROOT, target, ignore=ignore)
+
+
+def classify(log, return_code, timed_out):
+    """Killed only by the test itself: a FAIL line, an assertion or its watchdog."""
+    if timed_out:
+        return "timeout"
+    verdicts = re.findall(r"^\s*(PASS|FAIL)\s*$", log, re.MULTILINE)
+    if "Assertion failed" in log or (verdicts and verdicts[-1] == "FAIL"):
+        return "killed"
+    if return_code == 0 and verdicts and verdicts[-1] == "PASS":
+        return "survived"
+    return "error"
+
+
+def run_test(tree, test, limit):
+    try:
+        result = subprocess.run(["make", "--no-print-directory", f"test-{test}", "BUILD=build"],
+                                cwd=tree, capture_output=True, text=True, timeout=limit)
+        return result.stdout + result.stderr, result.returncode, False
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"") + (expired.stderr or b"")
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        return output, -1, True
+
+
+def run(arguments):
+    if not TABLE.exists():
+        print(f"mutants: no table {TABLE.relative_to(ROOT)}")
+        return 1
+    rows = read_table()
+    if arguments.ci_only:
+        units = set(CI_UNITS.read_text().split()) if CI_UNITS.exists() else set()
+        rows = [row for row in rows if row["unit"] in units]
+    if arguments.ids:
+        rows = [row for row in rows if row["id"] in arguments.ids]
+    if not rows:
+        print("mutants: no rows selected, nothing was run")
+        return 1
+
+    build = pathlib.Path(arguments.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    results = []
+    for row in rows:
+        tree = build / row["id"]
+        copy_tree(tree)
+        target = tree / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        index = int(row["line"]) - 1
+        if not row["test"]:
+            results.append((row, "no test"))
+            continue
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            results.append((row, "line gone"))
+            continue
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+        log, return_code, timed_out = run_test(tree, row["test"], arguments.timeout)
+        (tree / "mutant.log").write_text(log)
+        outcome = classify(log, return_code, timed_out)
+        results.append((row, outcome))
+        print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}", flush=True)
+
+    killed = sum(1 for _, outcome in results if outcome == "killed")
+    print()
+    for row, outcome in results:
+        print(f"  {outcome:9s} {row['id']} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")
+    print(f"{killed} killed, {len(results) - killed} not killed")
+    return 0 if killed == len(results) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--ci-only", action="store_true")
+    run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("ids", nargs="*")
+    arguments = parser.parse_args()
+    return draw(arguments) if arguments.command == "draw" else run(arguments)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Check the reports of a flow run: check_flow.sh synth|pnr WORK_HOME TOP
+set -uo pipefail
+
+stage=$1
+work=$2
+top=$3
+results="$work/results/asap7/darter_$top/base"
+reports="$work/reports/asap7/darter_$top/base"
+
+fail() {
+  echo "$stage $top: FAILED, $1"
+  exit 1
+}
+
+case "$stage" in
+  synth)
+    [ -f "$results/1_synth.v" ] || [ -f "$results/1_2_yosys.v" ] || fail "no synthesized netlist in $results"
+    stat=$(ls "$reports"/synth_stat.txt 2>/dev/null | head -n 1)
+    [ -n "$stat" ] || fail "no synth_stat.txt in $reports"
+    cells=$(grep -m1 -iE 'Number of cells|cells$' "$stat")
+    area=$(grep -m1 -i 'Chip area' "$stat")
+    [ -n "$area" ] || fail "no chip area in $stat"
+    echo "$stage $top: netlist written, $cells, $area"
+    ;;
+  pnr)
+    final="$reports/6_finish.rpt"
+    drc="$reports/5_route_drc.rpt"
+    [ -f "$final" ] || fail "no $final"
+    [ -f "$drc" ] || fail "no $drc"
+    violations=$(grep -c 'violation type' "$drc")
+    [ "$violations" -eq 0 ] || fail "$violations router DRC violations"
+    slacks=$(grep -iE '^worst slack' "$final")
+    [ -n "$slacks" ] || fail "no worst slack lines in $final"
+    echo "$slacks"
+    if echo "$slacks" | awk '{ if ($NF + 0 < 0) bad = 1 } END { exit bad ? 0 : 1 }'; then
+      fail "negative slack"
+    fi
+    echo "$stage $top: routed with no DRC violation and no negative setup or hold slack"
+    ;;
+  *)
+    fail "unknown stage"
+    ;;
+esac

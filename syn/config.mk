@@ -1,0 +1,36 @@
+# OpenROAD flow configuration, ASAP7
+# DR_ROOT, DR_TOP and DR_FILE_LIST come from the repository Makefile.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(DR_TOP)
+export DESIGN_NICKNAME = darter_$(DR_TOP)
+
+export VERILOG_FILES = $(addprefix $(DR_ROOT)/,$(shell grep -v '^\s*$$' $(DR_ROOT)/$(DR_FILE_LIST)))
+export SDC_FILE = $(DR_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+
+# The platform's adder map is left out on purpose, the flow's own adders are used
+export ADDER_MAP_FILE =
+
+# Memory macros, black boxes in synthesis
+DR_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+  fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(DR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(DR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for synthesis, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
