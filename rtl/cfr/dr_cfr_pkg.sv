@@ -1,0 +1,37 @@
+// Types shared by the CFR stages, the pulse builder and the clipper
+package dr_cfr_pkg;
+  import dr_pkg::*;
+
+  localparam int unsigned DR_CFR_HALF_TAPS = 128;
+  localparam int unsigned DR_CFR_CENTRE = 127;
+  localparam int unsigned DR_CFR_TAP_W = 8;
+  localparam int unsigned DR_CFR_WINDOW_MIN = 16;
+  localparam int unsigned DR_CFR_WINDOW_MAX = 32;
+  localparam int unsigned DR_CFR_BUSY_CYCLES = 129;
+  localparam int unsigned DR_CFR_BANK_ENTRIES = 8;
+  localparam int unsigned DR_CFR_BANKS = DR_CFR_HALF_TAPS / DR_CFR_BANK_ENTRIES;
+  localparam logic signed [DR_SAMPLE_W-1:0] DR_CFR_UNITY = 16'sd16384;
+
+  // Latency of dr_rsqrt, checked against the instance in simulation
+  localparam int unsigned DR_CFR_RSQRT_LATENCY = 20;
+
+  // Cycles from a generator assignment to the stage output of the first pair
+  // it corrects, and from that pair's entry to the peak pair's entry
+  localparam int unsigned DR_CFR_GEN_TAIL = 8;
+  localparam int unsigned DR_CFR_LEAD = 64;
+
+  // A peak handed from the detector to a generator
+  typedef struct packed {
+    dr_iq_t weight;
+    logic   lane;
+    logic   window_seq;
+    logic   bank;
+  } dr_cfr_peak_t;
+
+  // One pulse tap written by the builder, tap 127 is the centre
+  typedef struct packed {
+    logic [DR_CFR_TAP_W-1:0] tap;
+    dr_iq_t                  value;
+  } dr_cfr_write_t;
+
+endpackage
