@@ -1,0 +1,205 @@
+Actuator design
+===============
+
+The actuator ``dr_dpd_act`` is a fixed 24-cycle pipeline with a small
+control block beside it. The pipeline works on the pair of samples of one
+cycle. It gates the pair by the TX window, computes the magnitude bin of
+each sample, keeps the last eight pairs with their bins in a history, and
+lets each of the eight branches pick its own sample tap and bin tap from
+that history. The control block (``dr_dpd_bank``) owns the bank state and
+decides every request. The arithmetic and the request rules are specified
+in the interface document, section "Actuator".
+
+Blocks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``dr_dpd_act``
+     - Window gate, sideband pipeline, history, bank choice, adder tree,
+       rounding, bypass mux and output gate
+   * - ``dr_dpd_bin``
+     - ``I^2 + Q^2`` with two multipliers, 127 comparisons with the squared
+       bin edges, thermometer to binary
+   * - ``dr_dpd_bank``
+     - Request decisions, active, valid and pending flags, the structure of
+       both banks, the registered LUT write port
+   * - ``dr_dpd_branch``
+     - Tap muxes, four 128 x 32 ``dr_ram_1r1w`` copies (bank and lane), bank
+       mux, two ``dr_cmul3``
+
+Pipeline
+--------
+
+Stage ``s`` holds the pair that was on ``in`` ``s`` cycles earlier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - Input registered, samples outside the window set to zero
+   * - 2 to 5
+     - Squares, power, edge comparisons, bin
+   * - 5
+     - The bank, its structure and the LUT-or-bypass choice are taken from
+       the control state (combinational into stage 6)
+   * - 6
+     - Tap muxes per branch and lane, LUT read address
+   * - 7
+     - LUT read data of both banks
+   * - 8
+     - Bank mux, idle terms forced to zero
+   * - 9 to 11
+     - ``dr_cmul3`` (pre-add, multiply, post-add)
+   * - 12
+     - Two adder levels (eight products to two)
+   * - 13
+     - Last adder level with the rounding half added
+   * - 14
+     - Shift, saturation and the saturation flag
+   * - 15
+     - LUT result or gated input
+   * - 16 to 23
+     - Delay to the fixed latency
+   * - 24
+     - Output register, zero outside the window
+
+The bank is chosen once, at stage 5, for both lanes. The bank bit then
+travels down the pipeline with the pair (one copy per branch), and the bank
+mux at stage 8 uses that copy, so a commit can never split a pair between
+banks. We read both banks every cycle rather than gating the read, because
+a flop array costs nothing extra to read and it keeps the bank decision in
+one place.
+
+The history is flat. Entry ``e`` is the sample ``2t + 1 - e`` when the pair
+of cycle ``t`` is at stage 5, so lane 1 uses entry ``m`` for delay ``m`` and
+lane 0 uses entry ``m + 1``. Seventeen entries cover delays 0 to 15 for
+both lanes. A small counter holds the number of pairs since the current
+window opened (saturating at 8), and entry ``e`` is usable when ``e`` is at
+most twice that count plus one. This keeps the memory taps clean at every
+on-edge. Comparing the window sequence bit of each entry with the current
+one would not be enough, because a one-bit sequence aliases when a window
+and its gaps are shorter than the memory.
+
+Banks and requests
+------------------
+
+Requests are decided in the cycle they arrive against the registered
+state, so there is never a stall and ``req_ready`` is high in every cycle
+after reset. A LUT write is registered once before it reaches the RAMs. We
+do this to keep the last read of a just-released bank and a new write to it
+in different cycles. That read happens at stage 6 in the cycle after the
+swap, and the earliest write to the released bank lands one cycle later.
+
+Only one bank can be pending, because a commit is refused while any bank is
+pending. The strobe therefore just copies ``bank_pending[1]`` into
+``active_bank``.
+
+The valid flag is cleared by every LUT write and set by the structure
+write, so a bank that was partly rewritten can not be committed. A bank
+that was active before and has not been touched stays valid, so software
+can switch back to it with a single commit.
+
+Reset
+-----
+
+The sideband pipeline, the window and sequence bits of the history, the
+bank tags, the output register and all control state are reset. Sample
+data, bins and products are not. The output gate uses the reset sideband,
+so ``out`` is zero until the first gated pair reaches it, and the reset
+window bits keep stale history out of the taps. The LUT arrays are not
+reset. Entries never written since reset are undefined, which the interface
+rules out by requiring a full load before the structure write.
+
+Multipliers
+-----------
+
+Each branch has two ``dr_cmul3`` instances (one per lane) with three
+multipliers each, so eight branches use 48. The bin needs one square per
+component and lane, four in all. The total per path is 52 against the
+specification's limit of 56. The Yosys count is given under Results.
+
+Assertions and formal proof
+---------------------------
+
+The concurrent assertions at the end of the modules check one response per
+request, at most one pending bank and never the active one, LUT writes only
+to the idle non-pending bank, no write to the bank being read, the same
+bank tag on every branch product of a pair, the output gate and the
+saturation flag inside the window.
+
+Two invariants are also written as single-expression assertions under
+``FORMAL`` for SymbiYosys: every output pair comes from one bank
+(``f_one_bank``), and LUT writes hit only the idle, non-pending bank that is
+not being read (``f_write_idle``). ``formal/dpd/dr_dpd.sby`` has two tasks.
+The ``bank`` task proves the bank control alone by k-induction at depth 8.
+The ``act`` task proves the whole actuator at the product size (eight
+branches) by k-induction at depth 16, in about 20 seconds. Both start from
+reset with every input free. Run them from ``formal/dpd`` with ``sby -f
+dr_dpd.sby bank`` and ``sby -f dr_dpd.sby act``.
+
+Unit testbench
+--------------
+
+``dv/unit/dpd/tb_dpd_act.sv`` drives the actuator with random windows
+(including one-cycle windows, one-cycle gaps and back-to-back windows),
+random samples with some at full scale and some exactly on a bin edge or
+one code below it, random bypass changes and frame
+strobes, and a queue of requests. A cycle model written from the interface
+document (``dpd_model.svh``) predicts every output pair, the saturation
+flag, every response and the status in every cycle. The run covers an
+identity load, a load committed at a strobe with refused writes and commits
+while it is pending, loads with large entries for saturation, structure
+changes through the idle bank, a commit in the cycle of a strobe, 6,000
+random requests of every kind, and a reset with a commit pending. It fails
+if any of these did not happen. A cycle watchdog ends the run as a failure.
+
+Two directed checks measure the output directly. At a swap between a bank
+that halves the input and one that passes it, every output pair must be
+wholly one or the other, and the first new pair must leave exactly 20
+cycles after the commit or the strobe. With a single 15-sample delay tap,
+the first 15 output samples of every window must be zero.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Check
+     - Result
+   * - ``make test-dpd_act`` (seed 1, also seeds 2 to 6)
+     - PASS, 34,940 window pairs compared bit-exact, 63 swaps, 1,508
+       saturated pairs, 883 on-edges
+   * - Swap timing measured at ``out``
+     - 20 cycles after the commit and after the strobe, no mixed pair
+   * - On-edge check (59 edges)
+     - No stale tap
+   * - ``sby -f dr_dpd.sby bank``
+     - PASS, k-induction at depth 8
+   * - ``sby -f dr_dpd.sby act`` (eight branches)
+     - PASS, k-induction at depth 16
+   * - Real multipliers per path, Yosys ``$mul`` cells
+     - 52
+   * - Verilator ``-Wall`` lint of ``dr_dpd_act``
+     - Only ``SYNCASYNCNET`` on ``rst_n``, from the ``disable iff`` of the
+       assertions
+
+Timing was checked on a one-branch build (``CFG.branches = 1``) only. It
+was synthesized by Yosys with ABC to the ASAP7 RVT cells, then globally
+placed and repaired (``repair_design`` and ``repair_timing``) by OpenROAD,
+at the slow corner with an ideal clock. The worst register-to-register slack
+is +255 ps at 2.713 ns, on the path from a LUT read address register through
+its buffer tree into the 128-entry read mux. Yosys merges the two lane
+copies of a bank into one array with two read ports, because they are
+always written together. Every branch has its own address registers, so we
+expect the same critical path in the eight-branch build, which has not been
+synthesized. Detailed placement and routing have not been run.

@@ -1,0 +1,30 @@
+[tasks]
+bank
+act
+
+[options]
+bank: mode prove
+bank: depth 8
+act: mode prove
+act: depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+bank: read_slang -DFORMAL -DSYNTHESIS dr_pkg.sv dr_dpd_bank.sv --top dr_dpd_bank
+act: read_slang -DFORMAL -DSYNTHESIS dr_pkg.sv dr_ram_pkg.sv dr_cmul3.sv dr_ram_1r1w_macro.sv dr_ram_1r1w.sv dr_dpd_bin.sv dr_dpd_bank.sv dr_dpd_branch.sv dr_dpd_act.sv --top dr_dpd_act
+bank: prep -top dr_dpd_bank
+act: prep -top dr_dpd_act
+async2sync
+
+[files]
+../../rtl/common/dr_pkg.sv
+../../rtl/common/dr_ram_pkg.sv
+../../rtl/common/dr_cmul3.sv
+../../rtl/common/dr_ram_1r1w_macro.sv
+../../rtl/common/dr_ram_1r1w.sv
+../../rtl/dpd/dr_dpd_bin.sv
+../../rtl/dpd/dr_dpd_bank.sv
+../../rtl/dpd/dr_dpd_branch.sv
+../../rtl/dpd/dr_dpd_act.sv
