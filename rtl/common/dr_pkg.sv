@@ -15,15 +15,15 @@ package dr_pkg;
   } dr_cfg_t;
 
   localparam dr_cfg_t DR_CFG_DEFAULT = '{
-    paths:         8,
-    carriers:      4,
-    generators:    6,
-    pulse_taps:    255,
-    branches:      8,
-    lut_bins:      128,
-    coeffs:        32,
-    capture_depth: 8192,
-    memory_depth:  16
+      paths: 8,
+      carriers: 4,
+      generators: 6,
+      pulse_taps: 255,
+      branches: 8,
+      lut_bins: 128,
+      coeffs: 32,
+      capture_depth: 8192,
+      memory_depth: 16
   };
 
   // Upper bounds for run-time structures
@@ -70,8 +70,8 @@ package dr_pkg;
 
   // Two samples per cycle, lane 0 is the earlier one
   typedef struct packed {
-    dr_side_t                 side;
-    dr_iq_t [DR_LANES-1:0]    lane;
+    dr_side_t              side;
+    dr_iq_t [DR_LANES-1:0] lane;
   } dr_pair_t;
 
   // Fixed latencies in cycles from the DUC output
@@ -97,9 +97,9 @@ package dr_pkg;
   } dr_carrier_cfg_t;
 
   typedef struct packed {
-    logic                                    nco_sync_enable;
-    logic [DR_PATH_W-1:0]                    nco_sync_path;
-    dr_carrier_cfg_t [DR_MAX_CARRIERS-1:0]   carrier;
+    logic                                  nco_sync_enable;
+    logic [DR_PATH_W-1:0]                  nco_sync_path;
+    dr_carrier_cfg_t [DR_MAX_CARRIERS-1:0] carrier;
   } dr_duc_cfg_t;
 
   // Crest factor reduction
@@ -109,16 +109,16 @@ package dr_pkg;
   } dr_cfr_stage_cfg_t;
 
   typedef struct packed {
-    logic [1:0]                              stages;
-    dr_cfr_stage_cfg_t [DR_CFR_STAGES-1:0]   stage;
-    logic [DR_SAMPLE_W-1:0]                  clip_threshold;
+    logic [1:0]                            stages;
+    dr_cfr_stage_cfg_t [DR_CFR_STAGES-1:0] stage;
+    logic [DR_SAMPLE_W-1:0]                clip_threshold;
   } dr_cfr_cfg_t;
 
   // Actuator branch structure, stored per bank
   typedef struct packed {
-    logic [DR_MAX_BRANCHES-1:0]                  enable;
-    logic [DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0]  sample_delay;
-    logic [DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0]  bin_delay;
+    logic [DR_MAX_BRANCHES-1:0]                 enable;
+    logic [DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] sample_delay;
+    logic [DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] bin_delay;
   } dr_dpd_struct_t;
 
   typedef enum logic [1:0] {
@@ -128,18 +128,16 @@ package dr_pkg;
   } dr_dpd_op_e;
 
   typedef struct packed {
-    dr_dpd_op_e           op;
-    logic                 bank;
+    dr_dpd_op_e             op;
+    logic                   bank;
     logic [DR_BRANCH_W-1:0] branch;
-    logic [DR_BIN_W-1:0]  bin;
-    dr_iq_t               value;
-    dr_dpd_struct_t       structure;
-    logic                 at_strobe;
+    logic [DR_BIN_W-1:0]    bin;
+    dr_iq_t                 value;
+    dr_dpd_struct_t         structure;
+    logic                   at_strobe;
   } dr_dpd_req_t;
 
-  typedef struct packed {
-    logic refused;
-  } dr_dpd_rsp_t;
+  typedef struct packed {logic refused;} dr_dpd_rsp_t;
 
   typedef struct packed {
     logic       active_bank;
@@ -174,12 +172,128 @@ package dr_pkg;
   } dr_window_t;
 
   typedef struct packed {
-    logic [DR_TIME_W-1:0]            frame_length;
-    logic [DR_TIME_W-1:0]            period;
-    dr_window_t [DR_WINDOWS-1:0]     window;
-    logic [3:0]                      ramp_log2;
+    logic [DR_TIME_W-1:0]        frame_length;
+    logic [DR_TIME_W-1:0]        period;
+    dr_window_t [DR_WINDOWS-1:0] window;
+    logic [3:0]                  ramp_log2;
   } dr_tdd_cfg_t;
 
   // Adaptation engine types
+
+  // Solver float: hidden one, no subnormals, infinities or NaNs
+  localparam int unsigned DR_FLOAT_EXP_W = 8;
+  localparam int unsigned DR_FLOAT_FRAC_W = 23;
+  localparam int unsigned DR_FLOAT_BIAS = 127;
+
+  typedef struct packed {
+    logic                       sign;
+    logic [DR_FLOAT_EXP_W-1:0]  exponent;
+    logic [DR_FLOAT_FRAC_W-1:0] fraction;
+  } dr_float_t;
+
+  typedef struct packed {
+    dr_float_t im;
+    dr_float_t re;
+  } dr_cfloat_t;
+
+  // Block floating point between dr_corr and dr_solve
+  localparam int unsigned DR_COEFF_MAX = 32;
+  localparam int unsigned DR_COEFF_W = 5;
+  localparam int unsigned DR_SIZE_W = 6;
+  localparam int unsigned DR_BFP_W = 32;
+  localparam int unsigned DR_BFP_EXP_W = 8;
+
+  typedef struct packed {
+    logic signed [DR_BFP_W-1:0] im;
+    logic signed [DR_BFP_W-1:0] re;
+  } dr_bfp_t;
+
+  typedef enum logic [1:0] {
+    DR_SOLVE_MATRIX = 2'd0,
+    DR_SOLVE_VECTOR = 2'd1,
+    DR_SOLVE_RUN    = 2'd2
+  } dr_solve_op_e;
+
+  typedef struct packed {
+    dr_solve_op_e                   op;
+    logic [DR_COEFF_W-1:0]          row;
+    logic [DR_COEFF_W-1:0]          col;
+    dr_bfp_t                        value;
+    logic [DR_SIZE_W-1:0]           size;
+    logic signed [DR_BFP_EXP_W-1:0] matrix_exp;
+    logic signed [DR_BFP_EXP_W-1:0] vector_exp;
+    dr_float_t                      rho;
+    dr_float_t                      pivot_floor;
+  } dr_solve_req_t;
+
+  typedef struct packed {
+    logic [DR_COEFF_W-1:0] index;
+    logic                  last;
+    logic                  failed;
+    logic                  overflow;
+    dr_cfloat_t            value;
+  } dr_solve_rsp_t;
+
+  // Capture
+  localparam int unsigned DR_CAP_LEN_W = 4;
+  localparam int unsigned DR_LOOP_DELAY_W = 10;
+
+  typedef enum logic [2:0] {
+    DR_CAP_OK          = 3'd0,
+    DR_CAP_OVERRANGE   = 3'd1,
+    DR_CAP_OBS_INVALID = 3'd2,
+    DR_CAP_WINDOW_END  = 3'd3,
+    DR_CAP_PROTECT     = 3'd4,
+    DR_CAP_LOW_POWER   = 3'd5,
+    DR_CAP_GAIN_CHANGE = 3'd6
+  } dr_cap_status_e;
+
+  typedef struct packed {
+    logic [DR_PATH_W-1:0]       path;
+    logic [DR_CAP_LEN_W-1:0]    length_log2;
+    logic [DR_TIME_W-1:0]       trigger_offset;
+    logic [DR_LOOP_DELAY_W-1:0] loop_delay;
+    logic [DR_POWER_W-1:0]      power_floor;
+  } dr_cap_req_t;
+
+  typedef struct packed {
+    dr_cap_status_e        status;
+    logic                  bank;
+    logic [DR_POWER_W-1:0] reference_power;
+  } dr_cap_rsp_t;
+
+  // Alignment
+  localparam int unsigned DR_LAG_W = 8;
+  localparam int unsigned DR_FRAC_LAG_W = 6;
+
+  typedef struct packed {
+    logic signed [DR_LAG_W-1:0] lag;
+    logic [DR_FRAC_LAG_W-1:0]   fraction;
+    dr_cfloat_t                 gain;
+  } dr_align_rsp_t;
+
+  // Aligned pair streamed to dr_corr, reference and normalized observation
+  typedef struct packed {
+    logic   last;
+    dr_iq_t observation;
+    dr_iq_t actuator_input;
+  } dr_align_pair_t;
+
+  // Correlation
+  localparam int unsigned DR_ORDER_W = 4;
+  localparam int unsigned DR_ENERGY_W = 48;
+
+  typedef struct packed {
+    dr_dpd_struct_t                             structure;
+    logic [DR_MAX_BRANCHES-1:0][DR_ORDER_W-1:0] order;
+  } dr_corr_req_t;
+
+  typedef struct packed {
+    logic [DR_SIZE_W-1:0]           size;
+    logic signed [DR_BFP_EXP_W-1:0] matrix_exp;
+    logic signed [DR_BFP_EXP_W-1:0] vector_exp;
+    logic [DR_ENERGY_W-1:0]         error_energy;
+    logic [DR_ENERGY_W-1:0]         reference_energy;
+  } dr_corr_rsp_t;
 
 endpackage

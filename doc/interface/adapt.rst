@@ -1,0 +1,629 @@
+Adaptation engine
+=================
+
+One adaptation engine serves all eight paths. An iteration works on one path
+at a time. ``dr_loop`` points the observation switch at the path, ``dr_cap``
+records the actuator input of that path (the reference ``u``) and the
+observation ``y`` side by side, ``dr_align`` lines the two up and normalizes
+the gain, ``dr_corr`` builds the normal equations of the least-squares fit,
+``dr_solve`` solves them, and ``dr_loop`` applies a damped update, rebuilds
+the path's look-up tables in the idle bank and commits them. The units hand
+over through valid/ready request and response structs from ``dr_pkg``.
+
+``dr_corr`` and ``dr_solve`` are built. The sections on the other units are
+requirements, marked *not built yet*, and are written so that those units
+and their tests can be built from them.
+
+Flow of one iteration
+---------------------
+
+#. ``dr_loop`` picks the next enabled path in round robin. It skips a path
+   that is disabled, has DPD off, has PA protection latched or has a bank
+   swap pending.
+#. It sets ``obs_select`` to the path, raises ``obs_select_valid`` and
+   waits ``SWITCH_SETTLE`` cycles.
+#. It arms ``dr_cap``, which records both streams inside the TX window. A
+   rejected capture is retried up to ``CAP_RETRIES`` times, then the path is
+   left for this round.
+#. ``dr_align`` finds the integer and fractional delay and the gain, and
+   streams aligned pairs.
+#. ``dr_corr`` accumulates the Gram matrix ``G`` and the vector ``b``, and
+   the two energies that give the NMSE of the set that was active during the
+   capture. ``dr_loop`` judges that set as described in its section below.
+#. ``dr_solve`` returns the update ``dc``, or fails.
+#. ``dr_loop`` forms ``c + mu * dc``, evaluates every enabled branch at the
+   128 bin centres, writes the idle bank and commits it.
+
+.. list-table:: Cycle budget, N = 8,192 samples and K = 32 coefficients
+   :header-rows: 1
+
+   * - Phase
+     - Unit
+     - Budget (cycles)
+   * - Integer lag
+     - ``dr_align``
+     - 75,000
+   * - Fractional lag, gain and phase
+     - ``dr_align``
+     - 25,000
+   * - Gram matrix and vector
+     - ``dr_corr``
+     - 290,000
+   * - Solve
+     - ``dr_solve``
+     - 60,000
+   * - Update, LUT regeneration and commit
+     - ``dr_loop``
+     - 30,000
+   * - End of capture to commit
+     - all
+     - 600,000 required, 480,000 planned
+
+Model and basis
+---------------
+
+The predistorter is a generalized memory polynomial in look-up-table form.
+Branch ``k`` has a sample delay ``m_k``, a bin delay ``l_k`` and an order
+``P_k``, and the orders of the enabled branches add up to at most 32. The
+basis functions are
+
+``phi(k,p)(n) = u(n - m_k) * r(n - l_k)^p`` for ``p`` from 0 to ``P_k - 1``
+
+where ``r(n)`` is the centre of the actuator bin of ``u(n)``, that is
+``r = (b + 1/2) / 128`` with ``b`` the actuator's bin of ``|u(n)|``. Because
+the magnitude is quantized exactly as the actuator quantizes it, the fitted
+model is what the actuator applies, up to the rounding of the powers of
+``r`` to 16 bits (see `dr_corr`_). The coefficients are numbered
+branch by branch, lowest branch first and lowest power first within a
+branch, giving the index ``t`` from 0 to ``K - 1``.
+
+A set ``c`` is loaded into branch ``k`` as ``LUT_k[b] = sum_p c(k,p) * r_b^p``
+for every bin ``b``. The identity set has ``c(0,0) = 1`` on branch 0 with
+``m_0 = l_0 = 0`` and every other coefficient zero, so ``LUT_0`` is 1.0
+(``0x4000``) in every bin.
+
+dr_solve
+--------
+
+``dr_solve`` solves ``(G + lambda I) dc = b`` for ``K`` unknowns, ``K`` from
+1 to 32. ``G`` is ``K x K`` Hermitian and is delivered as its lower triangle.
+The regularization is ``lambda = rho * trace(G) / K``. The solver factors
+``A = G + lambda I = L L^H`` in place (Cholesky), then solves ``L y = b`` and
+``L^H dc = y``. It runs in floating point on one pipelined complex
+multiply-accumulate unit and the shared reciprocal square root
+``dr_rsqrt``. It needs no divider, because ``1 / L_jj`` is the reciprocal
+square root of the pivot.
+
+Floating-point format
+~~~~~~~~~~~~~~~~~~~~~
+
+``dr_float_t`` is 32 bits wide. Bit 31 is the sign, bits 30:23 hold an 8-bit
+exponent ``E`` with bias 127, and bits 22:0 hold the fraction ``F`` below a
+hidden one, so the significand has 24 bits. ``E = 0`` is zero whatever ``F`` holds. Every other
+``E``, 255 included, is a normal number ``(-1)^s * (1 + F / 2^23) *
+2^(E - 127)``. There are no subnormals, infinities or NaNs. A complex float
+``dr_cfloat_t`` has the real part in bits 31:0 and the imaginary part in
+bits 63:32.
+
+Every add, subtract and multiply is rounded to nearest, ties to even. A
+result whose exponent would exceed 255 saturates to the largest magnitude
+(``E = 255``, ``F`` all ones) with its sign and sets the overflow flag of the
+solve. A result whose exponent would fall below 1 is flushed to zero, which
+is not flagged. Both range checks are made after rounding. The unit roundoff is ``u = 2^-24``.
+
+Ports
+~~~~~
+
+``dr_solve`` has the parameters ``CFG`` (``dr_cfg_t``, ``CFG.coeffs`` must
+be a power of two up to 32), ``req_t`` (``dr_solve_req_t``) and ``rsp_t``
+(``dr_solve_rsp_t``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset
+   * - ``req_valid``, ``req_ready``, ``req``
+     - in, out, in
+     - ``req_t``
+     - Entry writes and the run command
+   * - ``rsp_valid``, ``rsp_ready``, ``rsp``
+     - out, in, out
+     - ``rsp_t``
+     - Solution beats or the failure beat
+   * - ``solve_cycles``
+     - out
+     - 32
+     - Cycles of the last solve, for ``SOLVE_CYCLES``
+
+Inputs
+~~~~~~
+
+Requests are ``dr_solve_req_t`` beats. ``op`` selects the beat type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``op``
+     - Meaning
+   * - ``DR_SOLVE_MATRIX``
+     - Writes ``G[row][col]`` from ``value``. Only ``row >= col`` is valid.
+       The imaginary part of a diagonal entry is ignored.
+   * - ``DR_SOLVE_VECTOR``
+     - Writes ``b[row]`` from ``value``.
+   * - ``DR_SOLVE_RUN``
+     - Starts a solve of size ``size`` with ``matrix_exp``, ``vector_exp``,
+       ``rho`` and ``pivot_floor``.
+
+The entries are block floating point. A matrix entry is
+``(re + j im) * 2^matrix_exp`` and a vector entry is
+``(re + j im) * 2^vector_exp``, with ``re`` and ``im`` signed 32-bit
+integers and the exponents signed 8-bit. Writes can come in any order, and a
+later write to the same entry replaces the earlier one. Every entry with
+``row`` and ``col`` below ``size`` must be written between two runs, because
+the factorization overwrites the matrix in place. An entry that was not
+written holds what the previous solve left, and the result is then
+unspecified.
+
+``rho`` and ``pivot_floor`` are non-negative ``dr_float_t`` values. The
+solver computes ``m = trace(G) / K`` from the real parts of the diagonal,
+``lambda = rho * m`` and the absolute floor ``f = pivot_floor * m``. For
+``K`` a power of two ``1/K`` is exact, otherwise it is ``1/K`` rounded to
+the float format.
+
+Pivot floor
+~~~~~~~~~~~
+
+Column ``j`` of the factorization has the pivot
+``d_j = A_jj - sum_{k<j} |L_jk|^2``. If ``d_j`` is zero or negative, or
+``d_j <= f``, the solve fails at that column. It stops, sends exactly one
+response beat with ``failed`` set and ``index = j``, and gives no solution.
+``dr_loop`` then makes no update.
+
+The pivot is computed in the float format, so near the floor the outcome
+can go either way. With ``A_j`` the leading ``j x j`` block of ``A`` and
+``a_j`` the first ``j`` entries of row ``j``, the computed pivot stays
+within ``e_j = 4 * K^2 * u * |m| * (1 + |A_j^-1 a_j|^2)`` of the exact one.
+A test checks the flag only where every exact pivot up to the failing
+column differs from ``f`` by at least ``f / 2`` and at least ``e_j``.
+
+Outputs
+~~~~~~~
+
+A successful solve returns ``K`` beats of ``dr_solve_rsp_t`` in index order
+0 to ``K - 1``, with ``last`` on the final beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``index``
+     - Coefficient index ``t``, or the failing column
+   * - ``last``
+     - Last beat of the response
+   * - ``failed``
+     - The pivot floor was hit, ``value`` is zero
+   * - ``overflow``
+     - An operation of this solve saturated (see the format above)
+   * - ``value``
+     - ``dc[t]`` as ``dr_cfloat_t``, scaled by ``2^(vector_exp - matrix_exp)``
+
+Against the exact solution ``dc_exact`` of the regularized system built from
+the same integer entries, the error is bounded in the 2-norm as
+``|dc - dc_exact| / |dc_exact| <= 8 * (K + 2) * u * kappa(A)``, where
+``kappa(A)`` is the condition number of ``A = G + lambda I``. The two extra
+terms cover the reciprocal square root, which is truncated to 24 bits and
+is applied twice to every unknown. A solve with ``overflow`` set is outside
+this bound.
+
+Timing and handshake
+~~~~~~~~~~~~~~~~~~~~
+
+``req_ready`` is high while the solver is idle, so matrix and vector writes
+are taken one per cycle. It is low during reset and in the first cycle after
+``rst_n`` rises, and a beat offered then is taken in the next cycle. From the
+``DR_SOLVE_RUN`` handshake until its last response beat has been taken,
+``req_ready`` is low. A ``DR_SOLVE_RUN`` with ``size`` outside 1 to 32 is
+not allowed. The response holds ``rsp_valid`` and its value until
+``rsp_ready``. For ``K = 32`` with ``rsp_ready`` held high, the last
+response beat comes at most 60,000 cycles after the ``DR_SOLVE_RUN``
+handshake. A reset in the middle of a solve abandons it with no response,
+and the solver is idle afterwards.
+
+dr_cap (not built yet)
+----------------------
+
+``dr_cap`` holds two capture buffers of 8,192 samples, each as two banks of
+4,096 32-bit words (even and odd samples) in single-port macros. A request
+``dr_cap_req_t`` arms a capture of ``2^length_log2`` samples (1,024 to
+8,192) on ``path``, starting ``trigger_offset`` cycles after the ramp-up of
+the next TX window, with the observation start delayed by ``loop_delay``
+samples. The reference is the actuator input of the path. The response
+``dr_cap_rsp_t`` gives the status, the DPD bank that was active during the
+capture and the mean reference power ``sum |u|^2 / N`` in the ``2^-30``
+power code.
+
+A capture is rejected, with the status below, when any of these happen
+between its first and last sample:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Status
+     - Cause
+   * - ``DR_CAP_OVERRANGE``
+     - ``obs_overrange`` is asserted or an observation sample is at full
+       scale
+   * - ``DR_CAP_OBS_INVALID``
+     - ``obs_valid`` drops
+   * - ``DR_CAP_WINDOW_END``
+     - The window would end, or the ramp-down would start, before the last
+       sample
+   * - ``DR_CAP_PROTECT``
+     - PA protection of the path trips
+   * - ``DR_CAP_LOW_POWER``
+     - The mean reference power is below ``CAP_POWER_FLOOR``
+   * - ``DR_CAP_GAIN_CHANGE``
+     - A ``TX_GAIN`` commit of the path falls inside the capture
+
+A rejected capture is never used. It does not judge a set, does not fix the
+reference gain and does not start a solve. Software can read both buffers
+when the loop is idle. A read during a capture returns the buffer as it is
+at that moment.
+
+The low-power rule covers an empty symbol. Suppose a good set is active and
+the capture falls in a symbol with no allocated resource blocks. Then ``u``
+is near zero, the measured NMSE is dominated by receiver noise, and without
+the rule the loop would call the good set diverged and roll it back, or fix
+the reference gain from noise. With the floor, the capture is rejected and
+retried.
+
+dr_align (not built yet)
+------------------------
+
+``dr_align`` correlates the reference against the observation over lags
+-64 to +64 on 4,096 samples and keeps the lag with the largest ``|R|^2``
+(the earlier lag on a tie). It then refines the delay to 1/64 sample with a
+64-phase polyphase interpolator and computes the least-squares gain
+``g = sum u conj(y') / sum |y'|^2`` of the interpolated observation ``y'``,
+through a reciprocal. The result ``dr_align_rsp_t`` is reported.
+
+The gain used for the error is ``g_hat = G_ref * g / |g|``. It keeps the
+measured phase but uses the path's reference gain magnitude ``G_ref``, which
+is fixed when the path starts adapting, from its first accepted capture with
+the identity set, or programmed in ``PATH_REF_GAIN``. This keeps the
+predistorter gain from creeping up, which a gain re-estimated at every
+capture would do. For every pass that ``dr_corr`` requests, ``dr_align``
+streams the same ``dr_align_pair_t`` pairs ``(u(n), g_hat * y'(n))``,
+rounded to 16 bits, over the valid range, which leaves out the lag and
+interpolator margins at both ends. The stream starts 15 samples early,
+because ``dr_corr`` uses the first 15 pairs of a pass as history only.
+
+dr_corr
+-------
+
+``dr_corr`` takes a basis description, asks ``dr_align`` for the aligned
+pairs once per pass, and accumulates the normal equations on 16 complex
+MACs. It sends the results to ``dr_solve`` as matrix and vector beats and
+answers with the block exponents and the two energies for the NMSE. It has
+the parameters ``CFG``, ``req_t`` (``dr_corr_req_t``), ``rsp_t``
+(``dr_corr_rsp_t``), ``pair_t`` (``dr_align_pair_t``) and ``solve_t``
+(``dr_solve_req_t``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 12 50
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset
+   * - ``req_valid``, ``req_ready``, ``req``
+     - in, out, in
+     - ``req_t``
+     - Starts one correlation
+   * - ``pass_valid``, ``pass_ready``
+     - out, in
+     - 1, 1
+     - Asks for one pass of pairs
+   * - ``pair_valid``, ``pair_ready``, ``pair``
+     - in, out, in
+     - ``pair_t``
+     - Aligned pairs, ``last`` on the final pair of a pass
+   * - ``solve_valid``, ``solve_ready``, ``solve_req``
+     - out, in, out
+     - ``solve_t``
+     - Matrix and vector beats towards ``dr_solve``
+   * - ``rsp_valid``, ``rsp_ready``, ``rsp``
+     - out, in, out
+     - ``rsp_t``
+     - Size, block exponents and energies
+
+Basis slots
+~~~~~~~~~~~
+
+The request gives the branch enables, ``m_k`` and ``l_k`` in ``structure``
+and the order ``P_k`` (0 to 15) of every branch. Slots are numbered branch
+by branch, lowest branch first, with powers ``p = 0`` to ``P_k - 1`` within
+a branch. ``K`` is the number of slots, and slots past 32 are dropped. A
+request without any slot takes no pass and answers with ``K = 0`` and no
+beats.
+
+Passes
+~~~~~~
+
+For each pass ``dr_corr`` raises ``pass_valid``. After the handshake it
+takes pairs, with ``pair_ready`` high, up to and including the pair with
+``last``. Every pass must carry the same pairs, at least 16 and at most
+8,192 of them. There are ``ceil(K (K + 1) / 2 / 16)`` matrix passes and
+``ceil(K / 16)`` vector passes, so 35 for ``K = 32``.
+
+Arithmetic
+~~~~~~~~~~
+
+Everything up to the block exponent is exact integer arithmetic. For pair
+``n`` of a pass, with ``u = (I, Q)`` the actuator input and ``y`` the
+observation:
+
+* the bin ``b(n)`` is the largest ``b <= 127`` with
+  ``b^2 * 2^16 <= I^2 + Q^2``, which is the actuator's bin,
+* the powers of the bin centre are ``w_0 = 2^15`` and
+  ``w_p = floor((w_(p-1) * (2 b + 1) + 128) / 256)`` for ``p`` from 1 to 14,
+* slot ``t`` of branch ``k`` and power ``p`` is
+  ``phi_t(n) = floor((u(n - m_k) * w_p(n - l_k) + 2^14) / 2^15)``, taken
+  separately for I and Q,
+* the error is ``e(n) = u(n) - y(n)``, 17 bits wide.
+
+The sums run over ``n = 15`` to ``N - 1``. The first 15 pairs of every pass
+only fill the sample and bin histories.
+
+* ``G[s][t] = sum conj(phi_s(n)) * phi_t(n)`` for ``s >= t``
+* ``b[s] = sum conj(phi_s(n)) * e(n)``
+* ``error_energy = sum |e(n)|^2`` and ``reference_energy = sum |u(n)|^2``
+
+The sums are 48 bits wide and cannot overflow for 8,192 pairs. The energies
+are in the power code (units of ``2^-30``).
+
+Output
+~~~~~~
+
+When the last pass is done, the entries go out on ``solve_req`` in this
+order: the diagonal ``(0, 0)`` to ``(K-1, K-1)``, the lower triangle by rows
+(``(1, 0)``, ``(2, 0)``, ``(2, 1)``, ``(3, 0)`` and so on), then the vector
+``b[0]`` to ``b[K-1]`` with ``col`` zero. The matrix and the vector are
+scaled separately. With ``M`` the bitwise OR of ``|re|`` and ``|im|`` over
+the block and ``h`` the position of its highest set bit, the shift is
+``s = max(0, h - 29)``. Every mantissa is ``floor((v + 2^(s-1)) / 2^s)``
+(just ``v`` when ``s`` is zero), which keeps it below ``2^30`` in magnitude,
+and the block exponent is ``s - 30``. After the last beat has been taken,
+``rsp`` gives ``K``, the two exponents and the two energies. The
+``DR_SOLVE_RUN`` beat comes from ``dr_loop``, which adds ``rho`` and the
+floor.
+
+Timing and reset
+~~~~~~~~~~~~~~~~
+
+For ``K = 32`` and 8,192 pairs per pass, with the pass handshake answered
+at once and pairs and beats never stalled, ``rsp_valid`` rises at most
+290,000 cycles after the request handshake. ``req_ready`` is low during
+reset and in the first cycle after it. A reset in the middle of a
+correlation abandons it, with no beat and no response, and a pass in
+progress ends without its remaining pairs being taken.
+
+dr_loop (not built yet)
+-----------------------
+
+The loop holds, per path, the active set, the last good set with its
+recorded NMSE, and the reference gain ``G_ref``. The NMSE of a capture is
+``sum |e|^2 / sum |u|^2``. It judges the set that was active during the
+capture (the bank tag of the capture tells which one):
+
+* If it is the last good set, its recorded NMSE is refreshed and the update
+  goes ahead. A drifting PA therefore never locks the loop into repeated
+  rollbacks.
+* If it is newer and its NMSE is at most the last good NMSE times
+  ``NMSE_MARGIN`` and below ``NMSE_CEILING``, it becomes the last good set
+  and the update goes ahead.
+* If it is newer and worse, the loop rolls back once: it regenerates and
+  commits the last good set, counts a divergence and raises the divergence
+  interrupt. No update is made from this capture.
+* If the last good set is itself above ``NMSE_CEILING``, the loop loads the
+  identity set and raises the identity interrupt.
+
+A path whose NMSE stays below ``NMSE_TARGET`` for ``CONVERGE_COUNT``
+iterations in a row is marked converged, and is then visited only every
+``TRACK_INTERVAL`` cycles. Enabling DPD on a path first loads and commits
+the identity set, which also becomes the last good set. A software
+coefficient load, a structure change or a capture length change is taken
+between iterations. A structure change remaps the sets by branch and power,
+with new terms at zero, and regenerates every enabled branch into the idle
+bank. Loop commits always swap at the next cycle boundary.
+
+Gain changes
+~~~~~~~~~~~~
+
+The path gain of ``dr_txout`` lies after the reference tap, so a commanded
+change of ``TX_GAIN`` scales the observation but not the reference. With a
+fixed ``G_ref`` the loop would see this as PA compression or expansion and
+adapt the predistorter until the overall gain is back where it was, undoing
+the command. Therefore, when a new ``TX_GAIN`` of a path commits, the loop
+multiplies that path's ``G_ref`` by the old gain over the new gain. A
+capture that spans the commit is rejected with ``DR_CAP_GAIN_CHANGE``.
+
+PA protection
+~~~~~~~~~~~~~
+
+A protected path is skipped, so a diverged set that trips PA protection
+would never be judged and would stay active. Therefore, if protection trips
+on a path while its active set is newer than its last good set, the loop
+counts a divergence and commits the last good set (the output is at the
+backoff gain meanwhile), and then skips the path until protection is
+cleared.
+
+Registers (not built yet)
+-------------------------
+
+The adaptation engine registers are at ``0x09000`` to ``0x09FFF``. Until
+the engine is built they answer ``SLVERR``. Float fields use
+``dr_float_t``. Interrupt bits 16 to 20 of ``IRQ_STATUS`` are the engine's:
+16 divergence, 17 identity reload, 18 solve failed, 19 capture retries
+exhausted, 20 path converged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 8 56
+
+   * - Address
+     - Name
+     - Type
+     - Fields
+   * - ``0x09000``
+     - ``ADAPT_CTRL``
+     - RW
+     - 0 loop enable, 15:8 adaptation enable per path
+   * - ``0x09004``
+     - ``ADAPT_STATUS``
+     - RO
+     - 0 busy, 3:1 current path, 6:4 phase (0 idle, 1 settle, 2 capture,
+       3 align, 4 correlate, 5 solve, 6 update), 15:8 converged per path
+   * - ``0x09008``
+     - ``ADAPT_STEP``
+     - RW
+     - Float step size ``mu``
+   * - ``0x0900C``
+     - ``SOLVE_RHO``
+     - RW
+     - Float ``rho``
+   * - ``0x09010``
+     - ``SOLVE_FLOOR``
+     - RW
+     - Float ``pivot_floor``, relative to ``trace(G) / K``
+   * - ``0x09014``
+     - ``CAP_LENGTH``
+     - RW
+     - 3:0 ``length_log2``, 10 to 13
+   * - ``0x09018``
+     - ``CAP_TRIGGER``
+     - RW
+     - 21:0 trigger offset after ramp-up, in cycles
+   * - ``0x0901C``
+     - ``CAP_LOOP_DELAY``
+     - RW
+     - 9:0 coarse loop delay, in samples
+   * - ``0x09020``
+     - ``CAP_POWER_FLOOR``
+     - RW
+     - 31:0 reference power floor, in the power code
+   * - ``0x09024``
+     - ``CAP_RETRIES``
+     - RW
+     - 3:0 retries of a rejected capture
+   * - ``0x09028``
+     - ``SWITCH_SETTLE``
+     - RW
+     - 15:0 settle time of the observation switch, in cycles
+   * - ``0x0902C``
+     - ``NMSE_MARGIN``
+     - RW
+     - Float ratio by which a new set can be worse than the last good one
+   * - ``0x09030``
+     - ``NMSE_CEILING``
+     - RW
+     - Float NMSE above which a set counts as diverged
+   * - ``0x09034``
+     - ``NMSE_TARGET``
+     - RW
+     - Float NMSE below which an iteration counts towards convergence
+   * - ``0x09038``
+     - ``CONVERGE_COUNT``
+     - RW
+     - 7:0 iterations below target before a path is converged
+   * - ``0x0903C``
+     - ``TRACK_INTERVAL``
+     - RW
+     - 31:0 cycles between visits of a converged path
+   * - ``0x09040``
+     - ``SOLVE_CYCLES``
+     - RO
+     - 31:0 cycles taken by the last solve
+   * - ``0x09044``
+     - ``ITER_CYCLES``
+     - RO
+     - 31:0 cycles from the end of the last capture to its commit
+   * - ``0x09100 + 0x40 * p``
+     - ``ADAPT_BRANCH[p]``
+     - RW
+     - 7:0 branch enables of path ``p``
+   * - ``0x09104 + 0x40 * p``
+     - ``ADAPT_SAMPLE_DELAY[p]``
+     - RW
+     - ``4k+3:4k`` sample delay ``m_k``
+   * - ``0x09108 + 0x40 * p``
+     - ``ADAPT_BIN_DELAY[p]``
+     - RW
+     - ``4k+3:4k`` bin delay ``l_k``
+   * - ``0x0910C + 0x40 * p``
+     - ``ADAPT_ORDER[p]``
+     - RW
+     - ``4k+3:4k`` order ``P_k``, orders of enabled branches add up to at
+       most 32
+   * - ``0x09110 + 0x40 * p``
+     - ``PATH_NMSE[p]``
+     - RO
+     - Float NMSE of the last accepted capture
+   * - ``0x09114 + 0x40 * p``
+     - ``PATH_REF_GAIN[p]``
+     - RW
+     - Float ``G_ref``, zero to measure it from the first capture
+   * - ``0x09118 + 0x40 * p``
+     - ``PATH_ADAPT_STATUS[p]``
+     - RO
+     - 0 converged, 1 last good set valid, 2 active set newer than last good
+   * - ``0x0911C + 0x40 * p``
+     - ``CNT_ITER[p]``
+     - RC
+     - Iterations completed
+   * - ``0x09120 + 0x40 * p``
+     - ``CNT_DIVERGE[p]``
+     - RC
+     - Divergences, rollbacks included
+   * - ``0x09124 + 0x40 * p``
+     - ``CNT_CAP_REJECT[p]``
+     - RC
+     - Rejected captures
+   * - ``0x09128 + 0x40 * p``
+     - ``CNT_SOLVE_FAIL[p]``
+     - RC
+     - Solves that hit the pivot floor
+   * - ``0x09400``
+     - ``COEFF_ADDR``
+     - RW
+     - 4:0 coefficient index, 10:8 path
+   * - ``0x09404``
+     - ``COEFF_RE``
+     - RW
+     - Float real part
+   * - ``0x09408``
+     - ``COEFF_IM``
+     - RW
+     - Float imaginary part
+   * - ``0x0940C``
+     - ``COEFF_LOAD``
+     - W1P
+     - 0 writes the coefficient into the path's pending software set and
+       increments the index, 1 applies that set between iterations

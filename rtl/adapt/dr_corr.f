@@ -1,0 +1,2 @@
+rtl/adapt/dr_corr_basis.sv
+rtl/adapt/dr_corr.sv

@@ -1,0 +1,6 @@
+rtl/adapt/dr_fp_mul.sv
+rtl/adapt/dr_fp_add.sv
+rtl/adapt/dr_fp_cmac.sv
+rtl/adapt/dr_solve_intake.sv
+rtl/adapt/dr_solve_pivot.sv
+rtl/adapt/dr_solve.sv
