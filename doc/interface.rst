@@ -95,7 +95,8 @@ Reset
 
 There is one clock domain, so a reset resets the whole block. ``rst_n`` is
 asserted asynchronously and released through a two-flop synchronizer. While
-``rst_n`` is low, and for the two cycles after it rises, every ``tready``,
+``rst_n`` is low, and until the third rising edge of ``clk`` at which
+``rst_n`` is sampled high, every ``tready``,
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and every
 ``dac_valid`` is low, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low and
 ``irq`` is low. A transfer offered in the first cycle in which the ready
@@ -162,19 +163,18 @@ Path latency
 
 The path latency is fixed, identical for every path and independent of every
 run-time setting. A bypassed stage keeps its delay. The budget is fixed in
-``dr_pkg`` and each unit pads to it exactly.
+``dr_pkg`` and each unit pads to it exactly. Inside the CFR unit the clipper
+needs more than its eight cycles, so the two stages give up part of their
+delay to it. Only the CFR total is visible, and the CFR section gives the
+split.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Cycles
-   * - CFR stage 1 (``DR_LAT_CFR_STAGE``)
-     - 128
-   * - CFR stage 2
-     - 128
-   * - Hard clipper (``DR_LAT_CLIP``)
-     - 8
+   * - CFR, two stages and the clipper (``2 * DR_LAT_CFR_STAGE + DR_LAT_CLIP``)
+     - 264
    * - Actuator (``DR_LAT_DPD``)
      - 24
    * - Output stage (``DR_LAT_TXOUT``)
@@ -193,7 +193,7 @@ Configuration registers are shadowed. Software writes the shadows, then sets
 ``CTRL.COMMIT_ARM``. The TDD timer predicts each frame boundary from the last
 strobe and the active frame length. The commit is decided once, in the cycle
 at which the timer's look-ahead count reaches the next frame boundary, which
-is ``DR_LAT_DUC_TO_DAC`` cycles before the predicted strobe:
+is 555 cycles before the predicted strobe (see the TDD section):
 
 * If the commit is armed and every pulse build of every path has finished,
   the commit is taken. From this cycle on the window table of the commit
@@ -207,8 +207,8 @@ is ``DR_LAT_DUC_TO_DAC`` cycles before the predicted strobe:
 
 A commit armed after the decision cycle of a frame waits for the next one.
 While the timer is unsynchronized (after reset, until the first strobe) an
-armed commit is applied whole in the cycle after the first strobe, and the
-windows of its table open from the following frame on.
+armed commit is applied whole in the second cycle after the first strobe,
+and the windows of its table open from the following frame on.
 
 The details of the timer, the strobe check and the pulse builds are in the
 TDD and CFR sections.

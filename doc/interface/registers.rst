@@ -12,7 +12,35 @@ writes the whole register. An address that maps to no register answers
 Access types: ``RW`` read-write, ``RO`` read-only (a write is ignored and
 answers ``OKAY``), ``W1C`` write one to clear, ``W1P`` write one to pulse
 (reads zero), ``RC`` read clears. Shadowed registers (``S`` in the tables)
-read back the shadow value and reach the logic only through a commit.
+read back the shadow value and reach the logic only through a commit. Every
+register resets to zero except ``ID`` and ``BUILD``. Bits not named in the
+tables read zero and ignore writes.
+
+Transfer timing
+---------------
+
+``awready`` and ``wready`` are high together, only when both ``awvalid`` and
+``wvalid`` are high, so the address and data of a write are always taken in
+the same cycle ``h``. The write takes effect at the end of cycle ``h + 1`` and
+``bvalid`` rises in ``h + 2``, unless the previous response is still waiting
+for ``bready`` or the write is held. A write that waits also holds back the
+next one, so writes take effect in the order they were accepted.
+
+A read accepted in cycle ``h`` samples its register in cycle ``h + 1`` (a
+read that clears takes effect at the end of that cycle) and ``rvalid`` rises
+in ``h + 2``. When ``rready`` is low the read waits, and the register is
+sampled in the cycle in which the read moves to the response.
+
+Writes to shadowed registers and to ``CTRL`` are held from the commit
+decision cycle until the commit has been applied (see the TDD section). A
+write through ``LUT_DATA``, ``STRUCT_WRITE`` or ``DPD_COMMIT`` is sent to
+the actuator in the cycle after its handshake, and its response waits until
+the actuator has answered.
+
+Number the rising clock edges at which ``rst_n`` is sampled high as 1, 2,
+3 and so on. The reset synchronizer releases the block after edge 2, and
+the ready signals are registered, so they are sampled low at edges 1 to 3
+and a transfer can be accepted from edge 4 on.
 
 Address map
 -----------
@@ -35,7 +63,9 @@ Address map
    * - ``0x18000`` to ``0x1FFFF``
      - Observation capture buffer, sample ``n`` at ``0x18000 + 4n``
 
-A path block of a path that the build does not have answers ``SLVERR``.
+A path block of a path that the build does not have answers ``SLVERR``. The
+adaptation engine and the capture buffers are not built yet, so their ranges
+answer ``SLVERR`` for now.
 
 Global registers
 ----------------
@@ -64,14 +94,14 @@ Global registers
    * - ``0x00C``
      - ``STATUS``
      - RO
-     - 0 commit armed, 1 commit taken and waiting for its strobe, 2 timer
-       synchronized, 3 epoch, 11:4 pulse builds busy per path
+     - 0 ``COMMIT_ARMED``, 1 ``COMMIT_TAKEN`` (taken and waiting for its
+       strobe), 2 ``SYNCHRONIZED``, 3 ``EPOCH``, 11:4 ``BUILD_BUSY`` per path
    * - ``0x010``
      - ``IRQ_STATUS``
      - W1C
      - 7:0 PA protection tripped per path, 8 commit applied, 9 commit
-       deferred, 10 window table late, 11 strobe mismatch, 16 and up
-       adaptation engine
+       deferred, 10 window table late, 11 strobe mismatch, 12 strobe
+       missing, 16 and up adaptation engine
    * - ``0x014``
      - ``IRQ_ENABLE``
      - RW
@@ -111,7 +141,7 @@ All fields are shadowed and in cycles of DAC time.
      - ``TDD_RAMP``
      - RW, S
      - 3:0 ``ramp_log2``, ramp length ``2^ramp_log2`` samples, 0 for none,
-       at most 8
+       values above 8 act as 8
    * - ``0x110 + 8w``
      - ``WIN_START[w]``
      - RW, S
@@ -139,11 +169,12 @@ Offsets are from the path base ``0x1000 + 0x1000 * p``.
      - RW, S
      - 0 DPD enable, 2:1 CFR stages (0 to 2), 4 NCO sync enable, 7:5 NCO
        sync source path
-   * - ``0x010 + 0x10c``
+   * - ``0x010 + 0x10 * c``
      - ``CAR_CFG[c]``
      - RW, S
-     - 0 enable, 2:1 rate (0 122.88, 1 61.44, 2 30.72 MS/s), 31:16 gain
-   * - ``0x014 + 0x10c``
+     - 0 enable, 2:1 rate (0 122.88, 1 61.44, 2 30.72 MS/s, 3 reserved),
+       31:16 gain
+   * - ``0x014 + 0x10 * c``
      - ``CAR_NCO[c]``
      - RW, S
      - 31:0 phase step per 737.28 MS/s sample
@@ -187,7 +218,7 @@ Offsets are from the path base ``0x1000 + 0x1000 * p``.
    * - ``0x094``
      - ``LUT_DATA``
      - W1P
-     - 15:0 I, 31:16 Q of the entry; a write sends one LUT write to the
+     - 15:0 I, 31:16 Q of the entry. A write sends one LUT write to the
        actuator and the bin in ``LUT_ADDR`` then increments
    * - ``0x098``
      - ``STRUCT_SAMPLE_DELAY``
@@ -200,12 +231,12 @@ Offsets are from the path base ``0x1000 + 0x1000 * p``.
    * - ``0x0A0``
      - ``STRUCT_WRITE``
      - W1P
-     - 7:0 branch enables, 8 bank; a write sends the structure with the two
+     - 7:0 branch enables, 8 bank. A write sends the structure with the two
        delay registers to the actuator
    * - ``0x0A4``
      - ``DPD_COMMIT``
      - W1P
-     - 0 bank, 1 at the next frame strobe; a write sends the commit
+     - 0 bank, 1 at the next frame strobe. A write sends the commit
    * - ``0x0A8``
      - ``DPD_REFUSED``
      - W1C
@@ -245,8 +276,36 @@ Offsets are from the path base ``0x1000 + 0x1000 * p``.
 
 A write through ``LUT_DATA``, ``STRUCT_WRITE`` or ``DPD_COMMIT`` that the
 actuator refuses answers ``SLVERR`` and sets the matching ``DPD_REFUSED``
-bit. Its write response waits until the actuator has answered.
+bit. Its write response waits until the actuator has answered. The bin in
+``LUT_ADDR`` increments after every ``LUT_DATA`` write, refused or not, and
+wraps from 127 to 0. A ``DPD_COMMIT`` with bit 1 set swaps the bank at a
+frame strobe as described in the DPD section.
 
 Counters are 32 bits and saturate at ``0xFFFFFFFF``. A read returns the
 count and clears it. An increment in the cycle of the clearing read is kept,
-so the counter reads one on the next read.
+so the counter reads one on the next read. A counter counts the cycles in
+which its event is high. An event flag raised by a unit in cycle ``t`` is
+counted at the end of cycle ``t + 1``, because the path registers it once.
+
+Simultaneous events
+-------------------
+
+These outcomes hold when two things meet in one cycle:
+
+* A write of one to an ``IRQ_STATUS``, ``EVENT_STATUS`` or ``DPD_REFUSED``
+  bit in the cycle in which its source sets it leaves the bit set.
+* When the commit is taken, a shadow write that would take effect in the
+  decision cycle or later is held and lands in the apply cycle, so it
+  belongs to the next commit. A shadow write that takes effect before the
+  decision cycle is part of the commit. A deferred commit holds nothing.
+* A ``COMMIT_ARM`` write that takes effect in the decision cycle misses
+  that decision. ``COMMIT_ARMED`` reads 1 from the next cycle, and the commit
+  is late as described in the TDD section.
+* While the timer is unsynchronized, the decision is taken in the cycle of
+  the strobe itself, so an arm must read 1 in the strobe cycle to be applied
+  at that strobe.
+* A ``METER_PEAK`` read clears the meter in the cycle in which it samples
+  it, so a peak on ``dac_data`` in that cycle is kept for the next read (see
+  the output stage section).
+* The protection bit of a path in ``IRQ_STATUS`` is set at the end of the
+  same cycle in which ``CNT_PROTECT`` counts the event.

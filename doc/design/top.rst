@@ -1,0 +1,223 @@
+Top level, registers and TDD timer
+==================================
+
+``dr_dfe`` is a thin shell. It synchronizes the reset, holds one register
+file (``dr_regs``), one TDD timer (``dr_tdd``) and one ``dr_path`` per
+transmit path, and routes the NCO phases between paths for NCO
+synchronization. Everything runs on ``clk``, and every block below the reset
+synchronizer is reset by its output.
+
+.. code-block:: text
+
+   AXI4-Lite --> dr_regs --> active config, commit, build_start --> dr_path[p]
+                  |  ^                                                 |
+                  |  +-- apply, take, events -- dr_tdd                 |
+                  +--- shadow table, COMMIT_ARM --^  |                 |
+                                                     | side[p]         |
+                                                     v                 |
+   carriers[p] --> dr_duc --> dr_cfr --> dr_dpd_act --> dr_txout --> DAC[p]
+                                                                       |
+   dr_regs <-- status, events, build_busy <----------------------------+
+
+Module ports
+------------
+
+The top-level ports are given in the interface specification, section
+"Top-level ports". The internal blocks are connected as follows.
+
+.. list-table:: ``dr_path`` ports
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Description
+   * - ``cfg``, ``commit``
+     - in
+     - Active ``dr_path_cfg_t`` and the commit pulse from ``dr_regs``, one
+       cycle ahead of the path's own copy
+   * - ``shadow_carriers``, ``build_start``
+     - in
+     - Shadow carrier settings and the build pulse, also re-registered
+   * - ``build_busy``
+     - out
+     - ``dr_cfr`` pulse build running, not registered
+   * - ``side``
+     - in
+     - Sideband from ``dr_tdd``, straight into ``dr_duc``
+   * - ``nco_phase``, ``nco_sync_phase``
+     - out, in
+     - NCO accumulators of this path, and those of the source path
+   * - ``capture_tap``
+     - out
+     - The actuator input pair, the reference for the capture buffer
+   * - ``req_*``, ``rsp_*``
+     - in, out
+     - Actuator request port, passed to ``dr_dpd_act``
+   * - ``underflow`` to ``protect_event``
+     - out
+     - Unit event flags, each delayed by one register
+   * - ``dpd_status``, ``protect``, ``pulse_valid``, ``meter_*``
+     - out
+     - Unit status, not delayed
+
+.. list-table:: ``dr_tdd`` ports
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Description
+   * - ``shadow_table``, ``shadow_path_enable``
+     - in
+     - The shadow window table and path enables from ``dr_regs``
+   * - ``commit_armed``, ``builds_busy``
+     - in
+     - ``COMMIT_ARM`` and the OR of every path's build activity
+   * - ``commit_take``
+     - out
+     - Combinational pulse in the decision cycle of a taken commit
+   * - ``commit_apply``
+     - out
+     - Pulse two cycles before the apply cycle, the load enable of the
+       active copies in ``dr_regs``
+   * - ``timer_sync``
+     - out
+     - ``STATUS.SYNCHRONIZED``
+   * - ``commit_deferred``, ``table_late``, ``strobe_mismatch``,
+       ``strobe_missing``
+     - out
+     - Event pulses
+   * - ``side``
+     - out
+     - One registered ``dr_side_t`` per path
+
+Commit timing
+-------------
+
+The commit is split between the two blocks. ``dr_tdd`` owns the timing. It
+takes the decision, loads its own copy of the window table in the decision
+cycle and counts down to the strobe. ``dr_regs`` owns the values. It freezes
+the shadows while a taken commit waits and copies them to the active set
+when ``commit_apply`` fires.
+
+Configuration fans out to eight paths, so every path re-registers its copy.
+We account for that register by firing ``commit_apply`` two cycles before the
+apply cycle ``X``: the active copy in ``dr_regs`` changes at ``X - 1`` and the
+path copy at ``X``. ``dr_regs`` also registers ``commit_apply`` into its
+``commit`` output, which the path re-registers into the ``dr_duc`` commit
+pulse, so the pulse and the new configuration arrive in the same cycle. The
+software-visible effects (``COMMIT_ARMED`` clearing, ``EPOCH``,
+``COMMIT_APPLIED``) are taken from the same ``commit`` signal, so they read
+new in cycle ``X`` as well.
+
+In the synchronized case the apply pulse comes from a countdown started at
+the decision, so it can fire one cycle before the strobe that it belongs to.
+In the unsynchronized case the decision is taken on the first strobe itself,
+and ``commit_apply`` fires in that cycle, which puts ``X`` two cycles after
+the strobe. We chose this over a combinational path from the strobe into
+the path copies.
+
+The hold on shadow writes is ``taken_q`` OR ``commit_take``. The
+combinational term matters because a write that would take effect in the
+decision cycle must not slip into the commit after the timer has already
+loaded the table. ``builds_busy`` must not depend on the write slot, or the
+hold would form a loop through ``commit_take``.
+
+Pulse builds
+------------
+
+``dr_regs`` raises ``build_start`` for every path when ``COMMIT_ARM`` goes
+from 0 to 1, and for one path when its ``CAR_CFG`` or ``CAR_NCO`` is written
+while the commit is armed. The pulse reaches ``dr_cfr`` two registers later,
+and its ``build_busy`` comes back combinationally. A path counts as busy
+from the ``build_start`` cycle and for three more cycles, which covers the
+round trip. So a build started just before a boundary always defers the
+commit.
+
+Register file
+-------------
+
+Both channels decode the address into a small ``reg_sel_t`` (register,
+path, index) when the address is accepted, so the read data mux and the
+write decode see registered select fields.
+
+A write is accepted into a one-entry slot when both ``awvalid`` and
+``wvalid`` are high, and executes in the next cycle. It completes when the
+response register is free. An actuator write stays in the slot through the
+request handshake and the response, which keeps the order of writes. The
+slot therefore gives one write per cycle for ordinary registers and one
+actuator request at a time.
+
+A read passes an address stage and a data stage. The data stage is where a
+read-to-clear takes effect, because that is the only place where the value
+is known to reach the master. The peak meter lives in ``dr_txout``, so its
+clear leaves ``dr_regs`` combinationally and skips the path register. A
+registered clear would arrive two cycles after the sample and drop the peaks
+of those two cycles.
+
+Counters are ``dr_regs_counter`` instances, ten per path. The counted events
+come out of registers in ``dr_path``.
+
+TDD timer
+---------
+
+The exact rules are in the interface specification, section "TDD timer".
+Here we explain how the RTL gets there.
+
+The timer has three parts:
+
+#. The count stage holds the look-ahead count ``c``, the period count ``q``,
+   the boundary and prediction flags (both registered one cycle ahead, so the
+   22-bit compares stay off the decision path) and the timer table.
+#. The far stage compares ``q`` with the eight window edges and registers the
+   raw flag, ANDed with each path's enable, into the tail of a 256-bit flag
+   line per path.
+#. The near end reads bit 0 of the line as the current flag and the whole
+   line as the future. A small state machine per path (idle, up, flat, down,
+   skip) produces the sideband. A rising edge is admitted only when the
+   first ``2H`` bits of the line are all ones, and the ramp-down starts
+   when bit ``H`` of the line turns to zero.
+
+The line costs 256 flops per path, but it lets the down ramp finish exactly
+at the window end and drops windows too short for two ramps without any
+length arithmetic. ``ramp_log2`` changes 256 cycles after the table switch,
+through a pending copy, so the near end always uses the ramp of the table
+that made the flag.
+
+The sideband epoch toggles ``EPOCH_LAG = 9`` cycles after the ``dr_duc``
+commit pulse, because that is the first DUC output that uses a new NCO step.
+If the DUC latency for a new step changes, this constant must follow.
+
+NCO synchronization
+-------------------
+
+Each path's ``nco_sync_phase`` is a register loaded from the ``nco_phase``
+of the path selected by that path's ``nco_sync_path``. The select comes from
+the ``dr_regs`` active copy, which is one cycle ahead of the path copy, so
+in the apply cycle the register already holds the new source's phase of the
+previous cycle. A source path that the build does not have gives zero.
+
+Not built yet
+-------------
+
+The adaptation loop is not part of this build. ``obs_select`` and
+``obs_select_valid`` are tied to zero, the observation inputs and the
+capture taps are unused, and the actuator request port of every path is
+driven by ``dr_regs`` alone. When the loop arrives, a request router per
+path will arbitrate between the loop and the register port. The adaptation
+and capture address ranges answer ``SLVERR``.
+
+Verification
+------------
+
+``dv/unit/regs`` runs ``dr_regs`` and ``dr_tdd`` together with a stand-in
+actuator and pulse builder. It checks the decode, shadow read-back,
+actuator writes and refusals, counters, interrupts and back-to-back
+transfers, and compares every sideband field of two paths over about 40,000
+cycles with a model of the TDD rules. The run covers a commit at the first
+strobe, a taken commit, a late arm, a deferral by a long build, a missing
+strobe and mismatched strobes. Ramp lengths 0, 1, 3 and 9 (used as 8), a
+window shorter than two ramps, windows spanning the period end, a period
+that does not divide the frame and a path enable change are included.
+Top-level behaviour is checked by the testbench in ``dv/tests``.

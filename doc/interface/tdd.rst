@@ -1,0 +1,221 @@
+TDD timer
+=========
+
+One timer serves every path. It locks to the frame strobe, predicts the next
+strobe from the active frame length and stamps each path's sideband at the
+DUC input, early enough that the flags reach the DAC together with their
+samples. This section defines every sideband field to the cycle, and the
+cycles in which a commit is decided and applied.
+
+Frame time
+----------
+
+The pair that appears on ``dac_data`` in the cycle of a frame strobe is at
+frame position 0, and the pair ``k`` cycles later is at position ``k``. All
+window times in the table are positions in cycles of this DAC time. With the
+sideband registered once inside ``dr_duc`` and 296 cycles from the DUC output
+to the DAC, the timer needs to know a pair's window state 297 cycles ahead.
+It works 554 cycles ahead. The extra 257 cycles are a 256-cycle view of the
+coming flags, which places the ramp-downs and drops windows that are too
+short, and one output register.
+
+.. list-table:: Timer constants
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``LOOKAHEAD``
+     - 554
+     - Timer cycle ``t`` makes the window flag of the pair on ``dac_data`` in
+       cycle ``t + 554``
+   * - Decision lead
+     - 555
+     - The commit decision is taken 555 cycles before the predicted strobe
+   * - ``FRAME_MIN``
+     - 1024
+     - Smallest frame length with which the timer synchronizes
+   * - Ramp limit
+     - 8
+     - ``ramp_log2`` values above 8 are used as 8
+
+Timer state
+-----------
+
+The timer holds a flag ``sync``, a flag ``live``, a look-ahead count ``c``,
+a period count ``q`` and its own copy of the window table and the path
+enables (the *timer table*). ``F``, ``P``, the windows and ``ramp_log2``
+below are fields of the timer table. After reset ``sync`` and ``live`` are
+low and the timer table is all zero.
+
+In every cycle ``t`` the timer moves to cycle ``t+1`` as follows.
+
+While ``sync`` is low, a cycle with ``frame_strobe`` high is a *first
+strobe*. It sets ``c = 555`` and ``q = 0``, clears ``live`` and sets ``sync``
+when ``F`` is at least ``FRAME_MIN``. If an armed commit is taken at this
+strobe (see below), the timer table is loaded first and its ``F`` decides.
+Without a first strobe nothing changes.
+
+While ``sync`` is high:
+
+* If ``c = F - 1``, then ``c`` and ``q`` become 0 and ``live`` is set. This
+  is the *boundary* cycle, in which the commit is decided.
+* Otherwise ``c`` counts up by one, and ``q`` counts up by one or becomes 0
+  when ``q = P - 1``. The pattern therefore restarts at every frame position
+  0, and when ``P`` does not divide ``F`` the last period of the frame is cut
+  short. With ``P = 0`` the pattern never repeats inside a frame.
+* The strobe is predicted in the cycle with ``c = 554``. A strobe in any
+  other cycle is a *mismatch*: it sets ``c = 555`` and ``q = 0`` and clears
+  ``live``, as a first strobe does. A predicted cycle without a strobe is a
+  *missing* strobe. The timer keeps counting on its prediction. A mismatch
+  in a boundary cycle sets the count as above, but the commit is still
+  decided in that cycle.
+* When a commit taken in a boundary cycle brings an ``F`` below
+  ``FRAME_MIN``, ``sync`` and ``live`` clear.
+
+Because ``live`` clears at a first strobe and at a mismatch, every window
+stays closed until the next frame position 0 after the timer has locked.
+
+Window flag
+-----------
+
+In timer cycle ``t`` the raw flag is high when ``sync`` and ``live`` are high
+and ``q`` lies inside one or more enabled windows. Window ``w`` contains
+``q`` when:
+
+* ``start < stop`` and ``start <= q < stop``, or
+* ``start > stop`` and ``q >= start`` or ``q < stop``. Such a window spans the
+  end of the period and continues at the start of the next one.
+
+A window with ``start = stop`` is empty. Overlapping windows merge into one.
+The flag of path ``p``, ``f(k)``, for the pair on ``dac_data`` in cycle
+``k = t + 554``, is the raw flag ANDed with path ``p``'s enable in the timer
+table.
+
+Sideband fields
+---------------
+
+The sideband of each pair is a function of the sequence ``f`` and of ``H``,
+the ramp length in cycles: ``H = 2^(ramp_log2 - 1)`` for ``ramp_log2`` from
+1 to 8, and ``H = 0`` for ``ramp_log2 = 0``. ``ramp_log2`` here is the value
+in the timer table of timer cycle ``k - 554``.
+
+A *rising edge* is a cycle ``k0`` with ``f(k0) = 1`` and ``f(k0 - 1) = 0``.
+Let ``k1`` be the first cycle after ``k0`` with ``f(k1) = 0``, so the run is
+``n = k1 - k0`` cycles long. The run becomes a window when ``n >= 2H``, that
+is when both ramps fit. A shorter run is dropped and leaves every field at
+its idle value. For a window, with ``H`` and ``ramp_log2`` taken at ``k0``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value at the DAC cycle ``k``
+   * - ``window``
+     - 1 for ``k0 <= k < k1``
+   * - ``window_seq``
+     - Toggles at ``k0`` and holds until the next window
+   * - ``ramp``
+     - ``DR_RAMP_UP`` for ``k0 <= k < k0 + H``, ``DR_RAMP_DOWN`` for
+       ``k1 - H <= k < k1``, otherwise ``DR_RAMP_NONE``
+   * - ``ramp_step``
+     - ``k - k0`` in the up ramp, ``k - (k1 - H)`` in the down ramp,
+       otherwise 0
+   * - ``ramp_log2``
+     - ``ramp_log2`` inside the window, 0 outside
+
+The idle values are ``window = 0``, ``ramp = DR_RAMP_NONE``,
+``ramp_step = 0`` and ``ramp_log2 = 0``. Before the first window after reset
+``window_seq`` is 0. ``epoch`` is given under the commit rules below.
+
+For example, with ``ramp_log2 = 3`` (``H = 4``), a window table entry from
+100 to 110 and a strobe in cycle ``S``, the run covers DAC cycles
+``S + 100`` to ``S + 109``. Cycles ``S + 100`` to ``S + 103`` carry the up
+ramp with steps 0 to 3, ``S + 104`` and ``S + 105`` no ramp, and
+``S + 106`` to ``S + 109`` the down ramp with steps 0 to 3. An entry from 100
+to 107 would give a run of 7 cycles, shorter than 8, and no window.
+
+A run that is cut by a frame boundary, a new table or a mismatch is handled
+by the same rules, because they only look at ``f``. A window that spans the
+end of the period runs on into the next period without an edge. A window
+open across a frame boundary with a table change keeps the ``H`` it started
+with.
+
+Commit decision and apply
+-------------------------
+
+The commit is decided once per frame, in the boundary cycle ``D`` (the cycle
+with ``c = F - 1``), which is 555 cycles before the predicted strobe
+``S = D + 555``. A commit is *armed* in cycle ``D`` when
+``STATUS.COMMIT_ARMED`` reads 1 in that cycle.
+
+* If it is armed and no pulse build of any path is busy, it is taken. The
+  shadow window table, period, frame length, ramp length and path enables
+  load into the timer table at the end of ``D``, so they make the flags from
+  frame position 0 of the frame that starts at ``S``. Shadow writes are held
+  from cycle ``D`` on.
+* If it is armed and a build is busy, it is deferred whole and
+  ``EVENT_STATUS.COMMIT_DEFERRED`` is set. It is decided again at the next
+  boundary.
+
+A build counts as busy from the cycle after the write that started it (the
+``COMMIT_ARM`` write or a carrier write while armed) until the path's
+``dr_cfr`` reports it finished, and for at least four cycles.
+
+A taken commit is applied in cycle ``X = S + 1``. In that cycle the active
+copy of every shadow register is in use in every path, ``dr_duc`` sees its
+``commit`` pulse, ``STATUS.COMMIT_ARMED`` and ``STATUS.COMMIT_TAKEN`` read 0,
+``STATUS.EPOCH`` has toggled and ``IRQ_STATUS.COMMIT_APPLIED`` is set. Held
+shadow writes take effect from ``X`` on. The apply cycle follows from the
+decision alone, so a missing or mismatched strobe does not move it.
+
+While ``sync`` is low, the decision is taken in the cycle of a first strobe
+``S0`` with the same rules, and a taken commit is applied in ``X = S0 + 2``.
+Its windows open from the following frame on, because ``live`` is low for
+the rest of the first frame.
+
+A commit that becomes armed while ``sync`` is high and ``c <= 554`` (between
+a boundary and the strobe it predicts) has missed that boundary. It waits
+for the next one, and ``EVENT_STATUS.TABLE_LATE`` is set.
+
+The sideband ``epoch`` of every path is 0 after reset and toggles once per
+applied commit. The first pair carrying the new value leaves ``dr_duc`` in
+cycle ``X + 9``, which is the first output cycle that uses the new NCO step
+(see the DUC section).
+
+Status and interrupts
+---------------------
+
+Each event sets its bit in ``EVENT_STATUS`` and in ``IRQ_STATUS`` at the end
+of the cycle named here, so the bits read 1 from the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+     - ``EVENT_STATUS``
+     - ``IRQ_STATUS``
+   * - Commit deferred
+     - ``D``, or a first strobe
+     - 0
+     - 9
+   * - Window table late
+     - The first cycle in which ``COMMIT_ARMED`` reads 1
+     - 1
+     - 10
+   * - Strobe mismatch
+     - The strobe cycle
+     - 2
+     - 11
+   * - Strobe missing
+     - The predicted cycle
+     - 3
+     - 12
+   * - Commit applied
+     - ``X - 1``
+     - none
+     - 8
+
+``STATUS.SYNCHRONIZED`` reads ``sync``.

@@ -1,0 +1,12 @@
+# dr_regs and dr_tdd together against the TDD section's rules
+REGS_DIR := dv/unit/regs
+REGS_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_pkg.sv rtl/regs/dr_regs_counter.sv rtl/regs/dr_regs.sv rtl/tdd/dr_tdd.sv
+
+TESTS += regs_tdd
+
+.PHONY: test-regs_tdd
+test-regs_tdd:
+	@mkdir -p $(BUILD)/regs_tdd
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_regs_tdd -Mdir $(BUILD)/regs_tdd/obj \
+	  -o tb_regs_tdd $(REGS_RTL) $(REGS_DIR)/tb_regs_tdd.sv
+	$(BUILD)/regs_tdd/obj/tb_regs_tdd $(VL_RUN_FLAGS)

@@ -1,0 +1,41 @@
+rtl/common/dr_pkg.sv
+rtl/common/dr_ram_pkg.sv
+rtl/common/dr_reset_sync.sv
+rtl/common/dr_delay.sv
+rtl/common/dr_fifo.sv
+rtl/common/dr_cmul3.sv
+rtl/common/dr_ram_1rw_macro.sv
+rtl/common/dr_ram_1r1w_macro.sv
+rtl/common/dr_ram_1rw.sv
+rtl/common/dr_ram_1r1w.sv
+rtl/common/dr_rsqrt_seed.sv
+rtl/common/dr_rsqrt.sv
+rtl/duc/dr_duc_tables_pkg.sv
+rtl/duc/dr_duc_pkg.sv
+rtl/duc/dr_duc_feed.sv
+rtl/duc/dr_duc_halfband.sv
+rtl/duc/dr_duc_x3.sv
+rtl/duc/dr_duc_nco.sv
+rtl/duc/dr_duc.sv
+rtl/cfr/dr_cfr_tables_pkg.sv
+rtl/cfr/dr_cfr_pkg.sv
+rtl/cfr/dr_cfr_det.sv
+rtl/cfr/dr_cfr_gen.sv
+rtl/cfr/dr_cfr_stage.sv
+rtl/cfr/dr_cfr_pulse.sv
+rtl/cfr/dr_clip.sv
+rtl/cfr/dr_cfr.sv
+rtl/dpd/dr_dpd_bin.sv
+rtl/dpd/dr_dpd_bank.sv
+rtl/dpd/dr_dpd_branch.sv
+rtl/dpd/dr_dpd_act.sv
+rtl/txout/dr_txout_ramp.sv
+rtl/txout/dr_txout_protect.sv
+rtl/txout/dr_txout_meter.sv
+rtl/txout/dr_txout.sv
+rtl/regs/dr_regs_pkg.sv
+rtl/regs/dr_regs_counter.sv
+rtl/regs/dr_regs.sv
+rtl/tdd/dr_tdd.sv
+rtl/top/dr_path.sv
+rtl/top/dr_dfe.sv

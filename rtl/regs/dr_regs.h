@@ -1,0 +1,155 @@
+/* Darter-DFE register map */
+#ifndef DR_REGS_H
+#define DR_REGS_H
+
+/* Global control and status */
+#define DR_ID                        0x00000u
+#define DR_ID_VALUE                  0x44524645u
+#define DR_BUILD                     0x00004u
+#define DR_BUILD_PATHS_SHIFT         0
+#define DR_BUILD_PATHS_MASK          0x0000000Fu
+#define DR_BUILD_CARRIERS_SHIFT      4
+#define DR_BUILD_CARRIERS_MASK       0x000000F0u
+#define DR_BUILD_GENERATORS_SHIFT    8
+#define DR_BUILD_GENERATORS_MASK     0x00000F00u
+#define DR_BUILD_BRANCHES_SHIFT      12
+#define DR_BUILD_BRANCHES_MASK       0x0000F000u
+
+#define DR_CTRL                      0x00008u
+#define DR_CTRL_COMMIT_ARM           0x00000001u
+
+#define DR_STATUS                    0x0000Cu
+#define DR_STATUS_COMMIT_ARMED       0x00000001u
+#define DR_STATUS_COMMIT_TAKEN       0x00000002u
+#define DR_STATUS_SYNCHRONIZED       0x00000004u
+#define DR_STATUS_EPOCH              0x00000008u
+#define DR_STATUS_BUILD_BUSY_SHIFT   4
+#define DR_STATUS_BUILD_BUSY_MASK    0x00000FF0u
+
+#define DR_IRQ_STATUS                0x00010u
+#define DR_IRQ_ENABLE                0x00014u
+#define DR_IRQ_PROTECT_SHIFT         0
+#define DR_IRQ_PROTECT_MASK          0x000000FFu
+#define DR_IRQ_COMMIT_APPLIED        0x00000100u
+#define DR_IRQ_COMMIT_DEFERRED       0x00000200u
+#define DR_IRQ_TABLE_LATE            0x00000400u
+#define DR_IRQ_STROBE_MISMATCH       0x00000800u
+#define DR_IRQ_STROBE_MISSING        0x00001000u
+#define DR_IRQ_ADAPT_SHIFT           16
+
+#define DR_EVENT_STATUS              0x00018u
+#define DR_EVENT_COMMIT_DEFERRED     0x00000001u
+#define DR_EVENT_TABLE_LATE          0x00000002u
+#define DR_EVENT_STROBE_MISMATCH     0x00000004u
+#define DR_EVENT_STROBE_MISSING      0x00000008u
+
+#define DR_PATH_ENABLE               0x0001Cu
+#define DR_PATH_ENABLE_MASK          0x000000FFu
+
+/* TDD window table, all shadowed, times in cycles of DAC time */
+#define DR_TDD_FRAME_LENGTH          0x00100u
+#define DR_TDD_PERIOD                0x00104u
+#define DR_TDD_TIME_MASK             0x003FFFFFu
+#define DR_TDD_RAMP                  0x00108u
+#define DR_TDD_RAMP_LOG2_MASK        0x0000000Fu
+#define DR_WIN_START(w)              (0x00110u + 8u * (w))
+#define DR_WIN_STOP(w)               (0x00114u + 8u * (w))
+#define DR_WIN_START_ENABLE          0x80000000u
+#define DR_WINDOWS                   4
+
+/* Path blocks */
+#define DR_PATH_BASE(p)              (0x01000u + 0x1000u * (p))
+
+#define DR_PATH_CTRL                 0x000u
+#define DR_PATH_CTRL_DPD_ENABLE      0x00000001u
+#define DR_PATH_CTRL_CFR_STAGES_SHIFT 1
+#define DR_PATH_CTRL_CFR_STAGES_MASK 0x00000006u
+#define DR_PATH_CTRL_NCO_SYNC_ENABLE 0x00000010u
+#define DR_PATH_CTRL_NCO_SYNC_PATH_SHIFT 5
+#define DR_PATH_CTRL_NCO_SYNC_PATH_MASK 0x000000E0u
+
+#define DR_CAR_CFG(c)                (0x010u + 0x10u * (c))
+#define DR_CAR_CFG_ENABLE            0x00000001u
+#define DR_CAR_CFG_RATE_SHIFT        1
+#define DR_CAR_CFG_RATE_MASK         0x00000006u
+#define DR_CAR_CFG_RATE_122M88       0u
+#define DR_CAR_CFG_RATE_61M44        1u
+#define DR_CAR_CFG_RATE_30M72        2u
+#define DR_CAR_CFG_GAIN_SHIFT        16
+#define DR_CAR_CFG_GAIN_MASK         0xFFFF0000u
+#define DR_CAR_NCO(c)                (0x014u + 0x10u * (c))
+
+#define DR_CFR_CFG(s)                (0x050u + 4u * (s))
+#define DR_CFR_CFG_THRESHOLD_SHIFT   0
+#define DR_CFR_CFG_THRESHOLD_MASK    0x0000FFFFu
+#define DR_CFR_CFG_HALF_WINDOW_SHIFT 16
+#define DR_CFR_CFG_HALF_WINDOW_MASK  0x003F0000u
+#define DR_CLIP_CFG                  0x058u
+#define DR_CLIP_CFG_THRESHOLD_MASK   0x0000FFFFu
+
+#define DR_TX_GAIN                   0x060u
+#define DR_TX_GAIN_GAIN_SHIFT        0
+#define DR_TX_GAIN_GAIN_MASK         0x0000FFFFu
+#define DR_TX_GAIN_BACKOFF_SHIFT     16
+#define DR_TX_GAIN_BACKOFF_MASK      0xFFFF0000u
+#define DR_PROTECT_THRESHOLD         0x064u
+#define DR_METER_CFG                 0x068u
+#define DR_METER_CFG_LOG2_MASK       0x0000000Fu
+
+#define DR_PATH_STATUS               0x080u
+#define DR_PATH_STATUS_ACTIVE_BANK   0x00000001u
+#define DR_PATH_STATUS_BANK_VALID_SHIFT 1
+#define DR_PATH_STATUS_BANK_VALID_MASK 0x00000006u
+#define DR_PATH_STATUS_BANK_PENDING_SHIFT 3
+#define DR_PATH_STATUS_BANK_PENDING_MASK 0x00000018u
+#define DR_PATH_STATUS_PROTECT       0x00000020u
+#define DR_PATH_STATUS_PULSE_VALID_SHIFT 6
+#define DR_PATH_STATUS_PULSE_VALID_MASK 0x000000C0u
+
+#define DR_PATH_CMD                  0x084u
+#define DR_PATH_CMD_PROTECT_CLEAR    0x00000001u
+
+#define DR_LUT_ADDR                  0x090u
+#define DR_LUT_ADDR_BIN_SHIFT        0
+#define DR_LUT_ADDR_BIN_MASK         0x0000007Fu
+#define DR_LUT_ADDR_BRANCH_SHIFT     8
+#define DR_LUT_ADDR_BRANCH_MASK      0x00000700u
+#define DR_LUT_ADDR_BANK             0x00001000u
+#define DR_LUT_DATA                  0x094u
+#define DR_LUT_DATA_I_MASK           0x0000FFFFu
+#define DR_LUT_DATA_Q_SHIFT          16
+#define DR_LUT_DATA_Q_MASK           0xFFFF0000u
+
+#define DR_STRUCT_SAMPLE_DELAY       0x098u
+#define DR_STRUCT_BIN_DELAY          0x09Cu
+#define DR_STRUCT_DELAY_SHIFT(k)     (4u * (k))
+#define DR_STRUCT_DELAY_MASK(k)      (0xFu << (4u * (k)))
+#define DR_STRUCT_WRITE              0x0A0u
+#define DR_STRUCT_WRITE_ENABLE_MASK  0x000000FFu
+#define DR_STRUCT_WRITE_BANK         0x00000100u
+
+#define DR_DPD_COMMIT                0x0A4u
+#define DR_DPD_COMMIT_BANK           0x00000001u
+#define DR_DPD_COMMIT_AT_STROBE      0x00000002u
+#define DR_DPD_REFUSED               0x0A8u
+#define DR_DPD_REFUSED_LUT           0x00000001u
+#define DR_DPD_REFUSED_STRUCT        0x00000002u
+#define DR_DPD_REFUSED_COMMIT        0x00000004u
+
+/* Counters, read clears */
+#define DR_CNT_UNDERFLOW(c)          (0x100u + 4u * (c))
+#define DR_CNT_COMBINER_SAT          0x110u
+#define DR_CNT_CFR_DROPPED(s)        (0x114u + 4u * (s))
+#define DR_CNT_DPD_SAT               0x11Cu
+#define DR_CNT_TX_SAT                0x120u
+#define DR_CNT_PROTECT               0x124u
+
+#define DR_METER_AVG                 0x140u
+#define DR_METER_PEAK                0x144u
+
+/* Adaptation engine and capture buffers */
+#define DR_ADAPT_BASE                0x09000u
+#define DR_CAP_REF_BASE              0x10000u
+#define DR_CAP_OBS_BASE              0x18000u
+
+#endif

@@ -1,0 +1,693 @@
+// AXI4-Lite register file with shadow commit, interrupts and counters.
+// Writes pass through a one-entry slot that executes in the cycle after the
+// handshake, and reads through a two-stage pipeline, so either channel takes a
+// new transfer every cycle while its responses are taken. The TDD timer decides
+// and times the commit. This block freezes the shadows while a taken commit
+// waits and copies them to the active set on the timer's apply pulse.
+module dr_regs
+  import dr_pkg::*;
+  import dr_regs_pkg::*;
+#(
+    parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
+    parameter type req_t = dr_dpd_req_t,
+    parameter type rsp_t = dr_dpd_rsp_t,
+    localparam int unsigned AXIL_DATA_W = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register port
+    input  logic                     s_axil_awvalid,
+    output logic                     s_axil_awready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                     s_axil_wvalid,
+    output logic                     s_axil_wready,
+    input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    output logic                     s_axil_bvalid,
+    input  logic                     s_axil_bready,
+    output logic [              1:0] s_axil_bresp,
+    input  logic                     s_axil_arvalid,
+    output logic                     s_axil_arready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    output logic                     s_axil_rvalid,
+    input  logic                     s_axil_rready,
+    output logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [              1:0] s_axil_rresp,
+
+    output logic irq,
+
+    // Configuration
+    output dr_path_cfg_t [CFG.paths-1:0] path_cfg,
+    output dr_duc_cfg_t  [CFG.paths-1:0] shadow_carriers,
+    output logic                         commit,
+    output logic         [CFG.paths-1:0] build_start,
+    input  logic         [CFG.paths-1:0] build_busy,
+
+    // TDD timer
+    output dr_tdd_cfg_t                 shadow_table,
+    output logic        [CFG.paths-1:0] shadow_path_enable,
+    output logic                        commit_armed,
+    output logic                        builds_busy,
+    input  logic                        commit_take,
+    input  logic                        commit_apply,
+    input  logic                        timer_sync,
+    input  logic                        commit_deferred,
+    input  logic                        table_late,
+    input  logic                        strobe_mismatch,
+    input  logic                        strobe_missing,
+
+    // Actuator requests
+    output logic [CFG.paths-1:0] dpd_req_valid,
+    input  logic [CFG.paths-1:0] dpd_req_ready,
+    output req_t                 dpd_req,
+    input  logic [CFG.paths-1:0] dpd_rsp_valid,
+    input  rsp_t [CFG.paths-1:0] dpd_rsp,
+
+    // Path status and events
+    input  dr_dpd_status_t [CFG.paths-1:0]                    dpd_status,
+    input  logic           [CFG.paths-1:0]                    protect,
+    input  logic           [CFG.paths-1:0][DR_CFR_STAGES-1:0] pulse_valid,
+    input  logic           [CFG.paths-1:0][ CFG.carriers-1:0] underflow,
+    input  logic           [CFG.paths-1:0]                    combiner_sat,
+    input  logic           [CFG.paths-1:0][DR_CFR_STAGES-1:0] cfr_dropped,
+    input  logic           [CFG.paths-1:0]                    dpd_sat,
+    input  logic           [CFG.paths-1:0]                    tx_sat,
+    input  logic           [CFG.paths-1:0]                    protect_event,
+    input  logic           [CFG.paths-1:0][   DR_POWER_W-1:0] meter_avg,
+    input  logic           [CFG.paths-1:0][   DR_POWER_W-1:0] meter_peak,
+    output logic           [CFG.paths-1:0]                    protect_clear,
+    output logic           [CFG.paths-1:0]                    meter_peak_clear
+);
+
+  localparam logic [31:0] ID_VALUE = 32'h4452_4645;
+  localparam int unsigned COUNTERS = 10;
+  localparam int unsigned COUNT_COMBINER = 4;
+  localparam int unsigned COUNT_DROPPED = 5;
+  localparam int unsigned COUNT_DPD_SAT = 7;
+  localparam int unsigned COUNT_TX_SAT = 8;
+  localparam int unsigned COUNT_PROTECT = 9;
+  localparam int unsigned IRQ_COMMIT_APPLIED = 8;
+  localparam int unsigned IRQ_COMMIT_DEFERRED = 9;
+  localparam int unsigned IRQ_TABLE_LATE = 10;
+  localparam int unsigned IRQ_STROBE_MISMATCH = 11;
+  localparam int unsigned IRQ_STROBE_MISSING = 12;
+  localparam int unsigned IRQ_W = 13;
+  localparam int unsigned EVENT_W = 4;
+  localparam int unsigned BUILD_START_DELAY = 3;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  typedef enum logic [1:0] {
+    ACT_ISSUE,
+    ACT_WAIT,
+    ACT_DONE
+  } act_state_e;
+
+  // Port enable after reset
+  logic port_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_live <= 1'b0;
+    end else begin
+      port_live <= 1'b1;
+    end
+  end
+
+  // Register state
+  dr_path_cfg_t [CFG.paths-1:0] shadow_q;
+  dr_path_cfg_t [CFG.paths-1:0] active_q;
+  dr_tdd_cfg_t table_q;
+  logic [CFG.paths-1:0] enable_q;
+  logic arm_q;
+  logic taken_q;
+  logic epoch_q;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_enable_q;
+  logic [EVENT_W-1:0] event_status_q;
+  logic [CFG.paths-1:0][DR_BIN_W-1:0] lut_bin_q;
+  logic [CFG.paths-1:0][DR_BRANCH_W-1:0] lut_branch_q;
+  logic [CFG.paths-1:0] lut_bank_q;
+  logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] sample_delay_q;
+  logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] bin_delay_q;
+  logic [CFG.paths-1:0][2:0] refused_q;
+  logic [CFG.paths-1:0][COUNTERS-1:0][31:0] counts;
+
+  logic hold;
+
+  // Taken commits freeze the shadows from the decision cycle on
+  assign hold = taken_q || commit_take;
+
+  // Write slot
+  logic slot_valid;
+  reg_sel_t slot_sel;
+  logic [AXIL_DATA_W-1:0] slot_data;
+  act_state_e act_state;
+  logic act_refused;
+  logic slot_ready;
+  logic slot_fire;
+  logic b_free;
+  logic write_accept;
+  logic write_shadow;
+  logic [1:0] slot_resp;
+
+  assign b_free = !s_axil_bvalid || s_axil_bready;
+
+  always_comb begin
+    slot_ready = 1'b1;
+    slot_resp  = RESP_OKAY;
+    if (slot_sel.id == REG_NONE) begin
+      slot_resp = RESP_SLVERR;
+    end else if (is_actuator(slot_sel.id)) begin
+      slot_ready = act_state == ACT_DONE;
+      slot_resp  = act_refused ? RESP_SLVERR : RESP_OKAY;
+    end else if (is_shadow(slot_sel.id)) begin
+      slot_ready = !hold;
+    end
+  end
+
+  assign slot_fire = slot_valid && slot_ready && b_free;
+  assign write_accept = s_axil_awvalid && s_axil_wvalid && s_axil_awready;
+  assign s_axil_awready = port_live && (!slot_valid || slot_fire) && s_axil_wvalid;
+  assign s_axil_wready = port_live && (!slot_valid || slot_fire) && s_axil_awvalid;
+  assign write_shadow = slot_fire && is_shadow(slot_sel.id);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= 1'b0;
+      slot_sel   <= '0;
+      slot_data  <= '0;
+    end else if (write_accept) begin
+      slot_valid <= 1'b1;
+      slot_sel   <= decode(s_axil_awaddr, 4'(CFG.paths));
+      slot_data  <= s_axil_wdata;
+    end else if (slot_fire) begin
+      slot_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_bvalid <= 1'b0;
+      s_axil_bresp  <= RESP_OKAY;
+    end else if (slot_fire) begin
+      s_axil_bvalid <= 1'b1;
+      s_axil_bresp  <= slot_resp;
+    end else if (s_axil_bready) begin
+      s_axil_bvalid <= 1'b0;
+    end
+  end
+
+  // Actuator request of the slot
+  logic act_slot;
+  logic act_handshake;
+  logic act_response;
+
+  assign act_slot = slot_valid && is_actuator(slot_sel.id);
+  assign act_handshake = act_state == ACT_ISSUE && act_slot && dpd_req_ready[slot_sel.path];
+  assign act_response = act_slot && act_state != ACT_DONE && dpd_rsp_valid[slot_sel.path];
+
+  always_comb begin
+    dpd_req_valid = '0;
+    if (act_slot && act_state == ACT_ISSUE) begin
+      dpd_req_valid[slot_sel.path] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    dpd_req = '0;
+    dpd_req.bank = lut_bank_q[slot_sel.path];
+    dpd_req.branch = lut_branch_q[slot_sel.path];
+    dpd_req.bin = lut_bin_q[slot_sel.path];
+    dpd_req.value = slot_data;
+    unique case (slot_sel.id)
+      REG_STRUCT_WRITE: begin
+        dpd_req.op = DR_DPD_OP_STRUCT;
+        dpd_req.bank = slot_data[8];
+        dpd_req.structure.enable = slot_data[DR_MAX_BRANCHES-1:0];
+        dpd_req.structure.sample_delay = sample_delay_q[slot_sel.path];
+        dpd_req.structure.bin_delay = bin_delay_q[slot_sel.path];
+      end
+      REG_DPD_COMMIT: begin
+        dpd_req.op = DR_DPD_OP_COMMIT;
+        dpd_req.bank = slot_data[0];
+        dpd_req.at_strobe = slot_data[1];
+      end
+      default: dpd_req.op = DR_DPD_OP_LUT;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_state   <= ACT_ISSUE;
+      act_refused <= 1'b0;
+    end else if (slot_fire) begin
+      act_state   <= ACT_ISSUE;
+      act_refused <= 1'b0;
+    end else if (act_response && (act_state == ACT_WAIT || act_handshake)) begin
+      act_state   <= ACT_DONE;
+      act_refused <= dpd_rsp[slot_sel.path].refused;
+    end else if (act_handshake) begin
+      act_state <= ACT_WAIT;
+    end
+  end
+
+  // Commit sequencing
+  logic arm_write;
+  logic arm_rise;
+
+  assign arm_write = write_shadow && slot_sel.id == REG_CTRL && slot_data[0];
+  assign arm_rise  = arm_write && !arm_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_q   <= 1'b0;
+      taken_q <= 1'b0;
+      epoch_q <= 1'b0;
+      commit  <= 1'b0;
+    end else begin
+      commit <= commit_apply;
+      if (commit_take) begin
+        taken_q <= 1'b1;
+      end else if (commit) begin
+        taken_q <= 1'b0;
+      end
+      if (commit) begin
+        arm_q   <= 1'b0;
+        epoch_q <= !epoch_q;
+      end else if (arm_write) begin
+        arm_q <= 1'b1;
+      end
+    end
+  end
+
+  assign commit_armed = arm_q;
+
+  // Shadow registers
+  logic [1:0] slot_index;
+
+  assign slot_index = slot_sel.index[1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= '0;
+      table_q  <= '0;
+      enable_q <= '0;
+    end else if (write_shadow) begin
+      unique case (slot_sel.id)
+        REG_PATH_ENABLE: enable_q <= slot_data[CFG.paths-1:0];
+        REG_FRAME_LENGTH: table_q.frame_length <= slot_data[DR_TIME_W-1:0];
+        REG_PERIOD: table_q.period <= slot_data[DR_TIME_W-1:0];
+        REG_RAMP: table_q.ramp_log2 <= slot_data[3:0];
+        REG_WIN_START: begin
+          table_q.window[slot_index].enable <= slot_data[31];
+          table_q.window[slot_index].start  <= slot_data[DR_TIME_W-1:0];
+        end
+        REG_WIN_STOP: table_q.window[slot_index].stop <= slot_data[DR_TIME_W-1:0];
+        REG_PATH_CTRL: begin
+          shadow_q[slot_sel.path].dpd_enable <= slot_data[0];
+          shadow_q[slot_sel.path].cfr.stages <= slot_data[2:1];
+          shadow_q[slot_sel.path].duc.nco_sync_enable <= slot_data[4];
+          shadow_q[slot_sel.path].duc.nco_sync_path <= slot_data[7:5];
+        end
+        REG_CAR_CFG: begin
+          shadow_q[slot_sel.path].duc.carrier[slot_index].enable <= slot_data[0];
+          shadow_q[slot_sel.path].duc.carrier[slot_index].rate   <= dr_rate_e'(slot_data[2:1]);
+          shadow_q[slot_sel.path].duc.carrier[slot_index].gain   <= slot_data[31:16];
+        end
+        REG_CAR_NCO: shadow_q[slot_sel.path].duc.carrier[slot_index].nco_step <= slot_data;
+        REG_CFR_CFG: begin
+          shadow_q[slot_sel.path].cfr.stage[slot_sel.index[0]].threshold   <= slot_data[15:0];
+          shadow_q[slot_sel.path].cfr.stage[slot_sel.index[0]].half_window <= slot_data[21:16];
+        end
+        REG_CLIP_CFG: shadow_q[slot_sel.path].cfr.clip_threshold <= slot_data[15:0];
+        REG_TX_GAIN: begin
+          shadow_q[slot_sel.path].txout.gain <= slot_data[15:0];
+          shadow_q[slot_sel.path].txout.backoff_gain <= slot_data[31:16];
+        end
+        REG_PROTECT_THRESHOLD: shadow_q[slot_sel.path].txout.protect_threshold <= slot_data;
+        REG_METER_CFG: shadow_q[slot_sel.path].txout.meter_log2 <= slot_data[3:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Active set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+    end else if (commit_apply) begin
+      for (int p = 0; p < CFG.paths; p++) begin
+        active_q[p] <= shadow_q[p];
+        active_q[p].enable <= enable_q[p];
+      end
+    end
+  end
+
+  assign path_cfg = active_q;
+  assign shadow_table = table_q;
+  assign shadow_path_enable = enable_q;
+
+  always_comb begin
+    for (int p = 0; p < CFG.paths; p++) begin
+      shadow_carriers[p] = shadow_q[p].duc;
+    end
+  end
+
+  // Pulse builds
+  logic [CFG.paths-1:0] carrier_write;
+  logic [CFG.paths-1:0][BUILD_START_DELAY-1:0] start_recent;
+
+  always_comb begin
+    carrier_write = '0;
+    if (write_shadow && (slot_sel.id == REG_CAR_CFG || slot_sel.id == REG_CAR_NCO)) begin
+      carrier_write[slot_sel.path] = 1'b1;
+    end
+  end
+
+  // A start is counted as busy until the path's own busy flag has had time
+  // to come back, so a build started just before the decision cycle defers it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_start  <= '0;
+      start_recent <= '0;
+    end else begin
+      for (int p = 0; p < CFG.paths; p++) begin
+        build_start[p]  <= arm_rise || (arm_q && carrier_write[p]);
+        start_recent[p] <= {start_recent[p][BUILD_START_DELAY-2:0], build_start[p]};
+      end
+    end
+  end
+
+  logic [CFG.paths-1:0] busy_paths;
+
+  always_comb begin
+    for (int p = 0; p < CFG.paths; p++) begin
+      busy_paths[p] = build_busy[p] || build_start[p] || |start_recent[p];
+    end
+  end
+
+  assign builds_busy = |busy_paths;
+
+  // Interrupt and event status
+  logic [  IRQ_W-1:0] irq_set;
+  logic [  IRQ_W-1:0] irq_clear;
+  logic [EVENT_W-1:0] event_set;
+  logic [EVENT_W-1:0] event_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[CFG.paths-1:0] = protect_event;
+    irq_set[IRQ_COMMIT_APPLIED] = commit;
+    irq_set[IRQ_COMMIT_DEFERRED] = commit_deferred;
+    irq_set[IRQ_TABLE_LATE] = table_late;
+    irq_set[IRQ_STROBE_MISMATCH] = strobe_mismatch;
+    irq_set[IRQ_STROBE_MISSING] = strobe_missing;
+    event_set = {strobe_missing, strobe_mismatch, table_late, commit_deferred};
+    irq_clear = '0;
+    event_clear = '0;
+    if (slot_fire && slot_sel.id == REG_IRQ_STATUS) begin
+      irq_clear = slot_data[IRQ_W-1:0];
+    end
+    if (slot_fire && slot_sel.id == REG_EVENT_STATUS) begin
+      event_clear = slot_data[EVENT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      event_status_q <= '0;
+      irq <= 1'b0;
+    end else begin
+      irq_status_q   <= (irq_status_q & ~irq_clear) | irq_set;
+      event_status_q <= (event_status_q & ~event_clear) | event_set;
+      if (slot_fire && slot_sel.id == REG_IRQ_ENABLE) begin
+        irq_enable_q <= slot_data[IRQ_W-1:0];
+      end
+      irq <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // Path command and actuator registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      protect_clear <= '0;
+      lut_bin_q <= '0;
+      lut_branch_q <= '0;
+      lut_bank_q <= '0;
+      sample_delay_q <= '0;
+      bin_delay_q <= '0;
+      refused_q <= '0;
+    end else begin
+      protect_clear <= '0;
+      if (slot_fire) begin
+        unique case (slot_sel.id)
+          REG_PATH_CMD: protect_clear[slot_sel.path] <= slot_data[0];
+          REG_LUT_ADDR: begin
+            lut_bin_q[slot_sel.path] <= slot_data[DR_BIN_W-1:0];
+            lut_branch_q[slot_sel.path] <= slot_data[10:8];
+            lut_bank_q[slot_sel.path] <= slot_data[12];
+          end
+          REG_LUT_DATA: lut_bin_q[slot_sel.path] <= lut_bin_q[slot_sel.path] + 1'b1;
+          REG_STRUCT_SAMPLE_DELAY: sample_delay_q[slot_sel.path] <= slot_data;
+          REG_STRUCT_BIN_DELAY: bin_delay_q[slot_sel.path] <= slot_data;
+          REG_DPD_REFUSED: refused_q[slot_sel.path] <= refused_q[slot_sel.path] & ~slot_data[2:0];
+          default: ;
+        endcase
+      end
+      // A refusal sets its bit after the clear of the same cycle
+      if (act_response && dpd_rsp[slot_sel.path].refused) begin
+        unique case (slot_sel.id)
+          REG_LUT_DATA: refused_q[slot_sel.path][0] <= 1'b1;
+          REG_STRUCT_WRITE: refused_q[slot_sel.path][1] <= 1'b1;
+          default: refused_q[slot_sel.path][2] <= 1'b1;
+        endcase
+      end
+    end
+  end
+
+  // Read pipeline
+  logic read_valid;
+  reg_sel_t read_sel;
+  logic read_move;
+  logic read_free;
+  logic [AXIL_DATA_W-1:0] read_data;
+
+  assign read_move = read_valid && (!s_axil_rvalid || s_axil_rready);
+  assign read_free = !read_valid || read_move;
+  assign s_axil_arready = port_live && read_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      read_sel   <= '0;
+    end else if (s_axil_arvalid && s_axil_arready) begin
+      read_valid <= 1'b1;
+      read_sel   <= decode(s_axil_araddr, 4'(CFG.paths));
+    end else if (read_move) begin
+      read_valid <= 1'b0;
+    end
+  end
+
+  // Read data
+  dr_path_cfg_t read_shadow;
+  logic [DR_PATH_W-1:0] rp;
+  logic [1:0] rw;
+  logic [1:0] rc;
+
+  assign rp = read_sel.path;
+  assign rw = read_sel.index[1:0];
+  assign rc = read_sel.index[1:0];
+  assign read_shadow = shadow_q[rp];
+
+  always_comb begin
+    read_data = '0;
+    unique case (read_sel.id)
+      REG_ID: read_data = ID_VALUE;
+      REG_BUILD: begin
+        read_data[3:0]   = 4'(CFG.paths);
+        read_data[7:4]   = 4'(CFG.carriers);
+        read_data[11:8]  = 4'(CFG.generators);
+        read_data[15:12] = 4'(CFG.branches);
+      end
+      REG_CTRL: read_data[0] = arm_q;
+      REG_STATUS: begin
+        read_data[0] = arm_q;
+        read_data[1] = taken_q;
+        read_data[2] = timer_sync;
+        read_data[3] = epoch_q;
+        read_data[4+:CFG.paths] = busy_paths;
+      end
+      REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
+      REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
+      REG_EVENT_STATUS: read_data[EVENT_W-1:0] = event_status_q;
+      REG_PATH_ENABLE: read_data[CFG.paths-1:0] = enable_q;
+      REG_FRAME_LENGTH: read_data[DR_TIME_W-1:0] = table_q.frame_length;
+      REG_PERIOD: read_data[DR_TIME_W-1:0] = table_q.period;
+      REG_RAMP: read_data[3:0] = table_q.ramp_log2;
+      REG_WIN_START: begin
+        read_data[31] = table_q.window[rw].enable;
+        read_data[DR_TIME_W-1:0] = table_q.window[rw].start;
+      end
+      REG_WIN_STOP: read_data[DR_TIME_W-1:0] = table_q.window[rw].stop;
+      REG_PATH_CTRL: begin
+        read_data[0]   = read_shadow.dpd_enable;
+        read_data[2:1] = read_shadow.cfr.stages;
+        read_data[4]   = read_shadow.duc.nco_sync_enable;
+        read_data[7:5] = read_shadow.duc.nco_sync_path;
+      end
+      REG_CAR_CFG: begin
+        read_data[0] = read_shadow.duc.carrier[rc].enable;
+        read_data[2:1] = read_shadow.duc.carrier[rc].rate;
+        read_data[31:16] = read_shadow.duc.carrier[rc].gain;
+      end
+      REG_CAR_NCO: read_data = read_shadow.duc.carrier[rc].nco_step;
+      REG_CFR_CFG: begin
+        read_data[15:0]  = read_shadow.cfr.stage[read_sel.index[0]].threshold;
+        read_data[21:16] = read_shadow.cfr.stage[read_sel.index[0]].half_window;
+      end
+      REG_CLIP_CFG: read_data[15:0] = read_shadow.cfr.clip_threshold;
+      REG_TX_GAIN: begin
+        read_data[15:0]  = read_shadow.txout.gain;
+        read_data[31:16] = read_shadow.txout.backoff_gain;
+      end
+      REG_PROTECT_THRESHOLD: read_data = read_shadow.txout.protect_threshold;
+      REG_METER_CFG: read_data[3:0] = read_shadow.txout.meter_log2;
+      REG_PATH_STATUS: begin
+        read_data[0]   = dpd_status[rp].active_bank;
+        read_data[2:1] = dpd_status[rp].bank_valid;
+        read_data[4:3] = dpd_status[rp].bank_pending;
+        read_data[5]   = protect[rp];
+        read_data[7:6] = pulse_valid[rp];
+      end
+      REG_LUT_ADDR: begin
+        read_data[DR_BIN_W-1:0] = lut_bin_q[rp];
+        read_data[10:8] = lut_branch_q[rp];
+        read_data[12] = lut_bank_q[rp];
+      end
+      REG_STRUCT_SAMPLE_DELAY: read_data = sample_delay_q[rp];
+      REG_STRUCT_BIN_DELAY: read_data = bin_delay_q[rp];
+      REG_DPD_REFUSED: read_data[2:0] = refused_q[rp];
+      REG_COUNTER: read_data = counts[rp][read_sel.index];
+      REG_METER_AVG: read_data = meter_avg[rp];
+      REG_METER_PEAK: read_data = meter_peak[rp];
+      default: read_data = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_rvalid <= 1'b0;
+      s_axil_rdata  <= '0;
+      s_axil_rresp  <= RESP_OKAY;
+    end else if (read_move) begin
+      s_axil_rvalid <= 1'b1;
+      s_axil_rdata  <= read_data;
+      s_axil_rresp  <= (read_sel.id == REG_NONE) ? RESP_SLVERR : RESP_OKAY;
+    end else if (s_axil_rready) begin
+      s_axil_rvalid <= 1'b0;
+    end
+  end
+
+  // The peak meter clears in the cycle the read samples it, so a peak arriving
+  // in that cycle is kept for the next read.
+  always_comb begin
+    meter_peak_clear = '0;
+    if (read_move && read_sel.id == REG_METER_PEAK) begin
+      meter_peak_clear[rp] = 1'b1;
+    end
+  end
+
+  // Counters
+  for (genvar p = 0; p < CFG.paths; p++) begin : g_path_counters
+    logic [COUNTERS-1:0] events;
+    logic [COUNTERS-1:0] clears;
+
+    always_comb begin
+      events = '0;
+      events[CFG.carriers-1:0] = underflow[p];
+      events[COUNT_COMBINER] = combiner_sat[p];
+      events[COUNT_DROPPED+:DR_CFR_STAGES] = cfr_dropped[p];
+      events[COUNT_DPD_SAT] = dpd_sat[p];
+      events[COUNT_TX_SAT] = tx_sat[p];
+      events[COUNT_PROTECT] = protect_event[p];
+      clears = '0;
+      if (read_move && read_sel.id == REG_COUNTER && read_sel.path == DR_PATH_W'(p)) begin
+        clears[read_sel.index] = 1'b1;
+      end
+    end
+
+    for (genvar k = 0; k < COUNTERS; k++) begin : g_counter
+      dr_regs_counter #(
+          .WIDTH(32)
+      ) u_counter (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .increment(events[k]),
+          .clear    (clears[k]),
+          .count    (counts[p][k])
+      );
+    end
+  end
+
+  logic unused;
+  assign unused = ^{s_axil_wstrb, read_shadow.enable};
+
+`ifndef SYNTHESIS
+  // AXI4-Lite handshakes
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ));
+
+  a_aw_w_together :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready ||
+      !(s_axil_awvalid && s_axil_wvalid));
+
+  // One response per request
+  a_write_response :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_fire |-> slot_valid);
+
+  a_no_accept_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) write_accept |-> !slot_valid || slot_fire);
+
+  a_read_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) read_move |-> read_valid);
+
+  a_one_actuator_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dpd_req_valid));
+
+  a_actuator_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |dpd_rsp_valid |-> act_slot && act_state != ACT_DONE);
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |(dpd_req_valid & ~dpd_req_ready) |=> $stable(
+      dpd_req
+  ) && $stable(
+      dpd_req_valid
+  ));
+
+  a_hold_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !write_shadow);
+`endif
+
+endmodule

@@ -1,0 +1,263 @@
+// Darter-DFE top level
+module dr_dfe
+  import dr_pkg::*;
+#(
+    parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
+    localparam int unsigned AXIL_ADDR_W = 18,
+    localparam int unsigned AXIL_DATA_W = 32,
+    localparam int unsigned AXIS_DATA_W = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic frame_strobe,
+
+    // Register port
+    input  logic                     s_axil_awvalid,
+    output logic                     s_axil_awready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                     s_axil_wvalid,
+    output logic                     s_axil_wready,
+    input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    output logic                     s_axil_bvalid,
+    input  logic                     s_axil_bready,
+    output logic [              1:0] s_axil_bresp,
+    input  logic                     s_axil_arvalid,
+    output logic                     s_axil_arready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    output logic                     s_axil_rvalid,
+    input  logic                     s_axil_rready,
+    output logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [              1:0] s_axil_rresp,
+
+    output logic irq,
+
+    // Carrier streams
+    input  logic [CFG.paths-1:0][CFG.carriers-1:0]                  s_axis_car_tvalid,
+    output logic [CFG.paths-1:0][CFG.carriers-1:0]                  s_axis_car_tready,
+    input  logic [CFG.paths-1:0][CFG.carriers-1:0][AXIS_DATA_W-1:0] s_axis_car_tdata,
+
+    // DAC
+    output logic [CFG.paths-1:0][DR_LANES-1:0][AXIS_DATA_W-1:0] dac_data,
+    output logic [CFG.paths-1:0]                                dac_valid,
+
+    // Observation receiver
+    output logic [DR_PATH_W-1:0]                  obs_select,
+    output logic                                  obs_select_valid,
+    input  logic [ DR_LANES-1:0][AXIS_DATA_W-1:0] obs_data,
+    input  logic                                  obs_valid,
+    input  logic                                  obs_overrange
+);
+
+  // Reset release
+  logic rst_sync_n;
+
+  dr_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_n_sync(rst_sync_n)
+  );
+
+  // Registers and commit
+  dr_path_cfg_t [CFG.paths-1:0] path_cfg;
+  dr_duc_cfg_t [CFG.paths-1:0] shadow_carriers;
+  logic commit;
+  logic [CFG.paths-1:0] build_start;
+  logic [CFG.paths-1:0] build_busy;
+  dr_tdd_cfg_t shadow_table;
+  logic [CFG.paths-1:0] shadow_path_enable;
+  logic commit_armed;
+  logic builds_busy;
+  logic commit_take;
+  logic commit_apply;
+  logic timer_sync;
+  logic commit_deferred;
+  logic table_late;
+  logic strobe_mismatch;
+  logic strobe_missing;
+
+  logic [CFG.paths-1:0] dpd_req_valid;
+  logic [CFG.paths-1:0] dpd_req_ready;
+  dr_dpd_req_t dpd_req;
+  logic [CFG.paths-1:0] dpd_rsp_valid;
+  dr_dpd_rsp_t [CFG.paths-1:0] dpd_rsp;
+
+  dr_dpd_status_t [CFG.paths-1:0] dpd_status;
+  logic [CFG.paths-1:0] protect;
+  logic [CFG.paths-1:0][DR_CFR_STAGES-1:0] pulse_valid;
+  logic [CFG.paths-1:0][CFG.carriers-1:0] underflow;
+  logic [CFG.paths-1:0] combiner_sat;
+  logic [CFG.paths-1:0][DR_CFR_STAGES-1:0] cfr_dropped;
+  logic [CFG.paths-1:0] dpd_sat;
+  logic [CFG.paths-1:0] tx_sat;
+  logic [CFG.paths-1:0] protect_event;
+  logic [CFG.paths-1:0][DR_POWER_W-1:0] meter_avg;
+  logic [CFG.paths-1:0][DR_POWER_W-1:0] meter_peak;
+  logic [CFG.paths-1:0] protect_clear;
+  logic [CFG.paths-1:0] meter_peak_clear;
+
+  dr_regs #(
+      .CFG  (CFG),
+      .req_t(dr_dpd_req_t),
+      .rsp_t(dr_dpd_rsp_t)
+  ) u_regs (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (s_axil_wstrb),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .irq               (irq),
+      .path_cfg          (path_cfg),
+      .shadow_carriers   (shadow_carriers),
+      .commit            (commit),
+      .build_start       (build_start),
+      .build_busy        (build_busy),
+      .shadow_table      (shadow_table),
+      .shadow_path_enable(shadow_path_enable),
+      .commit_armed      (commit_armed),
+      .builds_busy       (builds_busy),
+      .commit_take       (commit_take),
+      .commit_apply      (commit_apply),
+      .timer_sync        (timer_sync),
+      .commit_deferred   (commit_deferred),
+      .table_late        (table_late),
+      .strobe_mismatch   (strobe_mismatch),
+      .strobe_missing    (strobe_missing),
+      .dpd_req_valid     (dpd_req_valid),
+      .dpd_req_ready     (dpd_req_ready),
+      .dpd_req           (dpd_req),
+      .dpd_rsp_valid     (dpd_rsp_valid),
+      .dpd_rsp           (dpd_rsp),
+      .dpd_status        (dpd_status),
+      .protect           (protect),
+      .pulse_valid       (pulse_valid),
+      .underflow         (underflow),
+      .combiner_sat      (combiner_sat),
+      .cfr_dropped       (cfr_dropped),
+      .dpd_sat           (dpd_sat),
+      .tx_sat            (tx_sat),
+      .protect_event     (protect_event),
+      .meter_avg         (meter_avg),
+      .meter_peak        (meter_peak),
+      .protect_clear     (protect_clear),
+      .meter_peak_clear  (meter_peak_clear)
+  );
+
+  // TDD timer
+  dr_side_t [CFG.paths-1:0] side;
+
+  dr_tdd #(
+      .CFG(CFG)
+  ) u_tdd (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .frame_strobe      (frame_strobe),
+      .shadow_table      (shadow_table),
+      .shadow_path_enable(shadow_path_enable),
+      .commit_armed      (commit_armed),
+      .builds_busy       (builds_busy),
+      .commit_take       (commit_take),
+      .commit_apply      (commit_apply),
+      .timer_sync        (timer_sync),
+      .commit_deferred   (commit_deferred),
+      .table_late        (table_late),
+      .strobe_mismatch   (strobe_mismatch),
+      .strobe_missing    (strobe_missing),
+      .side              (side)
+  );
+
+  // NCO synchronization, one register behind the source path
+  logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] nco_phase;
+  logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] nco_sync_phase;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < CFG.paths; p++) begin
+      nco_sync_phase[p] <= '0;
+      for (int s = 0; s < CFG.paths; s++) begin
+        if (path_cfg[p].duc.nco_sync_path == DR_PATH_W'(s)) begin
+          nco_sync_phase[p] <= nco_phase[s];
+        end
+      end
+    end
+  end
+
+  // Transmit paths
+  dr_pair_t [CFG.paths-1:0] capture_tap;
+
+  for (genvar p = 0; p < CFG.paths; p++) begin : g_path
+    dr_path #(
+        .CFG  (CFG),
+        .req_t(dr_dpd_req_t),
+        .rsp_t(dr_dpd_rsp_t)
+    ) u_path (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .frame_strobe    (frame_strobe),
+        .cfg             (path_cfg[p]),
+        .commit          (commit),
+        .shadow_carriers (shadow_carriers[p]),
+        .build_start     (build_start[p]),
+        .build_busy      (build_busy[p]),
+        .side            (side[p]),
+        .nco_sync_phase  (nco_sync_phase[p]),
+        .nco_phase       (nco_phase[p]),
+        .s_axis_tvalid   (s_axis_car_tvalid[p]),
+        .s_axis_tready   (s_axis_car_tready[p]),
+        .s_axis_tdata    (s_axis_car_tdata[p]),
+        .dac_data        (dac_data[p]),
+        .dac_valid       (dac_valid[p]),
+        .capture_tap     (capture_tap[p]),
+        .req_valid       (dpd_req_valid[p]),
+        .req_ready       (dpd_req_ready[p]),
+        .req             (dpd_req),
+        .rsp_valid       (dpd_rsp_valid[p]),
+        .rsp             (dpd_rsp[p]),
+        .dpd_status      (dpd_status[p]),
+        .protect         (protect[p]),
+        .pulse_valid     (pulse_valid[p]),
+        .underflow       (underflow[p]),
+        .combiner_sat    (combiner_sat[p]),
+        .cfr_dropped     (cfr_dropped[p]),
+        .dpd_sat         (dpd_sat[p]),
+        .tx_sat          (tx_sat[p]),
+        .protect_event   (protect_event[p]),
+        .meter_avg       (meter_avg[p]),
+        .meter_peak      (meter_peak[p]),
+        .protect_clear   (protect_clear[p]),
+        .meter_peak_clear(meter_peak_clear[p])
+    );
+  end
+
+  // The adaptation loop drives the switch and reads the capture taps and the
+  // observation port. It is not part of this build, so the switch is parked.
+  assign obs_select = '0;
+  assign obs_select_valid = 1'b0;
+
+  logic unused;
+  assign unused = ^{capture_tap, obs_data, obs_valid, obs_overrange};
+
+`ifndef SYNTHESIS
+  // No port takes or answers a transfer while the block is in reset. The
+  // check starts one edge after rst_n is seen low, because the first edge
+  // after power-up may still show the random initial state.
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |=>
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+      !s_axil_rvalid && !irq && s_axis_car_tready == '0 && dac_valid == '0);
+`endif
+
+endmodule
