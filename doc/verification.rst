@@ -1,0 +1,230 @@
+============
+Verification
+============
+
+The top-level testbench drives one ``dr_dfe`` instance from plain
+SystemVerilog classes. ``tb_top`` owns the clock (2,712 ps, the nearest whole
+picoseconds to 368.64 MHz), the reset, one interface per port group and the
+instance, built with ``CFG.paths`` set by its ``PATHS`` parameter and every
+other field at the product value. A test is a class derived from
+``dr_test_base``, picked at run time with ``+TEST=<name>``. Every run starts
+from random initial state (``+verilator+rand+reset+2``) with assertions on and
+a fixed seed, and prints ``PASS`` or ``FAIL`` as its last verdict line.
+
+Expected values come from models written from the interface specification:
+the register model here, the transaction-level model of the transmit path in
+``dv/model`` and the NumPy scripts in ``dv/py``. None of them reads the RTL.
+
+Environment
+===========
+
+The classes live in the package ``dr_tb_pkg`` (``dv/tb/``). ``dr_env`` builds
+one of each and starts them before the test's ``startup`` task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Class
+     - Job
+   * - ``dr_axil_driver``
+     - AXI4-Lite master. ``write(addr, data, resp)`` and
+       ``read(addr, data, resp)`` block until the response. ``post_write``
+       and ``post_read`` queue a transfer and return its ``dr_axil_item``,
+       which ``wait_done`` waits for, so several transfers can be in flight.
+       ``max_valid_delay`` (cycles before a valid rises) and
+       ``ready_percent`` (chance of ``bready`` and ``rready`` per cycle) set
+       the stalls. With 0 and 100 the channels carry a transfer every cycle.
+       The item records the handshake edges of address, data and response.
+       A reset aborts every transfer in flight.
+   * - ``dr_carrier_source``
+     - One carrier stream (``env.sources[path][carrier]``). It plays
+       ``samples`` (32-bit words, I low) once or in a loop, sample ``k`` due
+       at ``start + (k - lead) * period`` plus a random offset inside its
+       period. ``rate_period(rate)`` gives 3, 6 or 12 cycles. In
+       ``DR_SOURCE_BURSTY`` mode it also holds groups of samples back and
+       drops single samples (``hold_percent``, ``hold_max_periods``,
+       ``drop_percent``), which makes the carrier underflow. A source keeps
+       its valid high through a reset.
+   * - ``dr_carrier_monitor``
+     - Reports every accepted carrier beat with its path, carrier, data and
+       handshake edge.
+   * - ``dr_dac_monitor``
+     - Samples ``dac_data`` and ``dac_valid`` of every path at every edge.
+       It can keep a record per path (``keep[path]``) and write a path's
+       valid cycles to a text file (``dump_open``), one line of cycle and
+       four sample codes per cycle.
+   * - ``dr_strobe_gen``
+     - Frame strobe every ``frame_length`` cycles from ``start``.
+       ``move_next(delta)`` shifts the next strobe (the later ones follow
+       it), ``skip_next`` leaves one out, ``wait_strobe`` waits for the next
+       one, ``next_strobe`` gives its edge and ``strobes`` lists the edges so
+       far.
+   * - ``dr_watchdog``
+     - Fails the test when the edge count passes the test's ``cycle_limit``
+       (or ``+CYCLE_LIMIT=<n>``).
+   * - ``dr_reset_checker``
+     - Runs in every test. At every edge with ``rst_n`` low, at the edge at
+       which it is first seen high and at the two after that, it fails the
+       test if any ready signal, ``bvalid``, ``rvalid``, ``dac_valid`` or
+       ``irq`` is not low.
+   * - ``dr_obs_model``
+     - Observation switch and receiver (``env.obs``), off until a test sets
+       ``enabled``. Every cycle each path's DAC samples go through that
+       path's own ``dr_pa_model``. The switch passes the path in
+       ``obs_select`` while ``obs_select_valid`` is high, and the receiver
+       applies an integer delay (``delay``) and a fractional one
+       (``fraction``, cubic Lagrange), the complex gain ``gain`` at
+       ``phase``, Gaussian noise (``noise_rms``), rounding to 16 bits with
+       saturation, and ``obs_overrange`` when I or Q reaches
+       ``overrange_level``.
+   * - ``dr_pa_model``
+     - Wiener-Hammerstein amplifier at the composite rate: a three-tap
+       complex input filter, Saleh AM/AM ``a r / (1 + b r^2)`` and AM/PM
+       ``c r^2 / (1 + d r^2)``, then a three-tap complex output filter. The
+       filters and the nonlinearity differ a little from path to path, and
+       none of them has the predistorter's structure.
+   * - ``dr_reg_map``
+     - The register map of the interface specification, section Registers.
+       ``address(name, path, element)`` gives a byte address.
+   * - ``dr_regs_model``
+     - Register file model of the register tests. It predicts responses, RW
+       read-back and the read value of identity and W1P registers.
+   * - ``dr_listener``
+     - Base class of anything that observes traffic. Override
+       ``carrier_beat``, ``dac_sample``, ``frame_strobe``, ``reset`` or
+       ``axil_done`` and hand it to ``env.add_listener``.
+
+Every monitor reads the ports just after a rising edge, so the value seen is
+the one the design presents to that edge, and every reported cycle is the
+edge number (``sys.cycle``). The cycle ``t`` of the specification is the
+cycle that ends at edge ``t``. A carrier beat at edge ``n`` was captured by
+the design at edge ``n``, a strobe at edge ``n`` is the specification's
+strobe in cycle ``n``, and a read accepted at edge ``h`` samples its
+register in cycle ``h + 1``. A DAC sample at edge ``n`` was driven by a
+register that was updated at edge ``n - 1``.
+
+The reset helpers of ``dr_env`` are ``reset_assert`` (drops ``rst_n`` at a
+random point inside a cycle, or at ``+RESET_PHASE_PS=<n>`` after an edge),
+``reset_release`` (raises it a quarter period after an edge),
+``reset(cycles)`` and ``wait_out_of_reset``, which returns at the first edge
+at which the ports may accept a transfer. Every run holds ``rst_n`` low
+from just after time zero for eight cycles. Simulation models an
+asynchronous reset by its falling edge, and a reset net inside the design
+that starts low from the random initial state has none, so the reset checker
+starts at edge 1.
+
+Writing a test
+==============
+
+A test extends ``dr_test_base`` and implements ``run``. ``startup`` holds
+reset for eight cycles and returns when the ports are out of reset, and a
+test can override it. ``final_check`` runs after ``run`` for checks at the
+end. ``reg_write(name, value, path, element)``, ``reg_read`` and
+``reg_check`` reach a register by its name in the specification and fail on
+an unexpected response. ``arm_commit`` and ``wait_commit_applied`` drive the
+shadow commit, and ``check`` and ``check_equal`` count errors. Any error
+makes the test fail, whoever reports it.
+
+.. code-block:: systemverilog
+
+   class tx_example_test extends dr_test_base;
+     virtual task run();
+       reg_write("CAR_CFG", 32'h4000_0001, 0, 0);
+       arm_commit();
+       env.strobe.start(3_686_400, 100);
+       wait_commit_applied(1000);
+     endtask
+   endclass
+
+A group of tests is one package that imports ``dr_tb_pkg``, includes its
+test classes and has a function ``register_tests`` calling
+``dr_test_registry::add("<name>", creator)`` for each of them, where the
+creator is a ``dr_test_creator #(<class>)``. ``tb_top`` calls the function
+of every group whose define is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Package
+     - Tests
+   * - ``DR_TESTS_REGS``
+     - ``dr_regs_tests_pkg`` (``dv/tests/regs``)
+     - Registers, commit, interrupts, counters and reset
+   * - ``DR_TESTS_TX``
+     - ``dr_tx_tests_pkg`` (``dv/tests/tx``)
+     - Transmit path against the reference model
+   * - ``DR_TESTS_METRICS``
+     - ``dr_metrics_tests_pkg`` (``dv/tests/metrics``)
+     - CFR measurement run and the model checks
+
+Register tests
+==============
+
+The register tests check timing to the cycle wherever the specification
+gives it. Reads are issued back to back with no stalls, so each read samples
+a known cycle, and the test compares every sampled value with the cycle in
+which the specification makes the change. For example, the commit test
+reads ``STATUS`` in every cycle around a strobe and expects
+``COMMIT_ARMED`` to read 1 up to cycle ``S`` and 0 from the apply cycle
+``S + 1`` on. A write of one to a status bit is placed around the cycle in
+which its source sets it, and the result is predicted from the handshake
+cycle that the driver recorded. Counters are read in every cycle while an
+underflow occurs in every third one, so every three consecutive reads must
+add up to exactly one.
+
+Measurements
+============
+
+``dv/py/cfr.py`` generates four OFDM carriers (30.72 MS/s, 1,024-point FFT,
+612 subcarriers of 64-QAM, 12 symbols, at -30, -10, 10 and 30 MHz, each at
+-20 dBFS rms) into ``$(BUILD)/tb/cfr``. Each carrier is band-limited over its
+whole loop, so the source can replay it without a seam. The test
+``cfr_metrics`` plays them through path 0 of the two-path build with both
+CFR stages at 7.8 dB above the composite rms and the clipper at 7.5 dB, and
+writes one loop of the stimulus plus a margin, about 164,000 DAC cycles. The
+script then measures:
+
+* PAPR at 0.01% of the CCDF of ``|x|^2``,
+* EVM per carrier, by mixing the carrier down, filtering, decimating, finding
+  the sample phase and cyclic shift by correlation, and demodulating. The
+  reference is the demodulated stimulus, and a smoothed per-subcarrier
+  estimate removes the upconverter's passband shape and delay,
+* ACLR as the worse of the two outer carriers against an 18.36 MHz band
+  centred 20 MHz outside them, from a Welch PSD.
+
+Before it measures the RTL, ``make cfr-metrics`` checks the measurement on a
+NumPy composite without CFR (PAPR above 9 dB, EVM below 0.5%, ACLR above 60
+dBc) and on the same composite hard-clipped at 6 dB (EVM above 2% and ACLR
+below 50 dBc). ``make cfr-metrics`` fails only when a figure cannot be
+computed, and prints each figure against its target. The test
+``cfr_targets`` runs the same steps within ``make test`` and also fails when
+a target is missed. Both take about 40 seconds once the binary is built.
+
+The test ``tb_models`` drives a tone ramping from small signal into
+compression through one ``dr_pa_model`` and a ``dr_obs_model`` receiver, and
+``dv/py/models.py`` recomputes both from the written parameters with
+``scipy.signal.lfilter``. The amplifier must agree within ``1e-9`` and the
+receiver codes and overrange flags exactly.
+
+Running
+=======
+
+``make test`` runs every test. The fragment ``dv/tests/top.mk`` defines two
+templates for the groups' fragments:
+
+* ``$(call dr_tb_binary,BUILD_NAME,PATHS,FLAGS,SOURCES)`` builds
+  ``$(BUILD)/tb/BUILD_NAME/Vtb_top`` with the group's define and files in
+  ``FLAGS``.
+* ``$(call dr_tb_test,TARGET,TEST,BUILD_NAME,PLUSARGS)`` defines
+  ``test-TARGET``, which builds the binary under a lock and runs test
+  ``TEST`` in ``$(BUILD)/TARGET``.
+
+The register tests, ``tb_models`` and the CFR measurement share one binary
+per path count (``top_p2`` and ``top_p8``). For example,
+``make test-regs_access`` builds the two-path binary and runs one test, and
+``make cfr-metrics`` runs the CFR measurement. A single test can also be run
+by hand from the binary with ``+TEST=<name>``, ``+verilator+seed+<n>`` and
+``+CYCLE_LIMIT=<n>``. ``+PROBE_DUMP`` makes ``regs_commit`` print every
+register value it sampled.

@@ -1,0 +1,68 @@
+# Top-level tests on tb_top
+#
+# A test group builds one tb_top binary per path count and runs each of its
+# tests in that binary with +TEST=<name>. Parallel test makes share a binary,
+# so the build runs under flock and the first one to get the lock builds it.
+
+DR_TB_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.sv dv/tb/*.svh)
+DR_TB_FLAGS = --timescale 1ps/1ps --top-module tb_top -Idv/tb \
+  -f rtl/dr_dfe.f -f rtl/sim/sim.f -f dv/tb/tb.f
+
+# $(call dr_tb_binary,BUILD_NAME,PATHS,EXTRA_FLAGS,EXTRA_SOURCES)
+# EXTRA_FLAGS holds the group's define and file lists, EXTRA_SOURCES its files
+define dr_tb_binary
+$(BUILD)/tb/$(1)/Vtb_top: $(DR_TB_SOURCES) $(4)
+	@mkdir -p $(BUILD)/tb/$(1)
+	$(VERILATOR) $(VL_TEST_FLAGS) $(DR_TB_FLAGS) -GPATHS=$(2) $(3) \
+	  -Mdir $(BUILD)/tb/$(1) -o Vtb_top dv/tb/tb_top.sv >$(BUILD)/tb/$(1)/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/tb/$(1)/build.log; exit 1; }
+endef
+
+# $(call dr_tb_test,TARGET_NAME,TEST_CLASS_NAME,BUILD_NAME,PLUSARGS)
+define dr_tb_test
+.PHONY: test-$(1)
+test-$(1):
+	@mkdir -p $(BUILD)/$(1) $(BUILD)/tb
+	flock $(BUILD)/tb/$(3).lock $(MAKE) --no-print-directory $(BUILD)/tb/$(3)/Vtb_top
+	cd $(BUILD)/$(1) && $(abspath $(BUILD))/tb/$(3)/Vtb_top +TEST=$(2) $(VL_RUN_FLAGS) $(4)
+endef
+
+# Register, commit and reset tests, measurement runs and model checks share
+# one binary per path count
+DR_TOP_SOURCES := $(wildcard dv/tests/regs/*.sv dv/tests/regs/*.svh dv/tests/metrics/*.sv \
+  dv/tests/metrics/*.svh)
+DR_TOP_FLAGS = +define+DR_TESTS_REGS +define+DR_TESTS_METRICS -Idv/tests/regs -Idv/tests/metrics \
+  dv/tests/regs/dr_regs_tests_pkg.sv dv/tests/metrics/dr_metrics_tests_pkg.sv
+DR_CFR_DIR = $(BUILD)/tb/cfr
+
+$(eval $(call dr_tb_binary,top_p2,2,$(DR_TOP_FLAGS),$(DR_TOP_SOURCES)))
+$(eval $(call dr_tb_binary,top_p8,8,$(DR_TOP_FLAGS),$(DR_TOP_SOURCES)))
+
+DR_REGS_TESTS := regs_access regs_back_to_back regs_reset regs_commit regs_irq regs_counters \
+  regs_protect regs_shadow
+TESTS += $(DR_REGS_TESTS) regs_access_p8 tb_models
+$(foreach name,$(DR_REGS_TESTS),$(eval $(call dr_tb_test,$(name),$(name),top_p2)))
+$(eval $(call dr_tb_test,regs_access_p8,regs_access,top_p8))
+
+# Amplifier and receiver models against NumPy
+.PHONY: test-tb_models
+test-tb_models:
+	@mkdir -p $(BUILD)/tb_models $(BUILD)/tb
+	flock $(BUILD)/tb/top_p2.lock $(MAKE) --no-print-directory $(BUILD)/tb/top_p2/Vtb_top
+	cd $(BUILD)/tb_models && $(abspath $(BUILD))/tb/top_p2/Vtb_top +TEST=tb_models +MODEL_DIR=. \
+	  $(VL_RUN_FLAGS)
+	$(PYTHON) dv/py/models.py $(BUILD)/tb_models
+
+# PAPR, EVM and ACLR of path 0 with CFR on. cfr-metrics fails only when a
+# figure cannot be computed and prints each figure against its target, and
+# the test cfr_targets also fails when a target is missed.
+.PHONY: cfr-metrics test-cfr_targets
+cfr-metrics test-cfr_targets:
+	@mkdir -p $(DR_CFR_DIR)
+	$(PYTHON) dv/py/cfr.py selfcheck
+	$(PYTHON) dv/py/cfr.py generate $(DR_CFR_DIR)
+	flock $(BUILD)/tb/top_p2.lock $(MAKE) --no-print-directory $(BUILD)/tb/top_p2/Vtb_top
+	cd $(DR_CFR_DIR) && $(abspath $(BUILD))/tb/top_p2/Vtb_top +TEST=cfr_metrics +CFR_DIR=. \
+	  $(VL_RUN_FLAGS)
+	$(PYTHON) dv/py/cfr.py measure $(DR_CFR_DIR) $(if $(filter test-cfr_targets,$@),--strict)
+TESTS += cfr_targets
