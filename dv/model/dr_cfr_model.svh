@@ -1,0 +1,400 @@
+// Cancellation pulse, 255 taps with the centre at index 127
+class dr_cfr_pulse;
+  dr_iq_t tap[255];
+  bit     valid;
+
+  function dr_iq_t at(int offset);
+    if (offset < -127 || offset > 127) return '0;
+    return tap[offset+127];
+  endfunction
+endclass
+
+// Pulse builder, from the shadow carrier settings
+class dr_cfr_builder;
+
+  static int prototype[3][128];
+  static bit prototype_ready = 0;
+  static int table_cos[4096];
+  static int table_sin[4096];
+
+  // The prototypes are read from their listing in the specification
+  static function bit load_prototypes(string file_name);
+    int fd;
+    string line;
+    int rate;
+    int count;
+    if (prototype_ready) return 1;
+    fd = $fopen(file_name, "r");
+    if (fd == 0) begin
+      $display("dr_cfr_builder: cannot open %s", file_name);
+      return 0;
+    end
+    rate = -1;
+    count = 0;
+    while (!$feof(fd)) begin
+      int values[8];
+      int found;
+      void'($fgets(line, fd));
+      if (line.len() >= 9 && line.substr(0, 8) == "Rate code") begin
+        rate = line.substr(10, 10).atoi();
+        count = 0;
+        continue;
+      end
+      if (rate < 0 || rate > 2 || count >= 128) continue;
+      found = $sscanf(line, "%d %d %d %d %d %d %d %d", values[0], values[1], values[2], values[3],
+                      values[4], values[5], values[6], values[7]);
+      if (found != 8) continue;
+      for (int i = 0; i < 8; i++) prototype[rate][count+i] = values[i];
+      count += 8;
+    end
+    $fclose(fd);
+    if (prototype[0][0] != 32767 || prototype[1][0] != 23170 || prototype[2][0] != 16384) begin
+      $display("dr_cfr_builder: prototype listing in %s not understood", file_name);
+      return 0;
+    end
+    for (int i = 0; i < 4096; i++) begin
+      table_cos[i] = int'($floor(32767.0 * $cos(2.0 * 3.141592653589793 * i / 4096.0) + 0.5));
+      table_sin[i] = int'($floor(32767.0 * $sin(2.0 * 3.141592653589793 * i / 4096.0) + 0.5));
+    end
+    prototype_ready = 1;
+    return 1;
+  endfunction
+
+  static function dr_cfr_pulse build(dr_duc_cfg_t carriers);
+    dr_cfr_pulse pulse;
+    longint acc_i[128];
+    longint acc_q[128];
+    longint denominator;
+    pulse = new();
+    for (int k = 0; k < 128; k++) begin
+      acc_i[k] = 0;
+      acc_q[k] = 0;
+      for (int c = 0; c < DR_MAX_CARRIERS; c++) begin
+        dr_carrier_cfg_t carrier;
+        logic [31:0] theta;
+        longint a;
+        int index;
+        carrier = carriers.carrier[c];
+        if (!carrier.enable || carrier.rate > DR_RATE_30M72) continue;
+        theta = 32'(k) * carrier.nco_step;
+        index = int'(theta[31:20]);
+        a = dr_model_math::round_shift(longint'(carrier.gain) * prototype[carrier.rate][k], 16);
+        acc_i[k] += a * table_cos[index];
+        acc_q[k] += a * table_sin[index];
+      end
+    end
+    denominator = acc_i[0];
+    pulse.valid = denominator != 0;
+    pulse.tap[127] = dr_model_math::make_iq(16384, 0);
+    if (!pulse.valid) begin
+      for (int k = 1; k < 128; k++) begin
+        pulse.tap[127+k] = '0;
+        pulse.tap[127-k] = '0;
+      end
+      return pulse;
+    end
+    begin
+      logic [23:0] y;
+      logic [3:0] s;
+      bit zero;
+      longint half;
+      longint reciprocal;
+      dr_model_math::rsqrt(32'(denominator), y, s, zero);
+      half = longint'(y) >> 8;
+      reciprocal = (half * half + 16384) >> 15;
+      for (int k = 1; k < 128; k++) begin
+        longint ai;
+        longint aq;
+        longint pi_;
+        longint pq;
+        ai = dr_model_math::sat16((acc_i[k] <<< (2 * s)) >>> 17);
+        aq = dr_model_math::sat16((acc_q[k] <<< (2 * s)) >>> 17);
+        pi_ = dr_model_math::sat16(dr_model_math::round_shift(ai * reciprocal, 14));
+        pq = dr_model_math::sat16(dr_model_math::round_shift(aq * reciprocal, 14));
+        pulse.tap[127+k] = dr_model_math::make_iq(pi_, pq);
+        pulse.tap[127-k] = dr_model_math::make_iq(pi_, -pq);
+      end
+    end
+    return pulse;
+  endfunction
+
+endclass
+
+// One peak-cancellation stage
+class dr_cfr_stage_model;
+
+  localparam int unsigned LATENCY = DR_LAT_CFR_STAGE;
+  localparam int unsigned RING = 512;
+  localparam int unsigned DECIDE_LAG = 17;
+  localparam int unsigned GENERATORS = 6;
+  localparam int unsigned BUSY_PAIRS = 129;
+  localparam int unsigned MAX_HALF_WINDOW = 32;
+
+  typedef struct {
+    dr_pair_t    pair;
+    longint      power[DR_LANES];
+    bit          enabled;
+    longint      threshold;
+    int unsigned half_window;
+    dr_cfr_pulse pulse;
+  } entry_t;
+
+  typedef struct {
+    longint      sample;
+    dr_iq_t      weight;
+    bit          window_seq;
+    dr_cfr_pulse pulse;
+  } generator_t;
+
+  int unsigned index;
+  int unsigned generators;
+  entry_t      ring[RING];
+  longint      next_pair;
+  generator_t  active[$];
+  longint      free_from[GENERATORS];
+  longint      dropped;
+  longint      assigned;
+  longint      corrected;
+  longint      edge_peaks;
+
+  // Settings copy and pulse banks
+  dr_cfr_cfg_t settings;
+  bit          epoch;
+  dr_cfr_pulse bank_pulse;
+  dr_cfr_pulse ready_pulse;
+  bit          ready;
+
+  function new(int unsigned stage_index, int unsigned generator_count = GENERATORS);
+    index = stage_index;
+    generators = generator_count;
+    reset();
+  endfunction
+
+  function void reset();
+    entry_t zero;
+    zero.pair = '0;
+    zero.power = '{0, 0};
+    zero.enabled = 0;
+    zero.threshold = 0;
+    zero.half_window = 16;
+    zero.pulse = null;
+    foreach (ring[i]) ring[i] = zero;
+    next_pair = 0;
+    active.delete();
+    foreach (free_from[g]) free_from[g] = -1000;
+    dropped = 0;
+    assigned = 0;
+    corrected = 0;
+    edge_peaks = 0;
+    settings = '0;
+    epoch = 0;
+    bank_pulse = null;
+    ready_pulse = null;
+    ready = 0;
+  endfunction
+
+  // A finished build waiting for the next epoch
+  function void build_done(dr_cfr_pulse pulse);
+    ready_pulse = pulse;
+    ready = 1;
+  endfunction
+
+  function bit pulse_valid();
+    return bank_pulse != null && bank_pulse.valid;
+  endfunction
+
+  local function longint power_at(longint sample);
+    if (sample < 0) return 0;
+    return ring[(sample / 2) % RING].power[sample % 2];
+  endfunction
+
+  local function int unsigned window_at(longint sample);
+    if (sample < 0) return 16;
+    return ring[(sample / 2) % RING].half_window;
+  endfunction
+
+  local function bit is_peak(longint n);
+    entry_t e;
+    longint p;
+    e = ring[(n / 2) % RING];
+    p = e.power[n % 2];
+    if (!e.enabled || p <= e.threshold * e.threshold) return 0;
+    for (int d = 1; d <= e.half_window; d++) if (p <= power_at(n - d)) return 0;
+    for (int d = 1; d <= MAX_HALF_WINDOW; d++)
+      if (d <= window_at(n + d) && p < power_at(n + d)) return 0;
+    return 1;
+  endfunction
+
+  static function dr_iq_t weight(dr_iq_t x, longint threshold);
+    logic [23:0] y;
+    logic [3:0] s;
+    bit zero;
+    longint half;
+    longint ratio;
+    longint gain;
+    dr_model_math::rsqrt(32'(dr_model_math::power(x)), y, s, zero);
+    half = longint'(y) >> 8;
+    ratio = (threshold * half * (longint'(1) << s)) >> 15;
+    gain = 32768 - ratio;
+    return dr_model_math::make_iq(dr_model_math::round_shift(longint'(x.i) * gain, 15),
+                                  dr_model_math::round_shift(longint'(x.q) * gain, 15));
+  endfunction
+
+  local function void decide(longint pair_number);
+    for (int lane = 0; lane < DR_LANES; lane++) begin
+      longint n;
+      int chosen;
+      entry_t e;
+      n = 2 * pair_number + lane;
+      if (!is_peak(n)) continue;
+      e = ring[pair_number % RING];
+      chosen = -1;
+      for (int g = 0; g < generators; g++)
+        if (free_from[g] <= pair_number) begin
+          chosen = g;
+          break;
+        end
+      if (chosen < 0) begin
+        dropped++;
+        continue;
+      end
+      assigned++;
+      if (pair_number >= 16 &&
+          (ring[(pair_number - 16) % RING].pair.side.window != e.pair.side.window ||
+           ring[(pair_number + 16) % RING].pair.side.window != e.pair.side.window))
+        edge_peaks++;
+      free_from[chosen] = pair_number + BUSY_PAIRS;
+      active.push_back('{sample: n, weight: weight(e.pair.lane[lane], e.threshold),
+                         window_seq: e.pair.side.window_seq, pulse: e.pulse});
+    end
+  endfunction
+
+  local function dr_pair_t correct(longint pair_number);
+    entry_t e;
+    dr_pair_t out;
+    e = ring[pair_number % RING];
+    out = e.pair;
+    if (!e.enabled) return out;
+    for (int lane = 0; lane < DR_LANES; lane++) begin
+      longint m;
+      longint sum_i;
+      longint sum_q;
+      m = 2 * pair_number + lane;
+      sum_i = 0;
+      sum_q = 0;
+      foreach (active[g]) begin
+        dr_iq_t p;
+        dr_iq_t w;
+        if (m - active[g].sample > 127 || active[g].sample - m > 127) continue;
+        if (!e.pair.side.window || e.pair.side.window_seq != active[g].window_seq) continue;
+        p = active[g].pulse.at(int'(m - active[g].sample));
+        w = active[g].weight;
+        sum_i += dr_model_math::round_shift(longint'(w.i) * p.i - longint'(w.q) * p.q, 14);
+        sum_q += dr_model_math::round_shift(longint'(w.i) * p.q + longint'(w.q) * p.i, 14);
+      end
+      if (sum_i != 0 || sum_q != 0) corrected++;
+      out.lane[lane] = dr_model_math::make_iq(
+          dr_model_math::sat16(longint'(e.pair.lane[lane].i) - sum_i),
+          dr_model_math::sat16(longint'(e.pair.lane[lane].q) - sum_q));
+    end
+    return out;
+  endfunction
+
+  // One cycle: the pair entering the stage and the active settings
+  function dr_pair_t step(dr_pair_t in, dr_cfr_cfg_t cfg);
+    entry_t e;
+    longint n;
+    int unsigned stages;
+    dr_pair_t out;
+
+    // Epoch change loads the settings and takes a finished pulse
+    if (in.side.epoch != epoch) begin
+      epoch = in.side.epoch;
+      settings = cfg;
+      if (ready) begin
+        bank_pulse = ready_pulse;
+        ready = 0;
+      end
+    end
+
+    stages = (settings.stages == 3) ? 2 : settings.stages;
+    e.pair = in;
+    for (int lane = 0; lane < DR_LANES; lane++) e.power[lane] = dr_model_math::power(in.lane[lane]);
+    e.pulse = bank_pulse;
+    e.enabled = index < stages && bank_pulse != null && bank_pulse.valid;
+    e.threshold = settings.stage[index].threshold;
+    e.half_window = settings.stage[index].half_window;
+    if (e.half_window < 16) e.half_window = 16;
+    if (e.half_window > 32) e.half_window = 32;
+    n = next_pair;
+    ring[n % RING] = e;
+    next_pair++;
+
+    // Peaks of the pair whose look-ahead is complete
+    if (n >= DECIDE_LAG) decide(n - DECIDE_LAG);
+
+    // Output of the pair that entered LATENCY cycles ago
+    if (n >= LATENCY) begin
+      out = correct(n - LATENCY);
+      while (active.size() > 0 && active[0].sample < 2 * (n - LATENCY) - 127) void'(active.pop_front());
+    end else begin
+      out = '0;
+    end
+    return out;
+  endfunction
+
+endclass
+
+// Polar hard clipper
+class dr_clip_model;
+
+  localparam int unsigned LATENCY = DR_LAT_CLIP;
+
+  dr_pair_t    delay[$];
+  logic [15:0] threshold;
+  bit          epoch;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    delay.delete();
+    repeat (LATENCY) delay.push_back('0);
+    threshold = 0;
+    epoch = 0;
+  endfunction
+
+  static function dr_iq_t clip(dr_iq_t x, longint limit);
+    longint p;
+    logic [23:0] y;
+    logic [3:0] s;
+    bit zero;
+    longint half;
+    longint scale;
+    longint magnitude_i;
+    longint magnitude_q;
+    p = dr_model_math::power(x);
+    if (limit == 0 || p <= limit * limit) return x;
+    dr_model_math::rsqrt(32'(p), y, s, zero);
+    half = longint'(y) >> 8;
+    scale = (limit * half * (longint'(1) << s)) >> 14;
+    magnitude_i = ((x.i < 0 ? -longint'(x.i) : longint'(x.i)) * scale) >> 16;
+    magnitude_q = ((x.q < 0 ? -longint'(x.q) : longint'(x.q)) * scale) >> 16;
+    return dr_model_math::make_iq(x.i < 0 ? -magnitude_i : magnitude_i,
+                                  x.q < 0 ? -magnitude_q : magnitude_q);
+  endfunction
+
+  function dr_pair_t step(dr_pair_t in, dr_cfr_cfg_t cfg);
+    dr_pair_t out;
+    if (in.side.epoch != epoch) begin
+      epoch = in.side.epoch;
+      threshold = cfg.clip_threshold;
+    end
+    out = in;
+    for (int lane = 0; lane < DR_LANES; lane++) out.lane[lane] = clip(in.lane[lane], threshold);
+    delay.push_back(out);
+    return delay.pop_front();
+  endfunction
+
+endclass

@@ -1,0 +1,326 @@
+// Checks of the reference model against examples and independent forms
+module dr_model_selftest;
+  import dr_pkg::*;
+  import dr_model_pkg::*;
+
+  int errors = 0;
+  int checks = 0;
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic void expect_equal(longint seen, longint expected, string what);
+    checks++;
+    if (seen != expected) begin
+      errors++;
+      if (errors <= 20) $display("ERROR %s: expected %0d, seen %0d", what, expected, seen);
+    end
+  endfunction
+
+  function automatic void expect_true(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $display("ERROR %s", what);
+    end
+  endfunction
+
+  // Reciprocal square root against a floating-point estimate
+  task automatic check_rsqrt();
+    logic [31:0] inputs[$];
+    inputs = '{32'd1, 32'd2, 32'd3, 32'hffff_ffff, 32'h4000_0000, 32'h3fff_ffff, 32'h8000_0000};
+    for (int k = 0; k < 16; k++) inputs.push_back(32'd1 << (2 * k));
+    repeat (200) inputs.push_back($urandom);
+    foreach (inputs[n]) begin
+      logic [23:0] y;
+      logic [3:0] s;
+      bit zero;
+      real scaled;
+      real estimate;
+      dr_model_math::rsqrt(inputs[n], y, s, zero);
+      scaled = real'(inputs[n]) * (4.0 ** s);
+      expect_true(scaled >= 2.0 ** 30 && scaled < 2.0 ** 32, $sformatf("rsqrt range of %0d", inputs[n]));
+      estimate = (2.0 ** 38) / $sqrt(scaled);
+      expect_true(real'(y) <= estimate + 1e-6 && real'(y) > estimate - 1.0,
+                  $sformatf("rsqrt of %0d gives %0d, estimate %f", inputs[n], y, estimate));
+    end
+  endtask
+
+  // Impulse through the chain against zero-stuffed direct convolution
+  task automatic check_impulse(dr_rate_e rate);
+    dr_duc_model duc;
+    int stuffed[$];
+    int full[$];
+    int passes;
+    longint pull_cycle;
+    bit valid[DR_MAX_CARRIERS];
+    dr_iq_t data[DR_MAX_CARRIERS];
+    logic [31:0] sync[DR_MAX_CARRIERS];
+    dr_duc_cfg_t cfg;
+    dr_side_t side;
+    dr_iq_t seen[longint];
+    int amplitude;
+    amplitude = 20000;
+
+    duc = new(4);
+    cfg = '0;
+    cfg.carrier[1].enable = 1;
+    cfg.carrier[1].rate = rate;
+    cfg.carrier[1].gain = 16'h4000;
+    side = '0;
+    side.window = 1;
+    foreach (sync[c]) sync[c] = 0;
+    pull_cycle = -1;
+    for (longint t = 0; t < 400; t++) begin
+      dr_pair_t out;
+      foreach (valid[c]) valid[c] = 0;
+      if (t >= 1 && t % (3 << rate) == 1 && t < 200) begin
+        valid[1] = 1;
+        data[1] = dr_model_math::make_iq((t == 1) ? amplitude : 0, 0);
+      end
+      out = duc.step(t, cfg, t == 0, 0, valid, data, sync, side);
+      seen[t] = out.lane[0];
+      seen[-t-1] = out.lane[1];
+      if (pull_cycle < 0 && duc.state[1] == dr_duc_model::CARRIER_RUN) pull_cycle = t;
+    end
+    if (rate == DR_RATE_122M88)
+      expect_true(pull_cycle == 12, $sformatf("first pull of carrier 1 at %0d, expected 12", pull_cycle));
+
+    // Half-band passes as 47-tap filters on zero-stuffed input
+    passes = dr_duc_model::passes(rate);
+    stuffed.push_back(amplitude);
+    for (int pass = 0; pass < passes; pass++) begin
+      int up[$];
+      full.delete();
+      foreach (stuffed[n]) begin
+        up.push_back(stuffed[n]);
+        up.push_back(0);
+      end
+      repeat (60) up.push_back(0);
+      for (int m = 0; m < up.size(); m++) begin
+        longint sum;
+        sum = 0;
+        for (int i = 0; i < 47; i++) begin
+          longint tap;
+          if (m - i < 0) continue;
+          tap = (i % 2 == 0) ? dr_duc_model::halfband[i/2] : (i == 23 ? 32768 : 0);
+          sum += tap * up[m-i];
+        end
+        full.push_back(int'(dr_model_math::sat16(dr_model_math::round_shift(sum, 15))));
+      end
+      stuffed = full;
+    end
+    begin
+      int up[$];
+      foreach (stuffed[n]) begin
+        up.push_back(stuffed[n]);
+        up.push_back(0);
+        up.push_back(0);
+      end
+      full.delete();
+      for (int m = 0; m < up.size() && m < 2 * 150; m++) begin
+        longint sum;
+        sum = 0;
+        for (int i = 0; i < 21; i++) if (m - i >= 0) sum += longint'(dr_duc_model::x3[i]) * up[m-i];
+        full.push_back(int'(dr_model_math::sat16(dr_model_math::round_shift(sum, 15))));
+      end
+    end
+
+    // With a zero step the mixer multiplies by Tc[0] = 32767
+    foreach (full[m]) begin
+      longint cycle;
+      longint expected;
+      dr_iq_t out;
+      cycle = pull_cycle + dr_duc_model::latency(rate) + m / 2;
+      if (cycle >= 400) break;
+      out = (m % 2 == 0) ? seen[cycle] : seen[-cycle-1];
+      expected = dr_model_math::round_shift(longint'(full[m]) * 32767, 15);
+      expect_equal(out.i, expected, $sformatf("impulse rate %0d sample %0d", rate, m));
+    end
+    expect_true(seen[pull_cycle + dr_duc_model::latency(rate) - 1] == '0,
+                $sformatf("output before the latency at rate %0d", rate));
+  endtask
+
+  // Octant table against the cosine and sine of the phase
+  task automatic check_nco();
+    dr_duc_model::build_tables();
+    for (int p = 0; p < 4096; p++) begin
+      longint cosine;
+      longint sine;
+      real angle;
+      dr_duc_model::nco(32'(p) << 20, cosine, sine);
+      angle = 2.0 * 3.141592653589793 * (p + 0.5) / 4096.0;
+      expect_true(magnitude(real'(cosine) - 32767.0 * $cos(angle)) < 1.0 &&
+                  magnitude(real'(sine) - 32767.0 * $sin(angle)) < 1.0,
+                  $sformatf("NCO phase %0d gives %0d %0d", p, cosine, sine));
+    end
+  endtask
+
+  // Examples given in the output stage and actuator sections
+  task automatic check_tables();
+    dr_txout_model txout;
+    dr_side_t side;
+    int unsigned up[4] = '{1247, 10114, 22654, 31521};
+    txout = new();
+    side = '0;
+    side.ramp_log2 = 2;
+    for (int j = 0; j < 4; j++) begin
+      side.ramp = DR_RAMP_UP;
+      side.ramp_step = 7'(j / 2);
+      expect_equal(dr_txout_model::ramp_weight(side, j % 2), up[j], "ramp up weight");
+      side.ramp = DR_RAMP_DOWN;
+      expect_equal(dr_txout_model::ramp_weight(side, j % 2), up[3-j], "ramp down weight");
+    end
+    expect_equal(dr_dpd_model::bin_of(dr_model_math::make_iq(256, 0)), 1, "bin of 1/128");
+    expect_equal(dr_dpd_model::bin_of(dr_model_math::make_iq(255, 0)), 0, "bin below 1/128");
+    expect_equal(dr_dpd_model::bin_of(dr_model_math::make_iq(16384, 0)), 64, "bin of one half");
+    expect_equal(dr_dpd_model::bin_of(dr_model_math::make_iq(-32768, -32768)), 127, "top bin");
+  endtask
+
+  // Identity set returns the gated input, 24 cycles later
+  task automatic check_identity();
+    dr_dpd_model dpd;
+    dr_dpd_req_t req;
+    dr_pair_t sent[$];
+    dpd = new(8);
+    req = '0;
+    req.op = DR_DPD_OP_LUT;
+    req.bank = 1;
+    for (int b = 0; b < 128; b++) begin
+      req.bin = 7'(b);
+      req.value = dr_model_math::make_iq(16384, 0);
+      expect_true(!dpd.request(req), "identity LUT write accepted");
+    end
+    req.op = DR_DPD_OP_STRUCT;
+    req.structure = '0;
+    req.structure.enable = 8'h01;
+    expect_true(!dpd.request(req), "identity structure accepted");
+    req.op = DR_DPD_OP_LUT;
+    req.bank = 0;
+    expect_true(dpd.request(req), "write to the active bank refused");
+    req.op = DR_DPD_OP_COMMIT;
+    req.bank = 1;
+    req.at_strobe = 0;
+    expect_true(!dpd.request(req), "commit of bank 1 accepted");
+    expect_true(dpd.request(req), "commit of the active bank refused");
+    for (int t = 0; t < 200; t++) begin
+      dr_pair_t in;
+      dr_pair_t out;
+      in = $urandom;
+      in.lane[0] = $urandom;
+      in.lane[1] = $urandom;
+      in.side.window = (t % 50) > 5;
+      sent.push_back(in);
+      out = dpd.step(in, 0);
+      if (t >= 24) begin
+        dr_pair_t old;
+        old = sent[t-24];
+        if (!old.side.window) old = '0;
+        expect_true(out == old, $sformatf("identity output at %0d", t));
+      end
+    end
+  endtask
+
+  // Clipper bound and the weight with a zero threshold
+  task automatic check_clipper();
+    repeat (2000) begin
+      dr_iq_t x;
+      dr_iq_t y;
+      longint limit;
+      x = $urandom;
+      limit = $urandom_range(32767, 1);
+      y = dr_clip_model::clip(x, limit);
+      expect_true(dr_model_math::power(y) <= limit * limit, "clipper output within the threshold");
+      expect_true(dr_cfr_stage_model::weight(x, 0) == x || dr_model_math::power(x) == 0,
+                  "weight with zero threshold");
+    end
+  endtask
+
+  // A lone carrier at zero frequency gives the prototype, normalized
+  task automatic check_pulse();
+    dr_duc_cfg_t carriers;
+    dr_cfr_pulse pulse;
+    carriers = '0;
+    carriers.carrier[2].enable = 1;
+    carriers.carrier[2].rate = DR_RATE_122M88;
+    carriers.carrier[2].gain = 16'h4000;
+    pulse = dr_cfr_builder::build(carriers);
+    expect_true(pulse.valid, "pulse of one carrier is valid");
+    for (int k = 0; k < 128; k++) begin
+      real expected;
+      expected = 16384.0 * dr_cfr_builder::prototype[0][k] / dr_cfr_builder::prototype[0][0];
+      expect_true(magnitude(real'(pulse.at(k).i) - expected) <= 2.0 && pulse.at(k).q == 0 &&
+                  pulse.at(-k) == pulse.at(k), $sformatf("pulse tap %0d", k));
+    end
+    carriers.carrier[2].gain = 0;
+    pulse = dr_cfr_builder::build(carriers);
+    expect_true(!pulse.valid, "pulse with zero gain is invalid");
+  endtask
+
+  // The window example of the TDD section
+  task automatic check_window(longint stop, bit opens);
+    dr_tdd_model tdd;
+    dr_tdd_model::timer_table_t table_;
+    longint strobe;
+    longint first;
+    int count;
+    tdd = new(1);
+    table_ = '{table_: '0, path_enable: 1};
+    table_.table_.frame_length = 4096;
+    table_.table_.period = 4096;
+    table_.table_.ramp_log2 = 3;
+    table_.table_.window[0] = '{enable: 1, start: 100, stop: 22'(stop)};
+    strobe = 50;
+    first = -1;
+    count = 0;
+    for (longint t = 0; t < 9000; t++) begin
+      dr_side_t side;
+      tdd.step(t, t == strobe || t == strobe + 4096, t == strobe, table_);
+      if (t < 600) continue;
+      side = tdd.sideband(0, t - 600);
+      if (side.window && (t - 600) - (strobe + 4096) < 4096) begin
+        longint position;
+        count++;
+        position = (t - 600) - (strobe + 4096);
+        if (first < 0) first = position;
+        if (position < 104) begin
+          expect_equal(side.ramp, DR_RAMP_UP, "ramp up");
+          expect_equal(side.ramp_step, position - 100, "up step");
+        end else if (position >= 106) begin
+          expect_equal(side.ramp, DR_RAMP_DOWN, "ramp down");
+          expect_equal(side.ramp_step, position - 106, "down step");
+        end else begin
+          expect_equal(side.ramp, DR_RAMP_NONE, "no ramp");
+        end
+      end
+    end
+    if (opens) begin
+      expect_equal(first, 100, "window opens at frame position 100");
+      expect_equal(count, 10, "window cycles in one frame");
+    end else begin
+      expect_equal(count, 0, "short run dropped");
+    end
+  endtask
+
+  initial begin
+    string proto_file;
+    if (!$value$plusargs("CFR_PROTO=%s", proto_file)) proto_file = "doc/interface/cfr_proto.rst";
+    expect_true(dr_cfr_builder::load_prototypes(proto_file), "prototype listing loaded");
+    check_rsqrt();
+    check_nco();
+    check_impulse(DR_RATE_122M88);
+    check_impulse(DR_RATE_61M44);
+    check_impulse(DR_RATE_30M72);
+    check_tables();
+    check_identity();
+    check_clipper();
+    if (dr_cfr_builder::prototype_ready) check_pulse();
+    check_window(110, 1);
+    check_window(107, 0);
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("PASS");
+    else $display("FAIL");
+    $finish;
+  end
+endmodule

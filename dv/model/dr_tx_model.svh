@@ -1,0 +1,292 @@
+// Registers, commit and every path of the transmit side
+class dr_tx_model;
+
+  localparam longint DUC_TO_DAC = DR_LAT_DUC_TO_DAC;
+  localparam longint EPOCH_DELAY = 9;
+  localparam longint RESET_RELEASE = 2;
+
+  typedef struct {
+    longint cycle;
+    bit     deferred;
+    bit     taken;
+  } decision_t;
+
+  dr_cfg_t       cfg;
+  int unsigned   paths;
+  dr_path_model  path[DR_MAX_PATHS];
+  dr_tdd_model   tdd;
+
+  // Shadow and active register sets
+  dr_path_cfg_t  shadow[DR_MAX_PATHS];
+  dr_path_cfg_t  active[DR_MAX_PATHS];
+  dr_tdd_cfg_t   shadow_table;
+  logic [DR_MAX_PATHS-1:0] shadow_enable;
+  dr_path_cfg_t  committed[DR_MAX_PATHS];
+
+  // Commit state
+  bit            armed;
+  longint        build_busy_until;
+  longint        apply_cycle;
+  bit            epoch;
+  longint        epoch_toggles[$];
+  decision_t     decisions[$];
+  int unsigned   late_arms;
+  int unsigned   commits_applied;
+
+  // Actuator front end per path
+  logic [DR_BIN_W-1:0]    lut_bin[DR_MAX_PATHS];
+  logic [DR_BRANCH_W-1:0] lut_branch[DR_MAX_PATHS];
+  bit                     lut_bank[DR_MAX_PATHS];
+  logic [31:0]            sample_delay[DR_MAX_PATHS];
+  logic [31:0]            bin_delay[DR_MAX_PATHS];
+  dr_dpd_req_t            dpd_requests[DR_MAX_PATHS][$];
+  bit                     protect_clear[DR_MAX_PATHS];
+
+  // Time
+  bit            running;
+  longint        origin;
+
+  // Cycles from a build-starting write to build_busy low, 551 in the CFR
+  // section plus the register stage. Tests keep 100 cycles clear of it.
+  longint        build_cycles = 553;
+
+  function new(dr_cfg_t build_cfg);
+    cfg = build_cfg;
+    paths = cfg.paths;
+    for (int p = 0; p < paths; p++) path[p] = new(p, cfg);
+    tdd = new(paths);
+    clear();
+    running = 0;
+  endfunction
+
+  local function void clear();
+    for (int p = 0; p < DR_MAX_PATHS; p++) begin
+      shadow[p] = '0;
+      active[p] = '0;
+      committed[p] = '0;
+      lut_bin[p] = 0;
+      lut_branch[p] = 0;
+      lut_bank[p] = 0;
+      sample_delay[p] = 0;
+      bin_delay[p] = 0;
+      dpd_requests[p].delete();
+      protect_clear[p] = 0;
+    end
+    shadow_table = '0;
+    shadow_enable = '0;
+    armed = 0;
+    build_busy_until = -1;
+    apply_cycle = -1;
+    epoch = 0;
+    epoch_toggles.delete();
+    decisions.delete();
+    late_arms = 0;
+    commits_applied = 0;
+    tdd.reset();
+  endfunction
+
+  // Reset asserted, and released with rst_n first seen high in release_cycle
+  function void reset_asserted();
+    running = 0;
+  endfunction
+
+  function void reset_released(longint release_cycle);
+    clear();
+    origin = release_cycle + RESET_RELEASE;
+    for (int p = 0; p < paths; p++) path[p].reset(origin);
+    running = 1;
+  endfunction
+
+  function bit dac_expected_valid(longint cycle);
+    return running && cycle > origin;
+  endfunction
+
+  local function void start_build(longint cycle);
+    build_busy_until = cycle + (build_cycles > 4 ? build_cycles : 4);
+  endfunction
+
+  // Register write completed in cycle, returns the expected response
+  function bit [1:0] write(bit [17:0] address, bit [31:0] data, longint cycle);
+    int p;
+    bit [11:0] offset;
+    if (address == 18'h008) begin
+      if (data[0]) begin
+        if (!armed && tdd.before_predicted_strobe()) late_arms++;
+        armed = 1;
+        start_build(cycle);
+      end
+      return 2'b00;
+    end
+    if (address == 18'h01C) begin
+      shadow_enable = data[7:0];
+      return 2'b00;
+    end
+    if (address >= 18'h00100 && address < 18'h00200) begin
+      case (address[7:0])
+        8'h00: shadow_table.frame_length = data[21:0];
+        8'h04: shadow_table.period = data[21:0];
+        8'h08: shadow_table.ramp_log2 = data[3:0];
+        default: begin
+          if (address[7:0] >= 8'h10 && address[7:0] < 8'h30) begin
+            int w;
+            w = (address[7:0] - 8'h10) / 8;
+            if (address[2]) shadow_table.window[w].stop = data[21:0];
+            else begin
+              shadow_table.window[w].enable = data[31];
+              shadow_table.window[w].start = data[21:0];
+            end
+          end
+        end
+      endcase
+      return 2'b00;
+    end
+    if (address < 18'h01000 || address >= 18'h09000) return 2'b00;
+    p = (address - 18'h01000) / 18'h01000;
+    offset = address[11:0];
+    if (p >= paths) return 2'b10;
+    case (offset) inside
+      12'h000: begin
+        shadow[p].dpd_enable = data[0];
+        shadow[p].cfr.stages = data[2:1];
+        shadow[p].duc.nco_sync_enable = data[4];
+        shadow[p].duc.nco_sync_path = data[7:5];
+      end
+      [12'h010 : 12'h04C]: begin
+        int c;
+        c = (offset - 12'h010) / 16;
+        if (offset[3:0] == 4'h0) begin
+          shadow[p].duc.carrier[c].enable = data[0];
+          shadow[p].duc.carrier[c].rate = dr_rate_e'(data[2:1]);
+          shadow[p].duc.carrier[c].gain = data[31:16];
+          if (armed) start_build(cycle);
+        end else if (offset[3:0] == 4'h4) begin
+          shadow[p].duc.carrier[c].nco_step = data;
+          if (armed) start_build(cycle);
+        end
+      end
+      12'h050, 12'h054: begin
+        int s;
+        s = (offset == 12'h050) ? 0 : 1;
+        shadow[p].cfr.stage[s].threshold = data[15:0];
+        shadow[p].cfr.stage[s].half_window = data[21:16];
+      end
+      12'h058: shadow[p].cfr.clip_threshold = data[15:0];
+      12'h060: begin
+        shadow[p].txout.gain = data[15:0];
+        shadow[p].txout.backoff_gain = data[31:16];
+      end
+      12'h064: shadow[p].txout.protect_threshold = data;
+      12'h068: shadow[p].txout.meter_log2 = data[3:0];
+      12'h084: if (data[0]) protect_clear[p] = 1;
+      12'h090: begin
+        lut_bin[p] = data[6:0];
+        lut_branch[p] = data[10:8];
+        lut_bank[p] = data[12];
+      end
+      12'h094: begin
+        dr_dpd_req_t req;
+        req = '0;
+        req.op = DR_DPD_OP_LUT;
+        req.bank = lut_bank[p];
+        req.branch = lut_branch[p];
+        req.bin = lut_bin[p];
+        req.value = data;
+        lut_bin[p] = lut_bin[p] + 1;
+        return path[p].dpd.request(req) ? 2'b10 : 2'b00;
+      end
+      12'h098: sample_delay[p] = data;
+      12'h09C: bin_delay[p] = data;
+      12'h0A0: begin
+        dr_dpd_req_t req;
+        req = '0;
+        req.op = DR_DPD_OP_STRUCT;
+        req.bank = data[8];
+        req.structure.enable = data[7:0];
+        req.structure.sample_delay = sample_delay[p];
+        req.structure.bin_delay = bin_delay[p];
+        return path[p].dpd.request(req) ? 2'b10 : 2'b00;
+      end
+      12'h0A4: begin
+        dr_dpd_req_t req;
+        req = '0;
+        req.op = DR_DPD_OP_COMMIT;
+        req.bank = data[0];
+        req.at_strobe = data[1];
+        return path[p].dpd.request(req) ? 2'b10 : 2'b00;
+      end
+      default: ;
+    endcase
+    return 2'b00;
+  endfunction
+
+  local function bit epoch_of_dac(longint k);
+    bit value;
+    value = epoch;
+    foreach (epoch_toggles[i]) if (epoch_toggles[i] <= k) value = !value;
+    return value;
+  endfunction
+
+  // One cycle of every path, dac holds dac_data of cycle t
+  function void step(longint t, bit frame_strobe, bit beat_valid[DR_MAX_PATHS][DR_MAX_CARRIERS],
+                     dr_iq_t beat_data[DR_MAX_PATHS][DR_MAX_CARRIERS],
+                     output dr_pair_t dac[DR_MAX_PATHS]);
+    bit decide;
+    bit taken;
+    bit commit;
+    dr_tdd_model::timer_table_t load;
+    bit pending_before[DR_MAX_PATHS][2];
+
+    // Commit decision at the boundary, or at a first strobe
+    decide = tdd.boundary() || (!tdd.sync && frame_strobe);
+    taken = 0;
+    load = '{table_: shadow_table, path_enable: shadow_enable};
+    if (decide && armed && apply_cycle < 0) begin
+      if (t < build_busy_until) begin
+        decisions.push_back('{cycle: t, deferred: 1, taken: 0});
+      end else begin
+        taken = 1;
+        decisions.push_back('{cycle: t, deferred: 0, taken: 1});
+        for (int p = 0; p < paths; p++) begin
+          committed[p] = shadow[p];
+          committed[p].enable = shadow_enable[p];
+          path[p].build_done(dr_cfr_builder::build(committed[p].duc));
+        end
+        apply_cycle = tdd.sync ? t + tdd.DECISION_LEAD + 1 : t + 2;
+      end
+    end
+    tdd.step(t, frame_strobe, taken, load);
+
+    // Apply
+    commit = t == apply_cycle;
+    if (commit) begin
+      for (int p = 0; p < paths; p++) active[p] = committed[p];
+      armed = 0;
+      apply_cycle = -1;
+      commits_applied++;
+      epoch_toggles.push_back(t + EPOCH_DELAY + DUC_TO_DAC);
+    end
+
+    for (int p = 0; p < paths; p++) begin
+      dr_side_t side;
+      logic [31:0] sync_phase[DR_MAX_CARRIERS];
+      int source;
+      longint k;
+      k = t + 1 + DUC_TO_DAC;
+      side = tdd.sideband(p, k);
+      side.epoch = epoch_of_dac(k);
+      source = int'(active[p].duc.nco_sync_path);
+      for (int c = 0; c < DR_MAX_CARRIERS; c++)
+        sync_phase[c] = (source < paths) ? path[source].duc.phase_of(c, t - 1) : 32'd0;
+      for (int b = 0; b < 2; b++) pending_before[p][b] = path[p].dpd.bank_pending[b];
+      dac[p] = path[p].step(t, active[p], commit, frame_strobe, beat_valid[p], beat_data[p],
+                            sync_phase, side, protect_clear[p]);
+      protect_clear[p] = 0;
+      if (frame_strobe) path[p].dpd.frame_strobe(pending_before[p]);
+    end
+    while (epoch_toggles.size() > 0 && epoch_toggles[0] < t - 1000) begin
+      epoch = !epoch;
+      void'(epoch_toggles.pop_front());
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,44 @@
+// Transmit-path tests against the reference model
+package dr_tx_tests_pkg;
+  import dr_pkg::*;
+  import dr_tb_pkg::*;
+  import dr_model_pkg::*;
+
+  `include "dr_tx_listener.svh"
+  `include "dr_tx_test_base.svh"
+  `include "dr_tx_carrier_tests.svh"
+  `include "dr_tx_commit_tests.svh"
+  `include "dr_tx_dpd_tests.svh"
+  `include "dr_tx_traffic_tests.svh"
+  `include "dr_tx_random_tests.svh"
+
+  `define DR_TX_TEST(name, class_name) \
+    begin \
+      automatic dr_test_creator #(class_name) creator = new(); \
+      dr_test_registry::add(name, creator); \
+    end
+
+  function void register_tests();
+    `DR_TX_TEST("tx_fast_carriers", dr_tx_fast_carriers_test)
+    `DR_TX_TEST("tx_slow_carriers", dr_tx_slow_carriers_test)
+    `DR_TX_TEST("tx_mixed_carriers", dr_tx_mixed_carriers_test)
+    `DR_TX_TEST("tx_retune", dr_tx_retune_test)
+    `DR_TX_TEST("tx_cfr_retune", dr_tx_cfr_retune_test)
+    `DR_TX_TEST("tx_cfr_first", dr_tx_cfr_first_test)
+    `DR_TX_TEST("tx_late_arm", dr_tx_late_arm_test)
+    `DR_TX_TEST("tx_window_change", dr_tx_window_change_test)
+    `DR_TX_TEST("tx_lut", dr_tx_lut_test)
+    `DR_TX_TEST("tx_branch", dr_tx_branch_test)
+    `DR_TX_TEST("tx_close_windows", dr_tx_close_windows_test)
+    `DR_TX_TEST("tx_underflow", dr_tx_underflow_test)
+    `DR_TX_TEST("tx_late_enable", dr_tx_late_enable_test)
+    `DR_TX_TEST("tx_nco_sync", dr_tx_nco_sync_test)
+    `DR_TX_TEST("tx_peak_burst", dr_tx_peak_burst_test)
+    `DR_TX_TEST("tx_protect", dr_tx_protect_test)
+    `DR_TX_TEST("tx_reset", dr_tx_reset_test)
+    `DR_TX_TEST("tx_random", dr_tx_random_test)
+    `DR_TX_TEST("tx_strobe_move", dr_tx_strobe_move_test)
+  endfunction
+
+  `undef DR_TX_TEST
+endpackage
