@@ -18,6 +18,9 @@ PRODUCT_TOP := dr_dfe
 PRODUCT_F := rtl/dr_dfe.f
 PATH_TOP := dr_path
 SIM_F := rtl/sim/sim.f
+# The adaptation engine units that dr_dfe does not instance yet
+ENGINE_F := rtl/adapt/dr_engine.f
+ENGINE_TOPS := dr_solve dr_corr
 
 export TMPDIR ?= /tmp
 
@@ -57,7 +60,7 @@ $(RESULTS)/%.result:
 
 # Static checks
 
-.PHONY: lint elab mults
+.PHONY: lint elab mults formal
 
 lint:
 	@test -f $(PRODUCT_F) || { echo "lint: missing $(PRODUCT_F)"; exit 1; }
@@ -67,8 +70,14 @@ lint:
 	bash scripts/lint.sh path $(PATH_TOP) $(BUILD)/lint/path $(PRODUCT_F) $(SIM_F) \
 	  >$(BUILD)/lint/path.txt 2>&1; second=$$?; \
 	wait $$first; first=$$?; \
-	cat $(BUILD)/lint/product.txt $(BUILD)/lint/path.txt; \
-	if [ $$first -ne 0 ] || [ $$second -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
+	engine=0; for top in $(ENGINE_TOPS); do \
+	  bash scripts/lint.sh $$top $$top $(BUILD)/lint/$$top $(ENGINE_F) $(SIM_F) \
+	    >$(BUILD)/lint/$$top.txt 2>&1 || engine=1; \
+	done; \
+	cat $(BUILD)/lint/product.txt $(BUILD)/lint/path.txt \
+	  $(addprefix $(BUILD)/lint/,$(addsuffix .txt,$(ENGINE_TOPS))); \
+	if [ $$first -ne 0 ] || [ $$second -ne 0 ] || [ $$engine -ne 0 ]; then \
+	  echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: passed"
 
 elab:
@@ -79,9 +88,18 @@ elab:
 	bash syn/elab.sh $(PATH_TOP) $(BUILD)/elab/path $(PRODUCT_F) \
 	  >$(BUILD)/elab/path.txt 2>&1; second=$$?; \
 	wait $$first; first=$$?; \
-	cat $(BUILD)/elab/product.txt $(BUILD)/elab/path.txt; \
-	if [ $$first -ne 0 ] || [ $$second -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; \
+	engine=0; for top in $(ENGINE_TOPS); do \
+	  bash syn/elab.sh $$top $(BUILD)/elab/$$top $(ENGINE_F) \
+	    >$(BUILD)/elab/$$top.txt 2>&1 || engine=1; \
+	done; \
+	cat $(BUILD)/elab/product.txt $(BUILD)/elab/path.txt \
+	  $(addprefix $(BUILD)/elab/,$(addsuffix .txt,$(ENGINE_TOPS))); \
+	if [ $$first -ne 0 ] || [ $$second -ne 0 ] || [ $$engine -ne 0 ]; then \
+	  echo "elab: FAILED"; exit 1; fi; \
 	echo "elab: passed"
+
+formal:
+	@bash scripts/formal.sh $(BUILD)/formal
 
 mults:
 	@bash syn/mults.sh $(BUILD)/mults $(MULT_LIMIT) rtl/common/common.f rtl/dpd/dr_dpd_act.f

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """One-line RTL faults: draw rows into dv/mutants/mutants.tsv, or run them."""
 import argparse
+import concurrent.futures
+import os
 import pathlib
 import random
 import re
@@ -11,6 +13,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 CI_UNITS = ROOT / "dv/mutants/ci_units.txt"
+WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
 
 # Fault operators, tried in this order on a drawn line. Each is a pattern and
@@ -200,6 +203,36 @@ def run_test(tree, test, limit):
         return output, -1, True
 
 
+def run_row(row, build, limit):
+    tree = build / row["id"]
+    copy_tree(tree)
+    target = tree / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if not row["test"]:
+        return "no test"
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    log, return_code, timed_out = run_test(tree, row["test"], limit)
+    (tree / "mutant.log").write_text(log)
+    return classify(log, return_code, timed_out)
+
+
+def read_waivers():
+    """Survivors waived with a reason, at most two."""
+    if not WAIVERS.exists():
+        return {}
+    waivers = {}
+    for line in WAIVERS.read_text().splitlines()[1:]:
+        if line.strip():
+            identifier, reason = line.split("\t", 1)
+            waivers[identifier] = reason
+    return waivers
+
+
 def run(arguments):
     if not TABLE.exists():
         print(f"mutants: no table {TABLE.relative_to(ROOT)}")
@@ -213,37 +246,37 @@ def run(arguments):
     if not rows:
         print("mutants: no rows selected, nothing was run")
         return 1
+    waivers = read_waivers()
+    if len(waivers) > 2:
+        print(f"mutants: {len(waivers)} waivers, at most two are allowed")
+        return 1
 
     build = pathlib.Path(arguments.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    results = []
-    for row in rows:
-        tree = build / row["id"]
-        copy_tree(tree)
-        target = tree / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if not row["test"]:
-            results.append((row, "no test"))
-            continue
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            results.append((row, "line gone"))
-            continue
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        target.write_text("".join(lines))
-        log, return_code, timed_out = run_test(tree, row["test"], arguments.timeout)
-        (tree / "mutant.log").write_text(log)
-        outcome = classify(log, return_code, timed_out)
-        results.append((row, outcome))
-        print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome}", flush=True)
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        futures = {pool.submit(run_row, row, build, arguments.timeout): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcomes[row["id"]] = future.result()
+            print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcomes[row['id']]}",
+                  flush=True)
 
-    killed = sum(1 for _, outcome in results if outcome == "killed")
+    killed = 0
+    waived = 0
     print()
-    for row, outcome in results:
+    for row in rows:
+        outcome = outcomes[row["id"]]
+        if outcome == "killed":
+            killed += 1
+        elif outcome == "survived" and row["id"] in waivers:
+            waived += 1
+            outcome = "waived"
         print(f"  {outcome:9s} {row['id']} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")
-    print(f"{killed} killed, {len(results) - killed} not killed")
-    return 0 if killed == len(results) else 1
+        if outcome == "waived":
+            print(f"            reason: {waivers[row['id']]}")
+    print(f"{killed} killed, {waived} waived, {len(rows) - killed - waived} not killed")
+    return 0 if killed + waived == len(rows) else 1
 
 
 def main():
@@ -256,6 +289,7 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--ci-only", action="store_true")
     run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_parser.add_argument("ids", nargs="*")
     arguments = parser.parse_args()
     return draw(arguments) if arguments.command == "draw" else run(arguments)

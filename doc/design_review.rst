@@ -1,0 +1,171 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. They worked concrete cases
+through it and reported only faults they could show. A second reading of the
+plan and the requirements added the cases ``S1`` to ``S6``. Each row gives
+the failing case, its severity, the fix, and the test or run that covers it.
+The status column says whether that test runs today. Test names are the
+``make test`` names in the test plan.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Four 30.72 MS/s carriers need 28 half-band operations per 12-cycle
+       schedule. An engine that issues one per cycle has 12 slots and cannot
+       keep up with 737.28 MS/s.
+     - high
+     - The half-band engine issues three operations per cycle (36 slots) and
+       every carrier index owns fixed slots.
+     - ``duc_rates`` (unit), ``tx_fast_carriers`` and ``tx_slow_carriers``
+       (top level, every DAC sample checked)
+   * - R2
+     - After reset the first CFR pulse is unwritten RAM, and after a retune
+       the old pulse is used for about 1,300 cycles, so cancellation noise
+       lands in the empty band.
+     - high
+     - Valid flag per pulse bank, the build runs from the shadow settings once
+       the commit is armed, each stage swaps banks when the first pair of the
+       new epoch reaches its detector, and an unfinished build defers the
+       whole commit with a status bit.
+     - ``cfr_restart`` and ``cfr_stages`` (unit), ``tx_cfr_first``,
+       ``tx_cfr_retune`` and ``tx_late_arm`` (top level)
+   * - R3
+     - In frame-commit mode the loop cannot see a pending swap, judges the
+       old set as the new one and rewrites the pending bank, which can go
+       active half-written. A frame-strobe commit also breaks the adaptation
+       cycle budget.
+     - high
+     - Loop commits swap at the next cycle boundary, frame-strobe swaps are
+       for software loads only, a pending flag per bank, and the write port
+       refuses the active and the pending bank.
+     - ``dpd_act`` (unit), ``tx_lut`` (top level). The loop side waits for
+       ``dr_loop``.
+   * - R4
+     - Branch enables and delays take effect while a new branch's LUT was
+       never written, so unwritten entries reach the DAC.
+     - high
+     - The branch structure is stored per bank and swaps with the LUTs.
+     - ``dpd_act`` (unit), ``tx_branch`` (top level). The loop remap waits
+       for ``dr_loop``.
+   * - R5
+     - A drifting PA makes the last good set measure worse than its record,
+       so the loop rolls back to it at every visit and never updates.
+     - high
+     - Roll back only a set newer than the last good one, once. A judged last
+       good set refreshes its record and the update goes ahead.
+     - Specified for ``dr_loop``, not built yet.
+   * - R6
+     - A gain re-estimated at every capture lets the predistorter gain creep
+       up by about mu times NMSE per iteration.
+     - high
+     - The update error uses a per-path reference gain magnitude fixed at
+       adaptation start. Only the phase is tracked.
+     - Specified for ``dr_align``, not built yet.
+   * - R7
+     - Window flags for the first samples of a frame are made a fixed latency
+       before the strobe, so a window-table commit at the strobe is too late.
+     - medium
+     - The TDD timer runs ahead of DAC time, predicts the strobe and switches
+       tables at its look-ahead boundary. A late arm applies a frame later
+       with a status bit.
+     - ``regs_tdd`` (unit), ``tx_window_change`` and ``tx_late_arm`` (top
+       level)
+   * - R8
+     - A pulse near the end of a window keeps playing after it, and stale
+       samples sit in the actuator memory at the next on-edge.
+     - medium
+     - A window sequence bit travels with the samples, generators add only to
+       their own window, and the actuator delay lines take zero outside the
+       window.
+     - ``cfr_windows`` (unit), ``tx_close_windows`` (top level)
+   * - R9
+     - An underflow inserts a zero and the late sample plays at the next pull,
+       shifting the carrier by one sample for good.
+     - medium
+     - A debt counter per carrier discards one arriving sample per missed
+       pull.
+     - ``duc_underflow`` (unit), ``tx_underflow`` (top level)
+   * - R10
+     - A 16-bit AXI4-Lite address cannot hold the registers and two 32 KiB
+       capture buffers.
+     - medium
+     - 18-bit byte address, buffers mapped above the registers.
+     - ``regs_access`` checks the map. Readback of the buffers waits for
+       ``dr_cap``.
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A carrier enabled with an empty FIFO and fed at exactly its rate
+       underflows at every pull and discards every arrival, so it sends
+       zeros forever. The same happens after the source loses samples and
+       resumes at its normal rate.
+     - high
+     - A carrier starts with an empty FIFO and no debt, and prefills before
+       its first pull. A debt still above zero at a frame strobe restarts the
+       carrier the same way.
+     - ``duc_underflow`` (unit), ``tx_late_enable`` and ``tx_underflow`` (top
+       level)
+   * - S2
+     - A capture taken during an empty symbol judges a good set by receiver
+       noise, loads the identity set and may fix the reference gain near
+       zero.
+     - high
+     - A capture whose reference power is below a programmed floor is
+       rejected before it can judge a set, fix the reference gain or start a
+       solve.
+     - Specified for ``dr_cap`` and ``dr_loop``, not built yet.
+   * - S3
+     - A commanded cut of the path gain lowers the observation, and the loop
+       raises the predistorter gain until the old power returns, or reloads
+       identity at every visit.
+     - high
+     - At a committed gain change the path's reference gain magnitude is
+       scaled by old over new gain, and a capture that spans the change is
+       rejected.
+     - Specified for ``dr_align`` and ``dr_loop``, not built yet.
+   * - S4
+     - A diverged set that trips PA protection is never judged, because the
+       loop skips protected paths, so the bad set stays active.
+     - high
+     - Protection that trips while the active set is newer than the last
+       good one counts a divergence and commits the last good set.
+     - Specified for ``dr_loop``, not built yet.
+   * - S5
+     - A commit deferred by an unfinished pulse build still applied its
+       window table at the look-ahead boundary, a frame early.
+     - medium
+     - The commit is decided once, at the look-ahead boundary, all or
+       nothing, and the shadows are held until it is applied.
+     - ``regs_commit`` and ``regs_tdd``, ``tx_late_arm``
+   * - S6
+     - A path enabled later than the others transmits a carrier at an
+       arbitrary phase to its neighbours, which only a reset of all paths
+       can correct.
+     - medium
+     - A carrier enabled with NCO sync loads its accumulator from the same
+       carrier of a chosen running path.
+     - ``duc_control`` (unit), ``tx_nco_sync`` (top level)

@@ -1,0 +1,67 @@
+Requests that meet
+==================
+
+This table collects every case in which two requests can meet on one
+address or resource. Each has exactly one outcome, given in full in the
+section named in the last column. Where the design leaves the order free,
+the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Case
+     - Outcome
+     - Section
+   * - Shadow write in the cycle of the frame strobe that applies a commit
+     - The commit was taken at the decision cycle, so the write is held and
+       lands in the apply cycle. It belongs to the next commit.
+     - Registers, Simultaneous events
+   * - Shadow write while a commit is deferred
+     - Not held. It changes the shadow, and a carrier write restarts the
+       pulse build.
+     - TDD timer, Commit decision and apply
+   * - ``COMMIT_ARM`` taking effect in the decision cycle
+     - Misses that decision and sets ``TABLE_LATE``. The commit is decided
+       at the next boundary.
+     - Registers, Simultaneous events
+   * - Write one to clear in the cycle a source sets the same bit
+     - The set wins and the bit stays set.
+     - Registers, Simultaneous events
+   * - Counter increment in the cycle of its clearing read
+     - The read returns the old count and the increment is kept, so the
+       next read returns one.
+     - Registers
+   * - Read and write of one register accepted in the same cycle
+     - The read returns the value before the write, because it samples in
+       the cycle in which the write takes effect at the end.
+     - Registers, Transfer timing
+   * - ``METER_PEAK`` read in a cycle with a new peak
+     - The read clears the meter and the new peak is kept for the next read.
+     - Output stage, Power meters
+   * - Protection clear in the cycle after a new trip
+     - Protection stays latched and ``protect_event`` pulses again.
+     - Output stage
+   * - LUT or structure write aimed at the active or a pending bank
+     - Refused with ``SLVERR`` and a ``DPD_REFUSED`` bit.
+     - Actuator, Orders
+   * - Actuator commit in the cycle of a frame strobe
+     - An ``at_strobe`` commit accepted in the strobe cycle waits for the
+       following strobe. An immediate commit swaps at the next cycle
+       boundary.
+     - Actuator, Frame strobe
+   * - Actuator write in the cycle of a bank swap
+     - Decided against the new state after an immediate swap and against the
+       old state at a strobe swap.
+     - Actuator, Orders
+   * - Carrier commit while CFR generators are mid-pulse
+     - A generator finishes its pulse from the bank it latched with its
+       peak. New peaks use the bank that is active for their pair.
+     - Crest factor reduction, Generators
+   * - Software coefficient load while the loop runs (not built yet)
+     - Applied between iterations.
+     - Adaptation engine
+   * - Capture readback during a capture (not built yet)
+     - The read returns the buffer as it is at that moment. The order
+       against the capture writes is free.
+     - Adaptation engine

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/adapt/dr_solve.f
+-f rtl/adapt/dr_corr.f
