@@ -218,6 +218,10 @@ A successful solve returns ``K`` beats of ``dr_solve_rsp_t`` in index order
    * - ``value``
      - ``dc[t]`` as ``dr_cfloat_t``, scaled by ``2^(vector_exp - matrix_exp)``
 
+The output scaling follows the range rules of the format. A scaled exponent
+of exactly 255 is kept, and a larger one saturates and sets ``overflow`` on
+that beat and on every later beat of the solve.
+
 Against the exact solution ``dc_exact`` of the regularized system built from
 the same integer entries, the error is bounded in the 2-norm as
 ``|dc - dc_exact| / |dc_exact| <= 8 * (K + 2) * u * kappa(A)``, where

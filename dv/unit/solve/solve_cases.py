@@ -8,6 +8,11 @@ import numpy as np
 
 MANTISSA_LIMIT = 2**31 - 1
 UNIT_ROUNDOFF = 2.0**-24
+BFP_EXP_MIN = -128
+BFP_EXP_MAX = 127
+
+# Binade of the largest solution part: 2^128 is E = 255, 2^129 overflows
+TOP_BINADE = {"top_exponent": 128, "overflow": 129}
 
 
 def to_block_float(values, rng):
@@ -55,6 +60,27 @@ def pivot_error(matrix, column, mean):
     return 4 * size**2 * UNIT_ROUNDOFF * mean * growth
 
 
+def place_solution(regularized, b_re, b_im, binade):
+    """Block exponents that put the largest solution part in the given binade.
+
+    The part must stay in that binade (or above 2^129 for overflow) over the
+    whole error bound of the solve, otherwise the draw is rejected.
+    """
+    size = regularized.shape[0]
+    solution = np.linalg.solve(regularized, (b_re + 1j * b_im).astype(complex))
+    parts = np.abs(np.concatenate([solution.real, solution.imag]))
+    peak = np.max(parts)
+    shift = binade - int(np.floor(np.log2(peak)))
+    slack = 8 * (size + 2) * UNIT_ROUNDOFF * np.linalg.cond(regularized) * np.linalg.norm(solution)
+    low = (peak - slack) * 2.0**shift
+    high = (peak + slack) * 2.0**shift
+    placed = low >= 2.0**binade and (binade > 128 or high < 2.0 ** (binade + 1))
+    g_exp = -(shift // 2)
+    b_exp = g_exp + shift
+    in_range = BFP_EXP_MIN <= g_exp <= BFP_EXP_MAX and BFP_EXP_MIN <= b_exp <= BFP_EXP_MAX
+    return g_exp, b_exp, placed and in_range
+
+
 def gram(size, rank, rng, spread):
     basis = rng.standard_normal((size, rank)) + 1j * rng.standard_normal((size, rank))
     basis *= np.exp(np.linspace(0.0, -spread, rank))
@@ -64,7 +90,7 @@ def gram(size, rank, rng, spread):
 def make_case(kind, size, rng):
     rho = 1e-3
     floor = 1e-6
-    if kind == "well":
+    if kind in ("well", *TOP_BINADE):
         matrix = gram(size, 2 * size, rng, 1.0)
     elif kind == "near_singular":
         matrix = gram(size, size, rng, 6.0)
@@ -116,6 +142,8 @@ def main():
         ("well", 32, 1, 0),
         ("near_singular", 16, 0, 0),
         ("well", 31, 1, 0),
+        ("top_exponent", 4, 0, 0),
+        ("overflow", 8, 1, 0),
     ]
 
     lines = []
@@ -136,12 +164,17 @@ def main():
             for column, pivot in enumerate(found):
                 band = max(threshold / 2, pivot_error(regularized, column, abs(mean)))
                 decisive = decisive and abs(pivot - threshold) >= band
+            if kind in TOP_BINADE:
+                b_re, b_im, b_exp = to_block_float(vector, rng)
+                g_exp, b_exp, placed = place_solution(regularized, b_re, b_im, TOP_BINADE[kind])
+                decisive = decisive and placed
             if decisive:
                 break
         else:
-            raise RuntimeError(f"case {case_id} keeps landing near the floor")
+            raise RuntimeError(f"case {case_id} found no draw clear of the floor and the binade edges")
         print(f"case {case_id}: {kind}, K = {size}, expect fail {expect_fail} at {fail_index}")
-        b_re, b_im, b_exp = to_block_float(vector, rng)
+        if kind not in TOP_BINADE:
+            b_re, b_im, b_exp = to_block_float(vector, rng)
 
         entries = []
         for row in range(size):

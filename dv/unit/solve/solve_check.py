@@ -4,8 +4,11 @@
 import argparse
 import pathlib
 import sys
+from fractions import Fraction
 
 import numpy as np
+
+from fp_model import EXP_MAX, SATURATED, encode
 
 UNIT_ROUNDOFF = 2.0**-24
 CYCLE_BUDGET = 60_000
@@ -76,8 +79,9 @@ def read_results(path):
             continue
         if parts[0] == "x":
             index, last, failed, overflow = (int(value) for value in parts[1:5])
-            value = decode(int(parts[5], 16)) + 1j * decode(int(parts[6], 16))
-            beats.append((index, last, failed, overflow, value))
+            bits = (int(parts[5], 16), int(parts[6], 16))
+            value = decode(bits[0]) + 1j * decode(bits[1])
+            beats.append((index, last, failed, overflow, value, bits))
         elif parts[0] == "result":
             case_id, cycles, count, backpressure = (int(value) for value in parts[1:5])
             results[case_id] = {"cycles": cycles, "beats": beats, "backpressure": backpressure}
@@ -85,6 +89,25 @@ def read_results(path):
         else:
             raise ValueError(f"unexpected result line {line}")
     return results
+
+
+def top_of_range(exact, slack):
+    """Encoding of a part that the error bound leaves certain at the top of the range.
+
+    Returns the expected bits if every value within slack of the exact part
+    either saturates or has E = 255, otherwise None.
+    """
+    low = abs(exact) - slack
+    if low <= 0:
+        return None
+    sign = 1 if exact < 0 else 0
+    low_bits, low_saturated = encode(Fraction(low))
+    high_bits, high_saturated = encode(Fraction(abs(exact) + slack))
+    if low_saturated:
+        return (sign << 31) | SATURATED
+    if not high_saturated and (low_bits >> 23) == EXP_MAX and (high_bits >> 23) == EXP_MAX:
+        return (sign << 31) | (EXP_MAX << 23)
+    return None
 
 
 def main():
@@ -104,6 +127,8 @@ def main():
 
     print(f"{'case':>4} {'K':>3} {'cycles':>7} {'kappa':>9} {'error':>9} {'bound':>9} outcome")
     budget_checked = False
+    top_checked = 0
+    saturation_checked = 0
     for case_id, case in sorted(cases.items()):
         size = case["size"]
         if case_id not in results:
@@ -127,8 +152,6 @@ def main():
             continue
         if [beat[0] for beat in beats] != list(range(size)) or [beat[1] for beat in beats] != [0] * (size - 1) + [1]:
             failures.append(f"case {case_id}: beats out of order or last misplaced")
-        if any(beat[3] for beat in beats):
-            failures.append(f"case {case_id}: overflow flagged")
         solution = np.array([beat[4] for beat in beats])
 
         reference = np.linalg.solve(regularized, case["vector"])
@@ -137,7 +160,42 @@ def main():
         bound = 8 * (size + 2) * UNIT_ROUNDOFF * kappa
         error = np.linalg.norm(solution - reference) / np.linalg.norm(reference)
         error_lstsq = np.linalg.norm(solution - least_squares) / np.linalg.norm(least_squares)
+
+        # Parts at the top of the exponent range
+        slack = bound * np.linalg.norm(reference)
+        saturating = []
+        for index, exact in enumerate(reference):
+            for part, value in enumerate((exact.real, exact.imag)):
+                expected = top_of_range(value, slack)
+                if expected is None:
+                    continue
+                got = beats[index][5][part]
+                if expected & SATURATED == SATURATED:
+                    saturating.append(index)
+                    saturation_checked += 1
+                    if got != expected:
+                        failures.append(f"case {case_id}: beat {index} part {part} is {got:08x}, "
+                                        f"expected saturation to {expected:08x}")
+                else:
+                    top_checked += 1
+                    if (got >> 23) != (expected >> 23) or abs(decode(got) - value) > slack:
+                        failures.append(f"case {case_id}: beat {index} part {part} is {got:08x}, "
+                                        f"expected E = {EXP_MAX} within {slack:.3e} of {value:.6e}")
+
+        # A saturated solve is outside the error bound, so only the flag is checked
+        if saturating:
+            outcome = "saturated"
+            flagged = [beats[index][3] for index in saturating] + [beats[-1][3]]
+            if not all(flagged):
+                outcome = "overflow not flagged"
+                failures.append(f"case {case_id}: overflow not flagged on saturated beats {saturating} or the last beat")
+            print(f"{case_id:>4} {size:>3} {result['cycles']:>7} {kappa:>9.2e} {'':>9} {'':>9} {outcome}")
+            continue
+
         outcome = "ok"
+        if any(beat[3] for beat in beats):
+            outcome = "overflow flagged"
+            failures.append(f"case {case_id}: overflow flagged")
         if not (error <= bound and error_lstsq <= bound):
             outcome = "error above bound"
             failures.append(f"case {case_id}: relative error {error:.3e} (lstsq {error_lstsq:.3e}) above {bound:.3e}")
@@ -150,6 +208,10 @@ def main():
 
     if not budget_checked:
         failures.append(f"no K = {BUDGET_SIZE} case without backpressure, cycle budget unchecked")
+    print(f"top of the exponent range: {top_checked} parts at E = {EXP_MAX}, {saturation_checked} saturated")
+    if not top_checked or not saturation_checked:
+        failures.append(f"top of the exponent range unchecked ({top_checked} parts at E = {EXP_MAX}, "
+                        f"{saturation_checked} saturated)")
 
     for failure in failures:
         print(failure)
