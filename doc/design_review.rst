@@ -88,9 +88,10 @@ First review
        samples sit in the actuator memory at the next on-edge.
      - medium
      - A window sequence bit travels with the samples, generators add only to
-       their own window, and the actuator delay lines take zero outside the
-       window.
-     - ``cfr_windows`` (unit), ``tx_close_windows`` (top level)
+       their own window, and the actuator memory taps read zero for samples
+       before the first sample of the current window.
+     - ``cfr_windows`` and ``dpd_act`` (unit), ``tx_close_windows`` (top
+       level)
    * - R9
      - An underflow inserts a zero and the late sample plays at the next pull,
        shifting the carrier by one sample for good.

@@ -110,7 +110,7 @@ build unless named otherwise.
    * - ``tx_retune``, ``tx_cfr_retune``
      - NCO retune with phase continuity, with and without CFR across the
        epoch change
-   * - ``tx_cfr_first``, ``tx_cfr_first_p1``
+   * - ``tx_cfr_first``
      - CFR and clipper on from the first commit after reset
    * - ``tx_late_arm``
      - An arm after the boundary waits one frame and sets ``TABLE_LATE``
@@ -137,6 +137,14 @@ build unless named otherwise.
      - Overpower on path 0 while path 1 keeps transmitting
    * - ``tx_reset``
      - Reset in mid-traffic, then a second run from scratch
+   * - ``tx_strobe_move``
+     - A frame strobe that comes early, resynchronizing the timer
+   * - ``tx_bin_edges``
+     - Actuator inputs exactly on magnitude-bin edges and one code below,
+       with LUT entries that differ from bin to bin
+   * - ``tx_random``, ``tx_random_p8``
+     - Random configurations, carrier mixes, retunes and windows over
+       several frames, also on all eight paths
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 
@@ -158,58 +166,86 @@ Measurements and model checks
        OFDM carriers, after the measurement's own check on a NumPy
        composite
 
-Results
-=======
+Unit tests
+==========
 
-The last run of these tests on the two-path build (eight paths for
-``regs_access_p8``), seed 1, gave the results below. The transmit-path
-tests are run and reported by their own fragment.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
-   * - ``regs_access``, ``regs_access_p8``
-     - PASS
-   * - ``regs_back_to_back``
-     - PASS
-   * - ``regs_commit``
-     - PASS
-   * - ``regs_irq``
-     - PASS
-   * - ``regs_counters``
-     - PASS
-   * - ``regs_protect``
-     - PASS
-   * - ``regs_shadow``
-     - PASS
-   * - ``regs_reset``
-     - PASS
-   * - ``tb_models``
-     - PASS
-   * - ``cfr_targets``
-     - PASS
-
-The CFR measurement of that run, with both stages at 7.8 dB and the clipper
-at 7.5 dB above the composite rms:
+Only the hardest units and the shared blocks have a testbench of their own.
+Each compares its unit with a model written from the specification, or with
+NumPy, in every cycle.
 
 .. list-table::
    :header-rows: 1
+   :widths: 34 66
 
-   * - Figure
-     - Measured
-     - Target
-   * - PAPR at 0.01% CCDF
-     - 7.48 dB
-     - 7.5 dB or lower
-   * - EVM, carriers 0 to 3
-     - 2.06, 2.05, 2.03, 2.03% rms
-     - 2.5% rms or less
-   * - ACLR from CFR alone
-     - 56.57 dBc
-     - 55 dBc or better
+   * - Tests
+     - What they check
+   * - ``common_rsqrt``, ``common_cmul3``, ``common_fifo``, ``common_ram``,
+       ``common_delay``
+     - The shared blocks. ``common_rsqrt`` compares about 20,000 inputs,
+       every power of four and every seed-table boundary with an exact
+       integer search
+   * - ``duc_rates``, ``duc_control``, ``duc_underflow``, ``duc_spectrum``
+     - ``dr_duc`` bit-exact at all rate mixes, enable, disable, retune,
+       NCO sync, underflow with the debt and restart rules, and image and
+       spur levels in NumPy
+   * - ``cfr_random``, ``cfr_burst``, ``cfr_windows``, ``cfr_edges``,
+       ``cfr_stages``, ``cfr_restart``, ``cfr_reset``
+     - ``dr_cfr`` bit-exact, generator exhaustion, window edges, stage
+       counts, pulse rebuilds and reset
+   * - ``dpd_act``, ``txout_unit``
+     - Actuator banking, refusals, swaps and arithmetic, and output-stage
+       ramps, gain and protection timing
+   * - ``regs_tdd``
+     - Every sideband field of the TDD timer against the TDD section
+   * - ``solve_numpy``, ``solve_fp``
+     - ``dr_solve`` against ``numpy.linalg.solve`` and ``lstsq``,
+       near-singular and failing cases, the top of the exponent range, and
+       the floating-point MAC bit-exact
+   * - ``corr_numpy``, ``corr_solve_lstsq``
+     - ``dr_corr`` bit-exact against NumPy, and the coefficients of
+       ``dr_corr`` and ``dr_solve`` together within 0.5 dB NMSE of
+       ``lstsq``
 
-The PAPR figure rests on 328,000 samples, so about 33 of them lie above the
-0.01% point, and it is within a few hundredths of a dB of the target. The
-clipper threshold sets it almost alone.
+Planned tests
+=============
+
+These cases need ``dr_cap``, ``dr_align`` and ``dr_loop``, which are not
+built yet. Their rules are in the interface specification, section
+"Adaptation engine".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Planned test
+     - What it will check
+   * - Closed loop on one path
+     - ACLR improves by at least 15 dB and NMSE falls below -35 dB within
+       four iterations, and one iteration takes at most 600,000 cycles from
+       end of capture to commit
+   * - Capture readback
+     - Both buffers read over AXI4-Lite after a capture match the
+       testbench's own record
+   * - Observation saturation
+     - Overrange in mid-capture rejects the capture and the loop retries
+   * - Near-singular Gram matrix at low drive
+     - The solve fails on the pivot floor and no update is made
+   * - Drifting PA after convergence
+     - The loop recovers without repeated rollbacks
+   * - Long run of 20 iterations
+     - Output power holds within 0.1 dB after convergence
+   * - Structure change while the loop runs
+     - The sets are remapped and the next solve matches NumPy
+   * - Software frame-strobe load pending while the loop runs
+     - The path is skipped until the swap, and the swap is hitless
+   * - Empty symbol in a capture
+     - A capture below the reference power floor is rejected before it can
+       judge a set, fix the reference gain or start a solve
+   * - Path gain change after convergence
+     - The reference gain is rescaled, a capture that spans the change is
+       rejected, and the commanded power holds
+   * - Overpower from a diverged set
+     - Protection that trips on a set newer than the last good one counts a
+       divergence and commits the last good set
+   * - Overpower on one path while another adapts
+     - The adapting path is unaffected
