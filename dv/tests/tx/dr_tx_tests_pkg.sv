@@ -11,6 +11,7 @@ package dr_tx_tests_pkg;
   `include "dr_tx_dpd_tests.svh"
   `include "dr_tx_traffic_tests.svh"
   `include "dr_tx_random_tests.svh"
+  `include "dr_tx_bin_tests.svh"
 
   `define DR_TX_TEST(name, class_name) \
     begin \
@@ -38,6 +39,7 @@ package dr_tx_tests_pkg;
     `DR_TX_TEST("tx_reset", dr_tx_reset_test)
     `DR_TX_TEST("tx_random", dr_tx_random_test)
     `DR_TX_TEST("tx_strobe_move", dr_tx_strobe_move_test)
+    `DR_TX_TEST("tx_bin_edges", dr_tx_bin_edges_test)
   endfunction
 
   `undef DR_TX_TEST
