@@ -30,16 +30,25 @@ Targets
      - What it runs
      - What makes it fail
    * - ``lint``
-     - Verilator ``--lint-only -Wall`` and slang on the product (``dr_dfe``)
-       and on one path (``dr_path``), with ``rtl/lint_waivers.vlt``
+     - Verilator ``--lint-only -Wall`` and slang on the product (``dr_dfe``),
+       on one path (``dr_path``) and on ``dr_solve`` and ``dr_corr``, which
+       the product does not instance yet, with ``rtl/lint_waivers.vlt``
      - Any Verilator or slang warning or error, or a missing file list
    * - ``elab``
      - Yosys ``read_slang -D SYNTHESIS``, ``hierarchy`` and ``proc`` on a
        flattened design, a count of latch cells, then ``opt -fast`` and
-       ``check -assert``. One path (``dr_path``) is checked whole, and the
-       product with the paths as black boxes, which keeps the run short
+       ``check -assert``. One path (``dr_path``), ``dr_solve`` and
+       ``dr_corr`` are checked whole, and the product with the paths as black
+       boxes, which keeps the run short
      - A latch cell, a combinational loop, an undriven or multiply driven net,
        or a log without the check summary
+   * - ``formal``
+     - The SymbiYosys proofs in ``formal/``, through ``scripts/formal.sh``.
+       The peak proof of ``dr_cfr_det`` is by k-induction at depth 4, the
+       bank proof of ``dr_cfr_gen`` is bounded at depth 40 with three
+       generators, and the actuator bank proofs are by k-induction at depths
+       8 and 16
+     - A proof that fails, is undecided or does not run
    * - ``mults``
      - Counts the multipliers of one actuator (``dr_dpd_act``)
      - More than 56, none at all, or no count in the Yosys output
@@ -59,8 +68,8 @@ Targets
 
 CI runs ``.ci/run``, which checks that the tools are on the path, installs
 NumPy and SciPy into ``build/ci-venv`` and then runs
-``make lint elab mults test`` with one test job per core. ``synth``, ``pnr`` and ``mutants`` are run by
-hand.
+``make lint elab mults formal test mutants`` with one test job per core.
+``synth`` and ``pnr`` are run by hand.
 
 Tests
 =====
@@ -153,3 +162,20 @@ killed when the test reports ``FAIL``, an assertion fails or its watchdog
 fires. A build error, a wall-clock timeout or a line that is no longer there
 counts as not killed and is reported as such. ``make mutants`` runs the rows
 whose unit is listed in ``dv/mutants/ci_units.txt``.
+
+Some faults cannot change the design, for example a loop bound that writes one
+element past the end of an array, which the elaboration drops. We prove such a
+row equivalent instead of testing it. ``dv/mutants/equivalent.tsv`` names the
+row, the module to compare and, where the defaults would leave the line out,
+parameter overrides (``-G RESET=1``). The run reads that module twice with
+``read_slang -DSYNTHESIS``, once with the original line and once with the new
+one, and gives both to ``eqy`` with the settings in
+``dv/mutants/equivalent.eqy``. The row is ``equivalent`` only when ``eqy``
+proves every partition, and it then counts as killed. A failed, undecided or
+timed out proof is reported as ``error``. The proofs on
+``dr_duc_halfband``, ``dr_duc_x3`` and ``dr_cfr_pulse`` do not yet finish
+within the time limit. Their rows are listed with a reason in
+``dv/mutants/open.tsv``. They still run every time, and the summary reports
+them as ``open`` known issues, which do not fail the target. At most two
+surviving rows may be waived, each with its reason in
+``dv/mutants/waivers.tsv``.

@@ -158,12 +158,4 @@ package dr_duc_pkg;
     return table_out;
   endfunction
 
-  function automatic int unsigned ops_in_slot(input int unsigned slot);
-    int unsigned count = 0;
-    for (int unsigned level = 0; level < LEVELS; level++)
-    for (int unsigned carrier = 0; carrier < DR_MAX_CARRIERS; carrier++)
-    if (is_op_slot(slot, carrier, level)) count++;
-    return count;
-  endfunction
-
 endpackage

@@ -1,0 +1,141 @@
+# Darter-DFE
+
+Darter-DFE is an eight-path transmit digital front end for a massive-MIMO
+radio SoC, written in SystemVerilog for one 368.64 MHz clock. Each path takes
+up to four carriers as AXI4-Stream, upconverts and combines them into a
+737.28 MS/s composite, cuts its peaks in two cancellation stages and a
+clipper, predistorts it through look-up tables and gates it to the DAC at two
+samples per cycle. Software programs the block over AXI4-Lite through shadow
+registers committed at the frame strobe.
+
+The transmit paths are complete. Of the shared adaptation engine, the solver
+(`dr_solve`) and the Gram accumulator (`dr_corr`) are built and tested on
+their own. The capture, alignment and loop units are not built yet, so the
+block cannot adapt its predistorter by itself today (see Known issues).
+
+```
+                         AXI4-Lite          frame_strobe
+                             |                   |
+                      +------+------+     +------+------+
+                      |   dr_regs   |-----|   dr_tdd    |  window table,
+                      |  shadows,   |     |  look-ahead |  strobe prediction
+                      |  counters   |     +------+------+
+                      +------+------+            | sideband per path
+                             | config, LUT loads |
+  carriers x4   +------------v-------------------v--------------------------+
+  ------------->| dr_path x8                                                |
+  AXI4-Stream   |  dr_duc --> dr_cfr ---------> dr_dpd_act --> dr_txout ---|---> dac_data x2
+                |  FIFOs,     2 stages,     |   8 LUT          gain, ramps, |     dac_valid
+                |  half-band, 6 generators  |   branches,      gate, PA     |
+                |  x3, NCOs   each, clipper |   two banks      protection   |
+                +---------------------------|-------------------------------+
+                                            | reference tap (for dr_cap)
+                +---------------------------v-------------------------------+
+                | adaptation engine: dr_cap, dr_align (not built yet)       |<-- obs_data
+                |   dr_corr -> dr_solve (built, unit-tested)                |--> obs_select
+                |   dr_loop (not built yet)                                 |
+                +-----------------------------------------------------------+
+```
+
+## Features
+
+| Feature | State |
+|---|---|
+| Four carriers per path at 30.72, 61.44 or 122.88 MS/s in any mix, one shared half-band engine (three operations per cycle) and one x3 polyphase engine | built, bit-exact at the top level |
+| 32-bit phase-continuous NCOs retuned at the commit, optional phase load from another path's carrier | built |
+| Carrier FIFO underflow with zero insertion, debt rule and restart, so a late source neither shifts nor mutes its carrier | built |
+| TDD timer with up to four windows per pattern, raised-cosine ramps, strobe prediction and all-or-nothing commits | built |
+| Two CFR stages with six cancellation generators each, pulse built at configuration time from the active carriers, double-banked pulses switched by configuration epoch | built |
+| Polar hard clipper whose output never exceeds its threshold | built, asserted |
+| LUT predistorter with eight branches of 128 complex entries, sample and bin delays up to 15, two banks with structure per bank, refusal of writes to the active or pending bank | built, 52 multipliers |
+| Output gain, ramps, gate, PA protection to backoff within 16 cycles, average and peak power meters | built |
+| AXI4-Lite register file with shadow commit, interrupts, saturating counters, C header (`rtl/regs/dr_regs.h`) | built |
+| Regularized Cholesky solver for up to 32 complex unknowns in floating point with a 24-bit significand | built, unit level only |
+| Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level only |
+| Capture buffers, alignment and the direct-learning loop | not built |
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one folder per unit, `.f` file lists, `rtl/dr_dfe.f` is the product |
+| `rtl/sim/` | Simulation models of the ASAP7 memory macros |
+| `dv/tb/`, `dv/model/`, `dv/tests/` | Class-based testbench, transaction-level reference model, top-level tests |
+| `dv/unit/` | Unit testbenches of the shared blocks, DUC, CFR, actuator and output stage, register timer, solver and correlator |
+| `dv/py/` | NumPy and SciPy references and measurements |
+| `dv/mutants/` | One-line fault table |
+| `formal/` | SymbiYosys proofs |
+| `doc/` | Interface specification, design description, design review, test plan, verification and flow notes |
+| `syn/` | Elaboration, multiplier count, OpenROAD flow configuration and constraints |
+| `scripts/` | Test runner, lint, fault runner and constant-table generators |
+
+## Building and testing
+
+The test command, which `.ci/run` runs after installing NumPy and SciPy, is
+
+```
+make lint elab mults formal test mutants
+```
+
+`make test` prints one line per test and closes with `N passed, N failed`.
+Single tests run as `make test-<name>`, and `make list-tests` lists them.
+`make synth` and `make pnr` run the OpenROAD flow with ASAP7 and are not part
+of CI. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Icarus
+Verilog must be on the path.
+
+## Measured results
+
+Each figure below names the make target that measured it. Targets are the
+customer's figures.
+
+| Figure | Measured | Target | Make target |
+|---|---|---|---|
+| PAPR at 0.01% CCDF, four-carrier OFDM, CFR on | 7.48 dB | 7.5 dB or lower | `make cfr-metrics` (also the test `cfr_targets`) |
+| Per-carrier EVM from CFR | 2.03 to 2.06 % rms | 2.5 % or less | `make cfr-metrics` |
+| ACLR from CFR alone | 56.6 dBc | 55 dBc or better | `make cfr-metrics` |
+| Real multipliers in one actuator | 52 | 56 at most | `make mults` |
+| DUC worst image or NCO spur, tones at all rates | -70.1 dBc | none set | `make test-duc_spectrum` |
+| Solver cycles for 32 unknowns | 13,902 | 60,000 budget | `make test-solve_numpy` |
+| Gram and vector accumulation, 8,192 pairs, 32 terms | 287,458 cycles | 290,000 budget | `make test-corr_numpy` |
+| NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
+| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the loop is not built |
+| End of capture to commit | not measured | 600,000 cycles | none, the loop is not built |
+
+The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
+composite rms, with four 30.72 MS/s carriers on path 0.
+
+## Proofs and faults
+
+`make formal` runs these SymbiYosys proofs. Each property is also written as
+concurrent SVA, which the simulations check.
+
+| Property | Unit | Proof |
+|---|---|---|
+| Every detected peak is assigned to exactly one generator or counted as dropped | `dr_cfr_det` | k-induction, depth 4 |
+| No two generators read one pulse-table bank in the same cycle | `dr_cfr_gen`, three generators | bounded, depth 40 |
+| Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
+
+`make mutants` applies each of the 30 one-line faults in
+`dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
+row. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
+original with eqy instead. Row m017 is waived in `dv/mutants/waivers.tsv`,
+with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
+
+## Known issues
+
+| Issue | Reason |
+|---|---|
+| `dr_cap`, `dr_align` and `dr_loop` are not built. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
+| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | They need the capture, alignment and loop units |
+| Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
+| Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path, the CFR pulse tables are 32 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
+| The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
+| NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
+| The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
+| Counter saturation at `0xFFFFFFFF` is not tested | 2^32 events cannot be reached in simulation |
+| `make coverage` does not exist yet | It joins once every unit runs at the top level |
+| The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper proof needs `dr_rsqrt` proved exact first, and the NCO proof is not written yet |
+| Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
+| Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
+| Several testbench files repeat setup code (`tb_corr` and `tb_chain`, `tb_solve`), and `dr_fp_add` and `dr_fp_mul` share their rounding code | Not yet folded into shared helpers |
+| CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
