@@ -115,9 +115,10 @@ concurrent SVA, which the simulations check.
 | No two generators read one pulse-table bank in the same cycle | `dr_cfr_gen`, three generators | bounded, depth 40 |
 | Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
 
-`make mutants` applies each of the 30 one-line faults in
+`make mutants` applies each of the 29 one-line faults in
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
-row. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
+row. Thirty rows were drawn, and one left the table when the unused function
+that held its line was removed. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
 original with eqy instead. Row m017 is waived in `dv/mutants/waivers.tsv`,
 with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
