@@ -244,6 +244,136 @@ response beat comes at most 60,000 cycles after the ``DR_SOLVE_RUN``
 handshake. A reset in the middle of a solve abandons it with no response,
 and the solver is idle afterwards.
 
+Engine ports and hand-overs
+---------------------------
+
+The engine is one module, ``dr_adapt``, instanced once in ``dr_dfe``. It
+holds ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve``, ``dr_loop`` and
+the engine's register block ``dr_adapt_regs``. Its parameters are ``CFG``,
+``reg_req_t`` (``dr_reg_req_t``), ``reg_rsp_t`` (``dr_reg_rsp_t``),
+``dpd_req_t`` and ``dpd_rsp_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 20 42
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``reg_req_valid``, ``reg_req_ready``, ``reg_req``
+     - in, out, in
+     - ``reg_req_t``
+     - Register and capture-buffer accesses forwarded by ``dr_regs``
+   * - ``reg_rsp_valid``, ``reg_rsp``
+     - out, out
+     - ``reg_rsp_t``
+     - One response per request, one or more cycles after it, no
+       backpressure
+   * - ``capture_tap``
+     - in
+     - ``dr_pair_t [P]``
+     - Actuator input of every path with its sideband
+   * - ``path_cfg``
+     - in
+     - ``dr_path_cfg_t [P]``
+     - Active path configuration, for the enables and ``TX_GAIN``
+   * - ``dpd_status``, ``protect``
+     - in
+     - ``[P]``
+     - Actuator bank state and latched PA protection of every path
+   * - ``dpd_req_valid``, ``dpd_req_ready``, ``dpd_req``
+     - out, in, out
+     - ``[P]``, ``[P]``, ``dpd_req_t``
+     - The loop's actuator requests, one path at a time
+   * - ``dpd_rsp_valid``, ``dpd_rsp``
+     - in
+     - ``[P]``
+     - Actuator responses
+   * - ``dpd_lock``
+     - out
+     - ``[P]``
+     - The loop is loading the idle bank of the path
+   * - ``obs_*``
+     - 
+     - 
+     - The observation ports of ``dr_dfe``
+   * - ``event_pulse``
+     - out
+     - ``dr_adapt_event_t``
+     - One-cycle loop events, ``IRQ_STATUS`` bits 16 to 23
+
+Inside the engine the units hand over as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - From, to
+     - Types
+     - Rule
+   * - ``dr_loop`` to ``dr_cap``
+     - ``dr_cap_req_t``, ``dr_cap_rsp_t``
+     - One response per request, after the last sample or at the reject
+   * - ``dr_align`` to ``dr_cap``
+     - ``dr_cap_rd_req_t``, ``dr_cap_rd_rsp_t``
+     - A read issued in cycle ``t`` returns both samples in cycle
+       ``t + DR_CAP_RD_LAT``. Reads of ``dr_align`` are never stalled.
+       Software reads use the cycles that ``dr_align`` leaves free
+   * - ``dr_loop`` to ``dr_align``
+     - ``dr_align_req_t``, ``dr_align_rsp_t``
+     - After the response ``dr_align`` serves every pass that ``dr_corr``
+       asks for, until its next request
+   * - ``dr_align`` to ``dr_corr``
+     - ``dr_align_pair_t``
+     - ``pass_valid``/``pass_ready``, then pairs with ``last``
+   * - ``dr_loop`` to ``dr_corr``
+     - ``dr_corr_req_t``, ``dr_corr_rsp_t``
+     - The basis of the path, snapshotted at arm
+   * - ``dr_corr``, ``dr_loop`` to ``dr_solve``
+     - ``dr_solve_req_t``, ``dr_solve_rsp_t``
+     - ``dr_corr`` sends the entries, then ``dr_loop`` sends
+       ``DR_SOLVE_RUN`` after the ``dr_corr`` response
+   * - ``dr_adapt_regs`` to ``dr_loop``
+     - ``dr_adapt_cfg_t``, ``dr_loop_cmd_t``, ``dr_adapt_status_t``
+     - Settings, coefficient and reference-gain writes, status and events
+
+``dr_align_rsp_t.magnitude`` is ``|g|``. With ``ref_gain`` zero in the
+request, ``dr_align`` uses ``g_hat = g`` and ``dr_loop`` takes ``|g|`` as
+the path's ``G_ref``.
+
+Software and the loop on one actuator
+-------------------------------------
+
+Software requests (``LUT_DATA``, ``STRUCT_WRITE``, ``DPD_COMMIT``) and the
+loop's requests reach a path's actuator through one arbiter in ``dr_dfe``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Case
+     - Outcome
+   * - Software request while ``dpd_lock`` of the path is high
+     - Refused without reaching the actuator. The write answers ``SLVERR``
+       and sets the matching ``DPD_REFUSED`` bit
+   * - Software and loop requests offered in one cycle, lock low
+     - The loop's request goes first, the software request follows
+   * - A loop request refused by the actuator (software made a bank
+       pending)
+     - The iteration is abandoned with no commit, and the path is skipped
+       until the pending swap has happened
+   * - A capture whose bank tag is not the bank the loop last committed on
+       the path (software committed another bank)
+     - No judgement and no update. The loop regenerates its active set
+       into the idle bank and commits it
+   * - ``COEFF_LOAD`` apply while the loop works on the path
+     - Taken after the iteration's commit, before the next capture of the
+       path. The set becomes the active set and is not judged as newer
+
+``dpd_lock`` rises with the loop's first actuator request of a load and
+falls in the cycle after the response to its commit.
+
 dr_cap (not built yet)
 ----------------------
 
@@ -484,9 +614,12 @@ Registers (not built yet)
 
 The adaptation engine registers are at ``0x09000`` to ``0x09FFF``. Until
 the engine is built they answer ``SLVERR``. Float fields use
-``dr_float_t``. Interrupt bits 16 to 20 of ``IRQ_STATUS`` are the engine's:
-16 divergence, 17 identity reload, 18 solve failed, 19 capture retries
-exhausted, 20 path converged.
+``dr_float_t``. Interrupt bits 16 to 23 of ``IRQ_STATUS`` are the engine's, in the order
+of ``dr_adapt_event_t``: 16 divergence, 17 identity reload, 18 solve
+failed, 19 capture retries exhausted, 20 path converged, 21 iteration done
+(a commit of a loop update), 22 capture rejected, 23 rolled back to the last
+good set. Each is W1C with its enable in ``IRQ_ENABLE``, and each event
+also counts in its ``CNT_EVENT`` counter.
 
 .. list-table::
    :header-rows: 1
@@ -569,6 +702,15 @@ exhausted, 20 path converged.
      - ``ITER_CYCLES``
      - RO
      - 31:0 cycles from the end of the last capture to its commit
+   * - ``0x09048``
+     - ``ADAPT_LAST_REJECT``
+     - RO
+     - 2:0 status of the last rejected capture, 6:4 its path
+   * - ``0x09080 + 4 * e``
+     - ``CNT_EVENT[e]``
+     - RC
+     - Events of bit ``16 + e`` of ``IRQ_STATUS``, all paths, ``e`` from 0
+       to 7
    * - ``0x09100 + 0x40 * p``
      - ``ADAPT_BRANCH[p]``
      - RW

@@ -4,8 +4,8 @@ Registers
 ``dr_regs`` is an AXI4-Lite slave with 32-bit data and an 18-bit byte
 address. It accepts a new read and a new write in every cycle when its
 responses are taken, and the read and write channels are independent. Only
-aligned 32-bit accesses are defined. ``wstrb`` is ignored and every write
-writes the whole register. An address that maps to no register answers
+aligned 32-bit accesses are defined. A write with any ``wstrb`` bit low
+answers ``SLVERR`` and changes nothing, whatever its address. An address that maps to no register answers
 ``SLVERR`` (read data zero, a write changes nothing). Registers live below
 ``0x10000`` and the two capture buffers above it.
 

@@ -262,14 +262,35 @@ package dr_pkg;
     logic [DR_POWER_W-1:0] reference_power;
   } dr_cap_rsp_t;
 
+  // Capture buffer reads, one sample of each buffer per cycle
+  localparam int unsigned DR_CAP_ADDR_W = 13;
+  localparam int unsigned DR_CAP_RD_LAT = 2;
+
+  typedef struct packed {
+    logic [DR_CAP_ADDR_W-1:0] reference;
+    logic [DR_CAP_ADDR_W-1:0] observation;
+  } dr_cap_rd_req_t;
+
+  typedef struct packed {
+    dr_iq_t reference;
+    dr_iq_t observation;
+  } dr_cap_rd_rsp_t;
+
   // Alignment
   localparam int unsigned DR_LAG_W = 8;
   localparam int unsigned DR_FRAC_LAG_W = 6;
 
   typedef struct packed {
+    logic [DR_CAP_LEN_W-1:0] length_log2;
+    dr_float_t               ref_gain;
+  } dr_align_req_t;
+
+  typedef struct packed {
+    logic                       failed;
     logic signed [DR_LAG_W-1:0] lag;
     logic [DR_FRAC_LAG_W-1:0]   fraction;
     dr_cfloat_t                 gain;
+    dr_float_t                  magnitude;
   } dr_align_rsp_t;
 
   // Aligned pair streamed to dr_corr, reference and normalized observation
@@ -295,5 +316,93 @@ package dr_pkg;
     logic [DR_ENERGY_W-1:0]         error_energy;
     logic [DR_ENERGY_W-1:0]         reference_energy;
   } dr_corr_rsp_t;
+
+  // Register window that dr_regs forwards to the adaptation engine
+  typedef struct packed {
+    logic        write;
+    logic [17:0] addr;
+    logic [31:0] wdata;
+  } dr_reg_req_t;
+
+  typedef struct packed {
+    logic        error;
+    logic [31:0] rdata;
+  } dr_reg_rsp_t;
+
+  // Adaptation settings, snapshotted by dr_loop when it arms a capture
+  typedef struct packed {
+    logic                            loop_enable;
+    logic [DR_MAX_PATHS-1:0]         path_enable;
+    dr_float_t                       step;
+    dr_float_t                       rho;
+    dr_float_t                       pivot_floor;
+    dr_float_t                       nmse_margin;
+    dr_float_t                       nmse_ceiling;
+    dr_float_t                       nmse_target;
+    logic [DR_CAP_LEN_W-1:0]         cap_length_log2;
+    logic [DR_TIME_W-1:0]            cap_trigger;
+    logic [DR_LOOP_DELAY_W-1:0]      cap_loop_delay;
+    logic [DR_POWER_W-1:0]           cap_power_floor;
+    logic [3:0]                      cap_retries;
+    logic [15:0]                     switch_settle;
+    logic [7:0]                      converge_count;
+    logic [31:0]                     track_interval;
+    dr_corr_req_t [DR_MAX_PATHS-1:0] basis;
+  } dr_adapt_cfg_t;
+
+  // Software commands to dr_loop
+  typedef enum logic [1:0] {
+    DR_LOOP_CMD_COEFF    = 2'd0,
+    DR_LOOP_CMD_APPLY    = 2'd1,
+    DR_LOOP_CMD_REF_GAIN = 2'd2
+  } dr_loop_cmd_e;
+
+  typedef struct packed {
+    dr_loop_cmd_e          op;
+    logic [DR_PATH_W-1:0]  path;
+    logic [DR_COEFF_W-1:0] index;
+    dr_cfloat_t            value;
+  } dr_loop_cmd_t;
+
+  typedef enum logic [2:0] {
+    DR_PHASE_IDLE      = 3'd0,
+    DR_PHASE_SETTLE    = 3'd1,
+    DR_PHASE_CAPTURE   = 3'd2,
+    DR_PHASE_ALIGN     = 3'd3,
+    DR_PHASE_CORRELATE = 3'd4,
+    DR_PHASE_SOLVE     = 3'd5,
+    DR_PHASE_UPDATE    = 3'd6
+  } dr_adapt_phase_e;
+
+  // Loop events, in the order of IRQ_STATUS bits 16 to 23
+  localparam int unsigned DR_ADAPT_EVENTS = 8;
+
+  typedef struct packed {
+    logic rolled_back;
+    logic cap_rejected;
+    logic iter_done;
+    logic converged;
+    logic retries_exhausted;
+    logic solve_failed;
+    logic identity_reload;
+    logic diverged;
+  } dr_adapt_event_t;
+
+  typedef struct packed {
+    logic                         busy;
+    logic [DR_PATH_W-1:0]         path;
+    dr_adapt_phase_e              phase;
+    logic [DR_MAX_PATHS-1:0]      converged;
+    logic [DR_MAX_PATHS-1:0]      good_valid;
+    logic [DR_MAX_PATHS-1:0]      newer;
+    dr_float_t [DR_MAX_PATHS-1:0] nmse;
+    dr_float_t [DR_MAX_PATHS-1:0] ref_gain;
+    logic [31:0]                  solve_cycles;
+    logic [31:0]                  iter_cycles;
+    dr_cap_status_e               last_reject;
+    logic [DR_PATH_W-1:0]         last_reject_path;
+    dr_adapt_event_t              event_pulse;
+    logic [DR_PATH_W-1:0]         event_path;
+  } dr_adapt_status_t;
 
 endpackage
