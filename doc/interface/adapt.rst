@@ -410,6 +410,8 @@ between its first and last sample:
      - The mean reference power is below ``CAP_POWER_FLOOR``
    * - ``DR_CAP_GAIN_CHANGE``
      - A ``TX_GAIN`` commit of the path falls inside the capture
+   * - ``DR_CAP_BANK_CHANGE``
+     - The active actuator bank of the path changes inside the capture
 
 A rejected capture is never used. It does not judge a set, does not fix the
 reference gain and does not start a solve. Software can read both buffers

@@ -245,7 +245,8 @@ package dr_pkg;
     DR_CAP_WINDOW_END  = 3'd3,
     DR_CAP_PROTECT     = 3'd4,
     DR_CAP_LOW_POWER   = 3'd5,
-    DR_CAP_GAIN_CHANGE = 3'd6
+    DR_CAP_GAIN_CHANGE = 3'd6,
+    DR_CAP_BANK_CHANGE = 3'd7
   } dr_cap_status_e;
 
   typedef struct packed {
