@@ -211,7 +211,18 @@ receiver codes and overrange flags exactly.
 Running
 =======
 
-``make test`` runs every test. The fragment ``dv/tests/top.mk`` defines two
+``make test`` runs every test and closes with a summary, one line per test,
+then ``known failures: N`` and ``N passed, N failed``. A test passes when its
+make target exits 0 and the last ``PASS`` or ``FAIL`` line of its log is
+``PASS``. ``make test`` fails when any test fails, with one exception: a test
+named in a ``:Test: name`` line of the known-failure list
+(``dv/known_failures.rst``) is printed as ``KNOWN FAIL name`` and counted
+apart, so CI stays green while the failure stays visible. A listed test that
+passes is printed as passing and counted with the passes. A listed name that
+is no test, a ``:Test:`` line that cannot be parsed and a missing list all
+fail the run.
+
+The fragment ``dv/tests/top.mk`` defines two
 templates for the groups' fragments:
 
 * ``$(call dr_tb_binary,BUILD_NAME,PATHS,FLAGS,SOURCES)`` builds

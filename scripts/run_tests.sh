@@ -6,6 +6,32 @@ mode=$1
 results=$2
 shift 2
 
+known_file=${KNOWN_FAILURES:-dv/known_failures.rst}
+
+# Print the tests that dv/known_failures.rst lists, one per line. A line that
+# starts a test field but does not name one exactly stops the run, so a typo
+# cannot quietly turn a known failure into an ordinary one.
+known_tests() {
+  if [ ! -f "$known_file" ]; then
+    echo "run_tests: known-failure list $known_file is missing" >&2
+    return 1
+  fi
+  local line status=0
+  while IFS= read -r line; do
+    case "$line" in
+      :Test:* | Test:*)
+        if [[ "$line" =~ ^:?Test:[[:space:]]+([A-Za-z0-9_]+)[[:space:]]*$ ]]; then
+          echo "${BASH_REMATCH[1]}"
+        else
+          echo "run_tests: cannot parse '$line' in $known_file" >&2
+          status=1
+        fi
+        ;;
+    esac
+  done <"$known_file"
+  return $status
+}
+
 case "$mode" in
   one)
     name=$1
@@ -31,13 +57,23 @@ case "$mode" in
       echo "PASS" >"$results/$name.result"
     else
       echo "FAIL $reason" >"$results/$name.result"
-      echo "FAIL $name ($reason), log $log"
+      if known_tests 2>/dev/null | grep -qxF "$name"; then
+        echo "KNOWN FAIL $name ($reason), log $log"
+      else
+        echo "FAIL $name ($reason), log $log"
+      fi
       exit 1
     fi
     ;;
   summary)
     passed=0
     failed=0
+    known=0
+    listed=$(known_tests) || {
+      echo "run_tests: the known-failure list cannot be read" >&2
+      echo "0 passed, $# failed"
+      exit 1
+    }
     echo
     echo "Test summary"
     for name in "$@"; do
@@ -46,17 +82,41 @@ case "$mode" in
       else
         line="FAIL did not run"
       fi
+      is_known=0
+      if grep -qxF "$name" <<<"$listed"; then
+        is_known=1
+      fi
       case "$line" in
         PASS)
           passed=$((passed + 1))
-          printf '  PASS  %s\n' "$name"
+          if [ "$is_known" -eq 1 ]; then
+            printf '  PASS  %s (listed as a known failure, passes now)\n' "$name"
+          else
+            printf '  PASS  %s\n' "$name"
+          fi
           ;;
         *)
-          failed=$((failed + 1))
-          printf '  FAIL  %s (%s)\n' "$name" "${line#FAIL }"
+          if [ "$is_known" -eq 1 ]; then
+            known=$((known + 1))
+            printf '  KNOWN FAIL %s (%s)\n' "$name" "${line#FAIL }"
+          else
+            failed=$((failed + 1))
+            printf '  FAIL  %s (%s)\n' "$name" "${line#FAIL }"
+          fi
           ;;
       esac
     done
+
+    # A listed name that is no test is counted as a failure, because its
+    # entry can no longer say anything about the suite.
+    for name in $listed; do
+      if ! printf '%s\n' "$@" | grep -qxF "$name"; then
+        failed=$((failed + 1))
+        printf '  FAIL  %s (listed as a known failure, but no such test)\n' "$name"
+      fi
+    done
+
+    echo "known failures: $known"
     echo "$passed passed, $failed failed"
     if [ "$failed" -ne 0 ] || [ "$passed" -eq 0 ]; then
       exit 1
