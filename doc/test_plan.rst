@@ -84,6 +84,19 @@ on all eight paths.
      - Reset during a write, a read and a stream beat, access in the first
        cycle after reset on the AXI write and read channels
 
+   * - ``regs_strobes``
+     - Every ``wstrb`` pattern with a bit low, written to shadow registers,
+       ``IRQ_ENABLE``, ``LUT_ADDR``, ``CTRL``, ``ID``, the W1C registers
+       ``DPD_REFUSED`` and ``IRQ_STATUS`` with a bit set, the W1P registers
+       ``LUT_DATA``, ``STRUCT_WRITE`` and ``DPD_COMMIT`` (whose effects show
+       in ``LUT_ADDR`` and ``PATH_STATUS``) and the engine registers
+       ``ADAPT_STEP``, ``CAP_TRIGGER`` and ``ADAPT_BRANCH``. Each answers
+       ``SLVERR`` and changes nothing, and the next full write takes
+       effect. Partial writes queued between full writes leave the others
+       in order
+     - Partial write to every access type, a partial write that would have
+       been refused by the actuator, partial writes inside a queue
+
 The carrier stream cannot take a beat in the first cycle after reset,
 because reset disables every carrier and a disabled carrier accepts
 nothing. ``regs_reset`` therefore checks that it takes none.

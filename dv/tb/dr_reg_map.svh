@@ -18,6 +18,7 @@ typedef struct {
   bit                 shadowed;
   bit [31:0]          reset;
   bit [31:0]          fields;
+  bit                 engine;
 } dr_reg_def_t;
 
 class dr_reg_map;
@@ -46,6 +47,8 @@ class dr_reg_map;
   localparam int unsigned IRQ_STROBE_MISMATCH = 11;
   localparam int unsigned IRQ_STROBE_MISSING = 12;
   localparam bit [31:0] IRQ_TRANSMIT_BITS = 32'h0000_1fff;
+  localparam int unsigned IRQ_ENGINE = 16;
+  localparam bit [31:0] IRQ_ENGINE_BITS = 32'h00ff_0000;
 
   // EVENT_STATUS
   localparam int unsigned EVENT_COMMIT_DEFERRED = 0;
@@ -125,6 +128,54 @@ class dr_reg_map;
     add("CNT_PROTECT", 1, 18'h124, DR_ACCESS_RC, 0, 32'hffff_ffff);
     add("METER_AVG", 1, 18'h140, DR_ACCESS_RO, 0, 32'hffff_ffff);
     add("METER_PEAK", 1, 18'h144, DR_ACCESS_RC, 0, 32'hffff_ffff);
+
+    build_engine();
+  endfunction
+
+  // Engine registers sit at absolute addresses, and a per-path one has one
+  // element per path
+  static function void add_engine(string name, bit [17:0] address, dr_access_e access,
+                                  bit [31:0] fields, int count = 1, bit [17:0] stride = 0);
+    add(name, 0, address, access, 0, fields, 0, count, stride);
+    defs[$].engine = 1;
+  endfunction
+
+  static function void build_engine();
+    add_engine("ADAPT_CTRL", 18'h09000, DR_ACCESS_RW, 32'h0000_ff01);
+    add_engine("ADAPT_STATUS", 18'h09004, DR_ACCESS_RO, 32'h0000_ff7f);
+    add_engine("ADAPT_STEP", 18'h09008, DR_ACCESS_RW, 32'hffff_ffff);
+    add_engine("SOLVE_RHO", 18'h0900c, DR_ACCESS_RW, 32'hffff_ffff);
+    add_engine("SOLVE_FLOOR", 18'h09010, DR_ACCESS_RW, 32'hffff_ffff);
+    add_engine("CAP_LENGTH", 18'h09014, DR_ACCESS_RW, 32'h0000_000f);
+    add_engine("CAP_TRIGGER", 18'h09018, DR_ACCESS_RW, 32'h003f_ffff);
+    add_engine("CAP_LOOP_DELAY", 18'h0901c, DR_ACCESS_RW, 32'h0000_03ff);
+    add_engine("CAP_POWER_FLOOR", 18'h09020, DR_ACCESS_RW, 32'hffff_ffff);
+    add_engine("CAP_RETRIES", 18'h09024, DR_ACCESS_RW, 32'h0000_000f);
+    add_engine("SWITCH_SETTLE", 18'h09028, DR_ACCESS_RW, 32'h0000_ffff);
+    add_engine("NMSE_MARGIN", 18'h0902c, DR_ACCESS_RW, 32'hffff_ffff);
+    add_engine("NMSE_CEILING", 18'h09030, DR_ACCESS_RW, 32'hffff_ffff);
+    add_engine("NMSE_TARGET", 18'h09034, DR_ACCESS_RW, 32'hffff_ffff);
+    add_engine("CONVERGE_COUNT", 18'h09038, DR_ACCESS_RW, 32'h0000_00ff);
+    add_engine("TRACK_INTERVAL", 18'h0903c, DR_ACCESS_RW, 32'hffff_ffff);
+    add_engine("SOLVE_CYCLES", 18'h09040, DR_ACCESS_RO, 32'hffff_ffff);
+    add_engine("ITER_CYCLES", 18'h09044, DR_ACCESS_RO, 32'hffff_ffff);
+    add_engine("ADAPT_LAST_REJECT", 18'h09048, DR_ACCESS_RO, 32'h0000_0077);
+    add_engine("CNT_EVENT", 18'h09080, DR_ACCESS_RC, 32'hffff_ffff, 8, 18'h4);
+    add_engine("ADAPT_BRANCH", 18'h09100, DR_ACCESS_RW, 32'h0000_00ff, 8, 18'h40);
+    add_engine("ADAPT_SAMPLE_DELAY", 18'h09104, DR_ACCESS_RW, 32'hffff_ffff, 8, 18'h40);
+    add_engine("ADAPT_BIN_DELAY", 18'h09108, DR_ACCESS_RW, 32'hffff_ffff, 8, 18'h40);
+    add_engine("ADAPT_ORDER", 18'h0910c, DR_ACCESS_RW, 32'hffff_ffff, 8, 18'h40);
+    add_engine("PATH_NMSE", 18'h09110, DR_ACCESS_RO, 32'hffff_ffff, 8, 18'h40);
+    add_engine("PATH_REF_GAIN", 18'h09114, DR_ACCESS_RW, 32'hffff_ffff, 8, 18'h40);
+    add_engine("PATH_ADAPT_STATUS", 18'h09118, DR_ACCESS_RO, 32'h0000_0007, 8, 18'h40);
+    add_engine("CNT_ITER", 18'h0911c, DR_ACCESS_RC, 32'hffff_ffff, 8, 18'h40);
+    add_engine("CNT_DIVERGE", 18'h09120, DR_ACCESS_RC, 32'hffff_ffff, 8, 18'h40);
+    add_engine("CNT_CAP_REJECT", 18'h09124, DR_ACCESS_RC, 32'hffff_ffff, 8, 18'h40);
+    add_engine("CNT_SOLVE_FAIL", 18'h09128, DR_ACCESS_RC, 32'hffff_ffff, 8, 18'h40);
+    add_engine("COEFF_ADDR", 18'h09400, DR_ACCESS_RW, 32'h0000_071f);
+    add_engine("COEFF_RE", 18'h09404, DR_ACCESS_RW, 32'hffff_ffff);
+    add_engine("COEFF_IM", 18'h09408, DR_ACCESS_RW, 32'hffff_ffff);
+    add_engine("COEFF_LOAD", 18'h0940c, DR_ACCESS_W1P, 32'h0000_0003);
   endfunction
 
   static function dr_reg_def_t get(string name);

@@ -56,11 +56,12 @@ virtual class dr_regs_test_base extends dr_test_base;
           "read 0x%05h: 0x%08h, expected 0x%08h under mask 0x%08h", addr, data, expected, mask));
   endfunction
 
-  // Every register address of this build
+  // Every register address of this build outside the engine
   function void all_addresses(output bit [17:0] addrs[$]);
     addrs.delete();
     foreach (dr_reg_map::defs[i]) begin
       dr_reg_def_t def = dr_reg_map::defs[i];
+      if (def.engine) continue;
       for (int p = 0; p < (def.per_path ? env.paths : 1); p++)
       for (int e = 0; e < def.count; e++) addrs.push_back(dr_reg_map::address(def.name, p, e));
     end

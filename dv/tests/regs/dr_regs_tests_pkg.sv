@@ -12,6 +12,7 @@ package dr_regs_tests_pkg;
   `include "regs_counters_test.svh"
   `include "regs_protect_test.svh"
   `include "regs_shadow_test.svh"
+  `include "regs_strobes_test.svh"
 
   function automatic void register_tests();
     dr_test_creator #(regs_access_test) access = new();
@@ -22,6 +23,7 @@ package dr_regs_tests_pkg;
     dr_test_creator #(regs_counters_test) counters = new();
     dr_test_creator #(regs_protect_test) protect = new();
     dr_test_creator #(regs_shadow_test) shadow = new();
+    dr_test_creator #(regs_strobes_test) strobes = new();
 
     dr_test_registry::add("regs_access", access);
     dr_test_registry::add("regs_back_to_back", back_to_back);
@@ -31,5 +33,6 @@ package dr_regs_tests_pkg;
     dr_test_registry::add("regs_counters", counters);
     dr_test_registry::add("regs_protect", protect);
     dr_test_registry::add("regs_shadow", shadow);
+    dr_test_registry::add("regs_strobes", strobes);
   endfunction
 endpackage

@@ -12,6 +12,7 @@ class regs_access_test extends dr_regs_test_base;
     // Access types
     foreach (dr_reg_map::defs[i]) begin
       dr_reg_def_t def = dr_reg_map::defs[i];
+      if (def.engine) continue;
       for (int p = 0; p < (def.per_path ? env.paths : 1); p++)
       for (int e = 0; e < def.count; e++) check_access(def, p, e);
     end

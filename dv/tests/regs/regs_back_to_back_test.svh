@@ -20,7 +20,7 @@ class regs_back_to_back_test extends dr_regs_test_base;
     addrs.delete();
     foreach (dr_reg_map::defs[i]) begin
       dr_reg_def_t def = dr_reg_map::defs[i];
-      if (def.access != DR_ACCESS_RW || def.name == "CTRL") continue;
+      if (def.access != DR_ACCESS_RW || def.name == "CTRL" || def.engine) continue;
       for (int p = 0; p < (def.per_path ? env.paths : 1); p++)
       for (int e = 0; e < def.count; e++) addrs.push_back(dr_reg_map::address(def.name, p, e));
     end
