@@ -218,9 +218,9 @@ make target exits 0 and the last ``PASS`` or ``FAIL`` line of its log is
 named in a ``:Test: name`` line of the known-failure list
 (``dv/known_failures.rst``) is printed as ``KNOWN FAIL name`` and counted
 apart, so CI stays green while the failure stays visible. A listed test that
-passes is printed as passing and counted with the passes. A listed name that
-is no test, a ``:Test:`` line that cannot be parsed and a missing list all
-fail the run.
+passes is printed as passing and counted with the passes. A listed test
+that was not part of the run is named in a note. A ``:Test:`` line that
+cannot be parsed and a missing list fail the run.
 
 The fragment ``dv/tests/top.mk`` defines two
 templates for the groups' fragments:

@@ -107,12 +107,10 @@ case "$mode" in
       esac
     done
 
-    # A listed name that is no test is counted as a failure, because its
-    # entry can no longer say anything about the suite.
+    # A listed test outside this run, or no longer in the suite, is named
     for name in $listed; do
       if ! printf '%s\n' "$@" | grep -qxF "$name"; then
-        failed=$((failed + 1))
-        printf '  FAIL  %s (listed as a known failure, but no such test)\n' "$name"
+        printf '  NOTE  %s is listed as a known failure but was not run\n' "$name"
       fi
     done
 

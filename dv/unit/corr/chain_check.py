@@ -1,24 +1,15 @@
 #!/usr/bin/env python3
 """dr_corr into dr_solve on a PA-like capture, against numpy.linalg.lstsq."""
 
-import argparse
-import pathlib
 import sys
 
 import numpy as np
 
 import corr_model
+from engine_files import float_value, read_corr_cases, report, result_lines, run, write_corr_cases
 
 NMSE_MARGIN_DB = 0.5
 RHO = float(np.array(0x358637BD, dtype=np.uint32).view(np.float32))
-
-
-def decode(bits):
-    sign = -1.0 if bits >> 31 else 1.0
-    exponent = (bits >> 23) & 0xFF
-    if exponent == 0:
-        return 0.0
-    return sign * (1.0 + (bits & 0x7FFFFF) / 2.0**23) * 2.0 ** (exponent - 127)
 
 
 def power_amplifier(signal):
@@ -35,7 +26,7 @@ def generate(path, seed):
         (0b00001111, [8, 8, 8, 8, 0, 0, 0, 0], 8192, 0.22),
         (0b00000011, [5, 3, 0, 0, 0, 0, 0, 0], 2048, 0.3),
     ]
-    lines = []
+    cases = []
     for case_id, (enable, order, count, rms) in enumerate(plan):
         sample_delay = [0, 1, 2, 3, 0, 0, 0, 0]
         bin_delay = [0, 0, 1, 2, 0, 0, 0, 0]
@@ -44,12 +35,18 @@ def generate(path, seed):
         output = power_amplifier(signal) + 1e-4 * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
         reference = np.stack([signal.real, signal.imag], axis=1)
         observation = np.stack([output.real, output.imag], axis=1)
-        reference = np.clip(np.round(reference * 32768), -32768, 32767).astype(np.int64)
-        observation = np.clip(np.round(observation * 32768), -32768, 32767).astype(np.int64)
-        fields = [case_id, enable, count, 0] + order + sample_delay + bin_delay + [0]
-        lines.append("case " + " ".join(str(value) for value in fields))
-        lines += [f"{r[0]} {r[1]} {o[0]} {o[1]}" for r, o in zip(reference, observation)]
-    path.write_text("\n".join(lines) + "\nend\n")
+        cases.append({
+            "id": case_id,
+            "enable": enable,
+            "gaps": 0,
+            "order": order,
+            "sample_delay": sample_delay,
+            "bin_delay": bin_delay,
+            "reset_after": 0,
+            "reference": np.clip(np.round(reference * 32768), -32768, 32767).astype(np.int64),
+            "observation": np.clip(np.round(observation * 32768), -32768, 32767).astype(np.int64),
+        })
+    write_corr_cases(path, cases)
 
 
 def float_basis(case):
@@ -72,21 +69,20 @@ def nmse_db(error, basis, coefficients, reference):
 
 
 def check(case_path, result_path):
-    cases = corr_model.read_cases(case_path)
+    cases = read_corr_cases(case_path)
     results = {}
     beats = []
-    for line in result_path.read_text().splitlines():
-        parts = line.split()
+    for parts in result_lines(result_path):
         if parts[0] == "x":
             index, failed, overflow = (int(value) for value in parts[1:4])
-            value = decode(int(parts[4], 16)) + 1j * decode(int(parts[5], 16))
+            value = float_value(int(parts[4], 16)) + 1j * float_value(int(parts[5], 16))
             beats.append((index, failed, overflow, value))
         elif parts[0] == "result":
             case_id, size, corr_cycles, solve_cycles = (int(value) for value in parts[1:])
             results[case_id] = {"size": size, "beats": beats, "cycles": corr_cycles + solve_cycles}
             beats = []
         else:
-            raise ValueError(f"unexpected result line {line}")
+            raise ValueError(f"unexpected result line {' '.join(parts)}")
 
     failures = []
     print(f"{'case':>4} {'K':>3} {'cycles':>7} {'lstsq dB':>9} {'design dB':>9} {'loss dB':>8}")
@@ -113,29 +109,8 @@ def check(case_path, result_path):
         if loss > NMSE_MARGIN_DB:
             failures.append(f"case {case_id}: NMSE {design_db:.2f} dB, lstsq {best_db:.2f} dB")
         print(f"{case_id:>4} {size:>3} {result['cycles']:>7} {best_db:>9.2f} {design_db:>9.2f} {loss:>8.3f}")
-    for failure in failures:
-        print(failure)
-    print("FAIL" if failures else "PASS")
-    return 1 if failures else 0
-
-
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("mode", choices=["generate", "check"])
-    parser.add_argument("cases")
-    parser.add_argument("results", nargs="?")
-    parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args()
-    if args.mode == "generate":
-        generate(pathlib.Path(args.cases), args.seed)
-        return 0
-    try:
-        return check(pathlib.Path(args.cases), pathlib.Path(args.results))
-    except (OSError, ValueError, IndexError, KeyError) as error:
-        print(f"cannot read cases or results: {error}")
-        print("FAIL")
-        return 1
+    return report(failures)
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run(generate, check))

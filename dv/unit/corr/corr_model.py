@@ -1,13 +1,12 @@
 #!/usr/bin/env python3
 """Bit-exact reference of dr_corr: case generation and checking."""
 
-import argparse
-import pathlib
 import sys
 
 import numpy as np
 
-BRANCHES = 8
+from engine_files import BRANCHES, read_corr_cases, report, result_lines, run, write_corr_cases
+
 HISTORY = 16
 MANTISSA_TOP = 29
 PRODUCT_EXP = -30
@@ -121,47 +120,31 @@ def generate(path, seed):
         (0b00000011, [9, 8, 0, 0, 0, 0, 0, 0], 1000, 0.1, 1, 0),
         (0b00010000, [5, 5, 5, 5, 0, 5, 5, 5], 32, 0.2, 0, 0),
     ]
-    lines = []
+    cases = []
     for case_id, (enable, order, count, rms, gaps, reset_after) in enumerate(plan):
         sample_delay = [int(value) for value in rng.integers(0, 16, BRANCHES)]
         bin_delay = [int(value) for value in rng.integers(0, 16, BRANCHES)]
         sample_delay[0] = bin_delay[0] = 0
         reference, observation = make_signal(count, rng, rms)
-        fields = [case_id, enable, count, gaps] + order + sample_delay + bin_delay + [reset_after]
-        lines.append("case " + " ".join(str(value) for value in fields))
-        lines += [
-            f"{ref[0]} {ref[1]} {obs[0]} {obs[1]}" for ref, obs in zip(reference, observation)
-        ]
-    path.write_text("\n".join(lines) + "\nend\n")
-
-
-def read_cases(path):
-    cases = {}
-    lines = path.read_text().splitlines()
-    index = 0
-    while index < len(lines) and lines[index] != "end":
-        fields = [int(value) for value in lines[index].split()[1:]]
-        case_id, enable, count, _ = fields[:4]
-        data = np.array([[int(value) for value in line.split()] for line in lines[index + 1 : index + 1 + count]])
-        cases[case_id] = {
+        cases.append({
+            "id": case_id,
             "enable": enable,
-            "order": fields[4:12],
-            "sample_delay": fields[12:20],
-            "bin_delay": fields[20:28],
-            "reference": data[:, 0:2],
-            "observation": data[:, 2:4],
-            "count": count,
-        }
-        index += 1 + count
-    return cases
+            "gaps": gaps,
+            "order": order,
+            "sample_delay": sample_delay,
+            "bin_delay": bin_delay,
+            "reset_after": reset_after,
+            "reference": reference,
+            "observation": observation,
+        })
+    write_corr_cases(path, cases)
 
 
 def check(case_path, result_path):
-    cases = read_cases(case_path)
+    cases = read_corr_cases(case_path)
     results = {}
     beats = []
-    for line in result_path.read_text().splitlines():
-        parts = line.split()
+    for parts in result_lines(result_path):
         if parts[0] == "abort":
             beats = []
         elif parts[0] in ("m", "v"):
@@ -180,7 +163,7 @@ def check(case_path, result_path):
             }
             beats = []
         else:
-            raise ValueError(f"unexpected result line {line}")
+            raise ValueError(f"unexpected result line {' '.join(parts)}")
 
     failures = []
     budget_checked = False
@@ -211,29 +194,8 @@ def check(case_path, result_path):
         print(f"{case_id:>4} {want['size']:>3} {case['count']:>5} {got['cycles']:>7} {outcome}")
     if not budget_checked:
         failures.append("no full-size case without gaps, cycle budget unchecked")
-    for failure in failures:
-        print(failure)
-    print("FAIL" if failures else "PASS")
-    return 1 if failures else 0
-
-
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("mode", choices=["generate", "check"])
-    parser.add_argument("cases")
-    parser.add_argument("results", nargs="?")
-    parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args()
-    if args.mode == "generate":
-        generate(pathlib.Path(args.cases), args.seed)
-        return 0
-    try:
-        return check(pathlib.Path(args.cases), pathlib.Path(args.results))
-    except (OSError, ValueError, IndexError, KeyError) as error:
-        print(f"cannot read cases or results: {error}")
-        print("FAIL")
-        return 1
+    return report(failures)
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run(generate, check))

@@ -4,9 +4,9 @@ module tb_chain;
   import dr_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
-  localparam int unsigned MAX_SAMPLES = 8192;
 
-  logic clk;
+  `include "case_files.svh"
+
   logic rst_n;
   logic req_valid;
   logic req_ready;
@@ -78,27 +78,9 @@ module tb_chain;
       .rsp        (rsp)
   );
 
-  longint unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog expired at cycle %0d", cycle);
-      $display("FAIL");
-      $fatal(1);
-    end
-  end
-
   // Case data
-  dr_iq_t reference[MAX_SAMPLES];
-  dr_iq_t observation[MAX_SAMPLES];
+  dr_iq_t reference[$];
+  dr_iq_t observation[$];
   int sample_count;
   logic gaps;
   int result_file;
@@ -149,13 +131,8 @@ module tb_chain;
   end
 
   initial begin
-    string case_path;
-    string result_path;
-    string word;
     int case_file;
-    int count;
-    int fields[29];
-    int values[4];
+    corr_case_t info;
     longint unsigned start_cycle;
     longint unsigned run_cycle;
     longint unsigned corr_cycles;
@@ -171,59 +148,18 @@ module tb_chain;
     floor_bits = 32'h2edbe6ff;
     sample_count = 0;
     passes = 0;
-
-    if (!$value$plusargs(
-            "cases=%s", case_path
-        ) || !$value$plusargs(
-            "results=%s", result_path
-        )) begin
-      $display("missing +cases= or +results=");
-      $display("FAIL");
-      $fatal(1);
-    end
-    case_file   = $fopen(case_path, "r");
-    result_file = $fopen(result_path, "w");
-    if (case_file == 0 || result_file == 0) begin
-      $display("cannot open %s or %s", case_path, result_path);
-      $display("FAIL");
-      $fatal(1);
-    end
+    open_case_files(case_file, result_file);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
-    forever begin
-      count = $fscanf(case_file, "%s", word);
-      if (count != 1 || word == "end") break;
-      for (int field = 0; field < 29; field++) begin
-        count = $fscanf(case_file, "%d", fields[field]);
-        if (count != 1) begin
-          $display("bad case header");
-          $display("FAIL");
-          $fatal(1);
-        end
-      end
-      sample_count = fields[2];
-      gaps = (fields[3] != 0);
-      for (int n = 0; n < sample_count; n++) begin
-        count = $fscanf(case_file, "%d %d %d %d", values[0], values[1], values[2], values[3]);
-        if (count != 4) begin
-          $display("bad sample line in case %0d", fields[0]);
-          $display("FAIL");
-          $fatal(1);
-        end
-        reference[n]   = '{i: DR_SAMPLE_W'(values[0]), q: DR_SAMPLE_W'(values[1])};
-        observation[n] = '{i: DR_SAMPLE_W'(values[2]), q: DR_SAMPLE_W'(values[3])};
-      end
-
-      req = '0;
-      req.structure.enable = fields[1][DR_MAX_BRANCHES-1:0];
-      for (int branch = 0; branch < DR_MAX_BRANCHES; branch++) begin
-        req.order[branch] = DR_ORDER_W'(fields[4+branch]);
-        req.structure.sample_delay[branch] = DR_DELAY_W'(fields[12+branch]);
-        req.structure.bin_delay[branch] = DR_DELAY_W'(fields[20+branch]);
-      end
+    while (read_corr_case(
+        case_file, info, reference, observation
+    )) begin
+      sample_count = info.samples;
+      gaps = info.gaps;
+      req = info.request;
       passes = 0;
       solution_done = 1'b0;
       req_valid = 1'b1;
@@ -251,9 +187,9 @@ module tb_chain;
       @(negedge clk);
       run_valid = 1'b0;
       while (!solution_done) @(negedge clk);
-      $fdisplay(result_file, "result %0d %0d %0d %0d", fields[0], run.size, corr_cycles,
+      $fdisplay(result_file, "result %0d %0d %0d %0d", info.id, run.size, corr_cycles,
                 cycle - run_cycle);
-      $display("case %0d: K = %0d, correlation %0d cycles, solve %0d cycles", fields[0], run.size,
+      $display("case %0d: K = %0d, correlation %0d cycles, solve %0d cycles", info.id, run.size,
                corr_cycles, cycle - run_cycle);
     end
 

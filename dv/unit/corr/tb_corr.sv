@@ -4,9 +4,9 @@ module tb_corr;
   import dr_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
-  localparam int unsigned MAX_SAMPLES = 8192;
 
-  logic clk;
+  `include "case_files.svh"
+
   logic rst_n;
   logic req_valid;
   logic req_ready;
@@ -48,27 +48,9 @@ module tb_corr;
       .rsp        (rsp)
   );
 
-  longint unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog expired at cycle %0d", cycle);
-      $display("FAIL");
-      $fatal(1);
-    end
-  end
-
   // Case data
-  dr_iq_t reference[MAX_SAMPLES];
-  dr_iq_t observation[MAX_SAMPLES];
+  dr_iq_t reference[$];
+  dr_iq_t observation[$];
   int sample_count;
   logic gaps;
   int result_file;
@@ -116,13 +98,8 @@ module tb_corr;
   end
 
   initial begin
-    string case_path;
-    string result_path;
-    string word;
     int case_file;
-    int count;
-    int fields[29];
-    int values[4];
+    corr_case_t info;
     longint unsigned start_cycle;
 
     rst_n = 1'b0;
@@ -132,61 +109,21 @@ module tb_corr;
     gaps = 1'b0;
     sample_count = 0;
     passes = 0;
-
-    if (!$value$plusargs(
-            "cases=%s", case_path
-        ) || !$value$plusargs(
-            "results=%s", result_path
-        )) begin
-      $display("missing +cases= or +results=");
-      $display("FAIL");
-      $fatal(1);
-    end
-    case_file   = $fopen(case_path, "r");
-    result_file = $fopen(result_path, "w");
-    if (case_file == 0 || result_file == 0) begin
-      $display("cannot open %s or %s", case_path, result_path);
-      $display("FAIL");
-      $fatal(1);
-    end
+    open_case_files(case_file, result_file);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
-    forever begin
-      count = $fscanf(case_file, "%s", word);
-      if (count != 1 || word == "end") break;
-      for (int field = 0; field < 29; field++) begin
-        count = $fscanf(case_file, "%d", fields[field]);
-        if (count != 1) begin
-          $display("bad case header");
-          $display("FAIL");
-          $fatal(1);
-        end
-      end
-      sample_count = fields[2];
-      gaps = (fields[3] != 0);
-      for (int n = 0; n < sample_count; n++) begin
-        count = $fscanf(case_file, "%d %d %d %d", values[0], values[1], values[2], values[3]);
-        if (count != 4) begin
-          $display("bad sample line in case %0d", fields[0]);
-          $display("FAIL");
-          $fatal(1);
-        end
-        reference[n]   = '{i: DR_SAMPLE_W'(values[0]), q: DR_SAMPLE_W'(values[1])};
-        observation[n] = '{i: DR_SAMPLE_W'(values[2]), q: DR_SAMPLE_W'(values[3])};
-      end
+    while (read_corr_case(
+        case_file, info, reference, observation
+    )) begin
+      sample_count = info.samples;
+      gaps = info.gaps;
+      req = info.request;
 
-      req = '0;
-      req.structure.enable = fields[1][DR_MAX_BRANCHES-1:0];
-      for (int branch = 0; branch < DR_MAX_BRANCHES; branch++) begin
-        req.order[branch] = DR_ORDER_W'(fields[4+branch]);
-        req.structure.sample_delay[branch] = DR_DELAY_W'(fields[12+branch]);
-        req.structure.bin_delay[branch] = DR_DELAY_W'(fields[20+branch]);
-      end
       // A reset case runs into a reset first, then again in full
-      for (int attempt = (fields[28] != 0) ? 0 : 1; attempt < 2; attempt++) begin
+      for (int attempt = (info.reset_after != 0) ? 0 : 1; attempt < 2; attempt++) begin
         passes = 0;
         req_valid = 1'b1;
         while (!req_ready) @(negedge clk);
@@ -195,15 +132,12 @@ module tb_corr;
         req_valid = 1'b0;
 
         if (attempt == 0) begin
-          repeat (fields[28]) @(negedge clk);
+          repeat (info.reset_after) @(negedge clk);
           rst_n = 1'b0;
           repeat (2) begin
             @(negedge clk);
-            if (req_ready || pass_valid || pair_ready || solve_valid || rsp_valid) begin
-              $display("case %0d: a port is active during reset", fields[0]);
-              $display("FAIL");
-              $fatal(1);
-            end
+            if (req_ready || pass_valid || pair_ready || solve_valid || rsp_valid)
+              fail_now($sformatf("case %0d: a port is active during reset", info.id));
           end
           $fdisplay(result_file, "abort");
           rst_n = 1'b1;
@@ -212,10 +146,10 @@ module tb_corr;
 
         rsp_ready = 1'b1;
         while (!rsp_valid) @(negedge clk);
-        $fdisplay(result_file, "result %0d %0d %0d %0d %0d %0d %0d %0d", fields[0], rsp.size,
+        $fdisplay(result_file, "result %0d %0d %0d %0d %0d %0d %0d %0d", info.id, rsp.size,
                   rsp.matrix_exp, rsp.vector_exp, rsp.error_energy, rsp.reference_energy,
                   cycle + 1 - start_cycle, gaps);
-        $display("case %0d: K = %0d, N = %0d, %0d passes, %0d cycles", fields[0], rsp.size,
+        $display("case %0d: K = %0d, N = %0d, %0d passes, %0d cycles", info.id, rsp.size,
                  sample_count, passes, cycle + 1 - start_cycle);
         @(negedge clk);
         rsp_ready = 1'b0;

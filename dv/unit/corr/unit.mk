@@ -8,12 +8,12 @@ TESTS += corr_numpy
 
 test-corr_numpy:
 	@mkdir -p $(BUILD)/corr_numpy
-	$(PYTHON) $(CORR_DIR)/corr_model.py generate $(BUILD)/corr_numpy/corr_cases.txt --seed $(SEED)
+	PYTHONPATH=dv/py $(PYTHON) $(CORR_DIR)/corr_model.py generate $(BUILD)/corr_numpy/corr_cases.txt --seed $(SEED)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_corr -Mdir $(BUILD)/corr_numpy/obj \
-	  -o tb_corr $(CORR_RTL) $(CORR_DIR)/tb_corr.sv
+	  -o tb_corr -Idv/unit $(CORR_RTL) $(CORR_DIR)/tb_corr.sv
 	$(BUILD)/corr_numpy/obj/tb_corr $(VL_RUN_FLAGS) \
 	  +cases=$(BUILD)/corr_numpy/corr_cases.txt +results=$(BUILD)/corr_numpy/corr_results.txt
-	$(PYTHON) $(CORR_DIR)/corr_model.py check $(BUILD)/corr_numpy/corr_cases.txt \
+	PYTHONPATH=dv/py $(PYTHON) $(CORR_DIR)/corr_model.py check $(BUILD)/corr_numpy/corr_cases.txt \
 	  $(BUILD)/corr_numpy/corr_results.txt
 
 # dr_corr into dr_solve, NMSE against numpy.linalg.lstsq on the same capture
@@ -25,12 +25,12 @@ TESTS += corr_solve_lstsq
 
 test-corr_solve_lstsq:
 	@mkdir -p $(BUILD)/corr_solve_lstsq
-	$(PYTHON) $(CORR_DIR)/chain_check.py generate $(BUILD)/corr_solve_lstsq/chain_cases.txt \
+	PYTHONPATH=dv/py $(PYTHON) $(CORR_DIR)/chain_check.py generate $(BUILD)/corr_solve_lstsq/chain_cases.txt \
 	  --seed $(SEED)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_chain -Mdir $(BUILD)/corr_solve_lstsq/obj \
-	  -o tb_chain $(CHAIN_RTL) $(CORR_DIR)/tb_chain.sv
+	  -o tb_chain -Idv/unit $(CHAIN_RTL) $(CORR_DIR)/tb_chain.sv
 	$(BUILD)/corr_solve_lstsq/obj/tb_chain $(VL_RUN_FLAGS) \
 	  +cases=$(BUILD)/corr_solve_lstsq/chain_cases.txt \
 	  +results=$(BUILD)/corr_solve_lstsq/chain_results.txt
-	$(PYTHON) $(CORR_DIR)/chain_check.py check $(BUILD)/corr_solve_lstsq/chain_cases.txt \
+	PYTHONPATH=dv/py $(PYTHON) $(CORR_DIR)/chain_check.py check $(BUILD)/corr_solve_lstsq/chain_cases.txt \
 	  $(BUILD)/corr_solve_lstsq/chain_results.txt

@@ -8,21 +8,12 @@ from fractions import Fraction
 
 import numpy as np
 
+from engine_files import float_value, report, result_lines
 from fp_model import EXP_MAX, SATURATED, encode
 
 UNIT_ROUNDOFF = 2.0**-24
 CYCLE_BUDGET = 60_000
 BUDGET_SIZE = 32
-
-
-def decode(bits):
-    """Solver float to Python float. Exponent 0 is zero, 255 is a number."""
-    sign = -1.0 if bits >> 31 else 1.0
-    exponent = (bits >> 23) & 0xFF
-    fraction = bits & 0x7FFFFF
-    if exponent == 0:
-        return 0.0
-    return sign * (1.0 + fraction / 2.0**23) * 2.0 ** (exponent - 127)
 
 
 def decode_f32(bits):
@@ -73,21 +64,18 @@ def read_cases(path):
 def read_results(path):
     results = {}
     beats = []
-    for line in path.read_text().splitlines():
-        parts = line.split()
-        if not parts:
-            continue
+    for parts in result_lines(path):
         if parts[0] == "x":
             index, last, failed, overflow = (int(value) for value in parts[1:5])
             bits = (int(parts[5], 16), int(parts[6], 16))
-            value = decode(bits[0]) + 1j * decode(bits[1])
+            value = float_value(bits[0]) + 1j * float_value(bits[1])
             beats.append((index, last, failed, overflow, value, bits))
         elif parts[0] == "result":
             case_id, cycles, count, backpressure = (int(value) for value in parts[1:5])
             results[case_id] = {"cycles": cycles, "beats": beats, "backpressure": backpressure}
             beats = []
         else:
-            raise ValueError(f"unexpected result line {line}")
+            raise ValueError(f"unexpected result line {' '.join(parts)}")
     return results
 
 
@@ -178,7 +166,7 @@ def main():
                                         f"expected saturation to {expected:08x}")
                 else:
                     top_checked += 1
-                    if (got >> 23) != (expected >> 23) or abs(decode(got) - value) > slack:
+                    if (got >> 23) != (expected >> 23) or abs(float_value(got) - value) > slack:
                         failures.append(f"case {case_id}: beat {index} part {part} is {got:08x}, "
                                         f"expected E = {EXP_MAX} within {slack:.3e} of {value:.6e}")
 
@@ -213,10 +201,7 @@ def main():
         failures.append(f"top of the exponent range unchecked ({top_checked} parts at E = {EXP_MAX}, "
                         f"{saturation_checked} saturated)")
 
-    for failure in failures:
-        print(failure)
-    print("FAIL" if failures else "PASS")
-    return 1 if failures else 0
+    return report(failures)
 
 
 if __name__ == "__main__":

@@ -5,7 +5,8 @@ module tb_solve;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned SOLVE_TIMEOUT = 200_000;
 
-  logic clk;
+  `include "case_files.svh"
+
   logic rst_n;
   logic req_valid;
   logic req_ready;
@@ -30,26 +31,6 @@ module tb_solve;
       .rsp         (rsp),
       .solve_cycles(solve_cycles)
   );
-
-  // Clock and cycle count
-  longint unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // Watchdog
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog expired at cycle %0d", cycle);
-      $display("FAIL");
-      $fatal(1);
-    end
-  end
 
   // Response side
   logic backpressure;
@@ -87,8 +68,6 @@ module tb_solve;
   endtask
 
   initial begin
-    string case_path;
-    string result_path;
     string word;
     int case_file;
     int count;
@@ -119,22 +98,7 @@ module tb_solve;
     beats_seen = 0;
     last_seen = 1'b0;
 
-    if (!$value$plusargs(
-            "cases=%s", case_path
-        ) || !$value$plusargs(
-            "results=%s", result_path
-        )) begin
-      $display("missing +cases= or +results=");
-      $display("FAIL");
-      $fatal(1);
-    end
-    case_file   = $fopen(case_path, "r");
-    result_file = $fopen(result_path, "w");
-    if (case_file == 0 || result_file == 0) begin
-      $display("cannot open %s or %s", case_path, result_path);
-      $display("FAIL");
-      $fatal(1);
-    end
+    open_case_files(case_file, result_file);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

@@ -10,10 +10,10 @@ test-solve_numpy:
 	@mkdir -p $(BUILD)/solve_numpy
 	$(PYTHON) $(SOLVE_DIR)/solve_cases.py $(BUILD)/solve_numpy --seed $(SEED)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_solve -Mdir $(BUILD)/solve_numpy/obj \
-	  -o tb_solve $(SOLVE_RTL) $(SOLVE_DIR)/tb_solve.sv
+	  -o tb_solve -Idv/unit $(SOLVE_RTL) $(SOLVE_DIR)/tb_solve.sv
 	$(BUILD)/solve_numpy/obj/tb_solve $(VL_RUN_FLAGS) \
 	  +cases=$(BUILD)/solve_numpy/solve_cases.txt +results=$(BUILD)/solve_numpy/solve_results.txt
-	$(PYTHON) $(SOLVE_DIR)/solve_check.py $(BUILD)/solve_numpy/solve_cases.txt \
+	PYTHONPATH=dv/py $(PYTHON) $(SOLVE_DIR)/solve_check.py $(BUILD)/solve_numpy/solve_cases.txt \
 	  $(BUILD)/solve_numpy/solve_results.txt
 
 test-solve_fp:

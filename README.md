@@ -138,6 +138,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper proof needs `dr_rsqrt` proved exact first, and the NCO proof is not written yet |
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
-| Several testbench files repeat setup code (`tb_corr` and `tb_chain`, `tb_solve`), and `dr_fp_add` and `dr_fp_mul` share their rounding code | Not yet folded into shared helpers |
+| `dr_fp_add` and `dr_fp_mul` repeat their rounding code | Not yet folded into a shared function |
 | `regs_strobes` fails (known failure) | `dr_regs` ignores `wstrb`, while the register section says a partial write answers `SLVERR` and changes nothing |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
