@@ -86,11 +86,13 @@ def test_for(relative, unit, tests):
     return ""
 
 
-def candidate_lines():
+def candidate_lines(units=None):
     """Lines an operator applies to, outside assertion blocks."""
     control = []
     datapath = []
     for relative in rtl_files():
+        if units and unit_of(relative) not in units:
+            continue
         checks = False
         for number, text in enumerate((ROOT / relative).read_text().splitlines(), start=1):
             if text.startswith("`ifndef SYNTHESIS"):
@@ -138,7 +140,7 @@ def draw(arguments):
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     tests = known_tests()
-    control, datapath = candidate_lines()
+    control, datapath = candidate_lines(set(arguments.unit))
     control = [entry for entry in control if tuple(entry.split(":")) not in taken]
     datapath = [entry for entry in datapath if tuple(entry.split(":")) not in taken]
     half = arguments.count // 2
@@ -360,6 +362,8 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--unit", action="append", default=[],
+                             help="draw only from these units, for units that join later")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--ci-only", action="store_true")
