@@ -35,7 +35,9 @@ rtl/txout/dr_txout_meter.sv
 rtl/txout/dr_txout.sv
 rtl/regs/dr_regs_pkg.sv
 rtl/regs/dr_regs_counter.sv
+rtl/regs/dr_regs_forward.sv
 rtl/regs/dr_regs.sv
 rtl/tdd/dr_tdd.sv
 rtl/top/dr_path.sv
+rtl/top/dr_dpd_arb.sv
 rtl/top/dr_dfe.sv

@@ -156,6 +156,17 @@ clear leaves ``dr_regs`` combinationally and skips the path register. A
 registered clear would arrive two cycles after the sample and drop the peaks
 of those two cycles.
 
+Addresses of the engine range (``0x09000`` to ``0x09FFF``) and of the
+capture buffers decode to one select, ``REG_ENGINE``, and ``dr_regs_forward``
+passes them to ``dr_adapt`` as ``dr_reg_req_t``. It has one registered
+request port and keeps a single access outstanding. The write slot and the
+read address stage each hand it their access and wait for the answer, which
+``dr_regs_forward`` holds until the channel completes its AXI4-Lite
+transfer. So a slow capture-buffer read delays later reads, but never a
+register write, unless both end up in the engine. We decode a write with
+any ``wstrb`` bit low as unmapped when it enters the slot, so it answers
+``SLVERR`` and reaches neither a register nor the engine.
+
 Counters are ``dr_regs_counter`` instances, ten per path. The counted events
 come out of registers in ``dr_path``.
 
@@ -198,15 +209,30 @@ the ``dr_regs`` active copy, which is one cycle ahead of the path copy, so
 in the apply cycle the register already holds the new source's phase of the
 previous cycle. A source path that the build does not have gives zero.
 
+Actuator arbiter
+----------------
+
+Each path has a ``dr_dpd_arb`` in front of its actuator port. It is purely
+combinational on the request side. The loop's request goes to the actuator
+whenever it is valid, and a software request goes only when the loop offers
+nothing and ``dpd_lock`` is low. While the lock is high a software request
+is taken at once and answered in the next cycle with ``refused`` set,
+without touching the actuator, so ``dr_regs`` answers ``SLVERR`` and sets
+its ``DPD_REFUSED`` bit as for a refusal by the actuator itself.
+
+The actuator answers exactly one cycle after it accepts, so one flop that
+remembers whether the accepted request was the software one is enough to
+route the answer. We did not put a register slice between the arbiter and
+the actuator, because the loop counts on that one-cycle answer.
+
 Not built yet
 -------------
 
-The adaptation loop is not part of this build. ``obs_select`` and
+The adaptation engine is not part of this build. ``obs_select`` and
 ``obs_select_valid`` are tied to zero, the observation inputs and the
-capture taps are unused, and the actuator request port of every path is
-driven by ``dr_regs`` alone. When the loop arrives, a request router per
-path will arbitrate between the loop and the register port. The adaptation
-and capture address ranges answer ``SLVERR``.
+capture taps are unused, and the loop side of every arbiter is idle. A
+two-line responder in ``dr_dfe`` answers every forwarded access with
+``SLVERR``.
 
 Verification
 ------------

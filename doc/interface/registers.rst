@@ -31,6 +31,14 @@ read that clears takes effect at the end of that cycle) and ``rvalid`` rises
 in ``h + 2``. When ``rready`` is low the read waits, and the register is
 sampled in the cycle in which the read moves to the response.
 
+Accesses to the adaptation engine range and the capture buffers are
+forwarded to the engine, one at a time. A forwarded write stays in the write
+slot, and a forwarded read in the address stage, until the engine has
+answered, so their responses come later than ``h + 2`` by the engine's own
+latency and later accesses of the same channel wait behind them. When a
+forwarded write and a forwarded read both wait, the channel that was not
+served last goes first. Every other address keeps the timing above.
+
 Writes to shadowed registers and to ``CTRL`` are held from the commit
 decision cycle until the commit has been applied (see the TDD section). A
 write through ``LUT_DATA``, ``STRUCT_WRITE`` or ``DPD_COMMIT`` is sent to
@@ -101,7 +109,8 @@ Global registers
      - W1C
      - 7:0 PA protection tripped per path, 8 commit applied, 9 commit
        deferred, 10 window table late, 11 strobe mismatch, 12 strobe
-       missing, 16 and up adaptation engine
+       missing, 23:16 adaptation engine events (see the adaptation engine
+       section)
    * - ``0x014``
      - ``IRQ_ENABLE``
      - RW

@@ -46,6 +46,8 @@ class dr_reg_map;
   localparam int unsigned IRQ_STROBE_MISMATCH = 11;
   localparam int unsigned IRQ_STROBE_MISSING = 12;
   localparam bit [31:0] IRQ_TRANSMIT_BITS = 32'h0000_1fff;
+  localparam int unsigned IRQ_ADAPT = 16;
+  localparam bit [31:0] IRQ_ADAPT_BITS = 32'h00ff_0000;
 
   // EVENT_STATUS
   localparam int unsigned EVENT_COMMIT_DEFERRED = 0;
@@ -86,8 +88,8 @@ class dr_reg_map;
     add("BUILD", 0, 18'h004, DR_ACCESS_RO, 0, 32'h0000_ffff);
     add("CTRL", 0, 18'h008, DR_ACCESS_RW, 0, 32'h0000_0001);
     add("STATUS", 0, 18'h00c, DR_ACCESS_RO, 0, 32'h0000_0fff);
-    add("IRQ_STATUS", 0, 18'h010, DR_ACCESS_W1C, 0, IRQ_TRANSMIT_BITS);
-    add("IRQ_ENABLE", 0, 18'h014, DR_ACCESS_RW, 0, IRQ_TRANSMIT_BITS);
+    add("IRQ_STATUS", 0, 18'h010, DR_ACCESS_W1C, 0, IRQ_TRANSMIT_BITS | IRQ_ADAPT_BITS);
+    add("IRQ_ENABLE", 0, 18'h014, DR_ACCESS_RW, 0, IRQ_TRANSMIT_BITS | IRQ_ADAPT_BITS);
     add("EVENT_STATUS", 0, 18'h018, DR_ACCESS_W1C, 0, 32'h0000_000f);
     add("PATH_ENABLE", 0, 18'h01c, DR_ACCESS_RW, 1, 32'h0000_00ff);
 

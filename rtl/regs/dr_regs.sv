@@ -3,7 +3,8 @@
 // handshake, and reads through a two-stage pipeline, so either channel takes a
 // new transfer every cycle while its responses are taken. The TDD timer decides
 // and times the commit. This block freezes the shadows while a taken commit
-// waits and copies them to the active set on the timer's apply pulse.
+// waits and copies them to the active set on the timer's apply pulse. Engine
+// and capture-buffer addresses are forwarded to dr_adapt and wait for its answer.
 module dr_regs
   import dr_pkg::*;
   import dr_regs_pkg::*;
@@ -11,6 +12,8 @@ module dr_regs
     parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
     parameter type req_t = dr_dpd_req_t,
     parameter type rsp_t = dr_dpd_rsp_t,
+    parameter type reg_req_t = dr_reg_req_t,
+    parameter type reg_rsp_t = dr_reg_rsp_t,
     localparam int unsigned AXIL_DATA_W = 32
 ) (
     input logic clk,
@@ -64,6 +67,14 @@ module dr_regs
     input  logic [CFG.paths-1:0] dpd_rsp_valid,
     input  rsp_t [CFG.paths-1:0] dpd_rsp,
 
+    // Engine window
+    output logic            reg_req_valid,
+    input  logic            reg_req_ready,
+    output reg_req_t        reg_req,
+    input  logic            reg_rsp_valid,
+    input  reg_rsp_t        reg_rsp,
+    input  dr_adapt_event_t event_pulse,
+
     // Path status and events
     input  dr_dpd_status_t [CFG.paths-1:0]                    dpd_status,
     input  logic           [CFG.paths-1:0]                    protect,
@@ -92,7 +103,10 @@ module dr_regs
   localparam int unsigned IRQ_TABLE_LATE = 10;
   localparam int unsigned IRQ_STROBE_MISMATCH = 11;
   localparam int unsigned IRQ_STROBE_MISSING = 12;
-  localparam int unsigned IRQ_W = 13;
+  localparam int unsigned IRQ_ADAPT = 16;
+  localparam int unsigned IRQ_W = IRQ_ADAPT + DR_ADAPT_EVENTS;
+  localparam logic [IRQ_W-1:0] IRQ_MASK =
+      {{DR_ADAPT_EVENTS{1'b1}}, {IRQ_ADAPT{1'b0}}} | IRQ_W'({(IRQ_STROBE_MISSING + 1) {1'b1}});
   localparam int unsigned EVENT_W = 4;
   localparam int unsigned BUILD_START_DELAY = 3;
 
@@ -152,6 +166,9 @@ module dr_regs
   logic write_accept;
   logic write_shadow;
   logic [1:0] slot_resp;
+  logic [AXIL_ADDR_W-1:0] slot_addr;
+  logic engine_write_done;
+  logic engine_write_error;
 
   assign b_free = !s_axil_bvalid || s_axil_bready;
 
@@ -160,6 +177,9 @@ module dr_regs
     slot_resp  = RESP_OKAY;
     if (slot_sel.id == REG_NONE) begin
       slot_resp = RESP_SLVERR;
+    end else if (slot_sel.id == REG_ENGINE) begin
+      slot_ready = engine_write_done;
+      slot_resp  = engine_write_error ? RESP_SLVERR : RESP_OKAY;
     end else if (is_actuator(slot_sel.id)) begin
       slot_ready = act_state == ACT_DONE;
       slot_resp  = act_refused ? RESP_SLVERR : RESP_OKAY;
@@ -174,15 +194,19 @@ module dr_regs
   assign s_axil_wready = port_live && (!slot_valid || slot_fire) && s_axil_awvalid;
   assign write_shadow = slot_fire && is_shadow(slot_sel.id);
 
+  // A write with a byte strobe low is decoded as unmapped, so it answers
+  // SLVERR and reaches nothing, the engine window included.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid <= 1'b0;
       slot_sel   <= '0;
       slot_data  <= '0;
+      slot_addr  <= '0;
     end else if (write_accept) begin
       slot_valid <= 1'b1;
-      slot_sel   <= decode(s_axil_awaddr, 4'(CFG.paths));
+      slot_sel   <= &s_axil_wstrb ? decode(s_axil_awaddr, 4'(CFG.paths)) : '0;
       slot_data  <= s_axil_wdata;
+      slot_addr  <= s_axil_awaddr;
     end else if (slot_fire) begin
       slot_valid <= 1'b0;
     end
@@ -405,6 +429,7 @@ module dr_regs
     irq_set[IRQ_TABLE_LATE] = table_late;
     irq_set[IRQ_STROBE_MISMATCH] = strobe_mismatch;
     irq_set[IRQ_STROBE_MISSING] = strobe_missing;
+    irq_set[IRQ_ADAPT+:DR_ADAPT_EVENTS] = event_pulse;
     event_set = {strobe_missing, strobe_mismatch, table_late, commit_deferred};
     irq_clear = '0;
     event_clear = '0;
@@ -426,7 +451,7 @@ module dr_regs
       irq_status_q   <= (irq_status_q & ~irq_clear) | irq_set;
       event_status_q <= (event_status_q & ~event_clear) | event_set;
       if (slot_fire && slot_sel.id == REG_IRQ_ENABLE) begin
-        irq_enable_q <= slot_data[IRQ_W-1:0];
+        irq_enable_q <= slot_data[IRQ_W-1:0] & IRQ_MASK;
       end
       irq <= |(irq_status_q & irq_enable_q);
     end
@@ -476,8 +501,15 @@ module dr_regs
   logic read_move;
   logic read_free;
   logic [AXIL_DATA_W-1:0] read_data;
+  logic [AXIL_ADDR_W-1:0] read_addr;
+  logic read_engine;
+  logic engine_read_done;
+  logic engine_read_error;
+  logic [AXIL_DATA_W-1:0] engine_read_data;
 
-  assign read_move = read_valid && (!s_axil_rvalid || s_axil_rready);
+  assign read_engine = read_sel.id == REG_ENGINE;
+  assign read_move = read_valid && (!s_axil_rvalid || s_axil_rready) &&
+      (!read_engine || engine_read_done);
   assign read_free = !read_valid || read_move;
   assign s_axil_arready = port_live && read_free;
 
@@ -485,9 +517,11 @@ module dr_regs
     if (!rst_n) begin
       read_valid <= 1'b0;
       read_sel   <= '0;
+      read_addr  <= '0;
     end else if (s_axil_arvalid && s_axil_arready) begin
       read_valid <= 1'b1;
       read_sel   <= decode(s_axil_araddr, 4'(CFG.paths));
+      read_addr  <= s_axil_araddr;
     end else if (read_move) begin
       read_valid <= 1'b0;
     end
@@ -575,6 +609,7 @@ module dr_regs
       REG_COUNTER: read_data = counts[rp][read_sel.index];
       REG_METER_AVG: read_data = meter_avg[rp];
       REG_METER_PEAK: read_data = meter_peak[rp];
+      REG_ENGINE: read_data = engine_read_data;
       default: read_data = '0;
     endcase
   end
@@ -586,8 +621,9 @@ module dr_regs
       s_axil_rresp  <= RESP_OKAY;
     end else if (read_move) begin
       s_axil_rvalid <= 1'b1;
-      s_axil_rdata  <= read_data;
-      s_axil_rresp  <= (read_sel.id == REG_NONE) ? RESP_SLVERR : RESP_OKAY;
+      s_axil_rdata <= read_data;
+      s_axil_rresp  <= (read_sel.id == REG_NONE || (read_engine && engine_read_error)) ?
+          RESP_SLVERR : RESP_OKAY;
     end else if (s_axil_rready) begin
       s_axil_rvalid <= 1'b0;
     end
@@ -634,8 +670,34 @@ module dr_regs
     end
   end
 
+  // Engine window
+  dr_regs_forward #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_forward (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_valid  (slot_valid && slot_sel.id == REG_ENGINE),
+      .write_addr   (slot_addr),
+      .write_data   (slot_data),
+      .write_done   (engine_write_done),
+      .write_error  (engine_write_error),
+      .write_release(slot_fire && slot_sel.id == REG_ENGINE),
+      .read_valid   (read_valid && read_engine),
+      .read_addr    (read_addr),
+      .read_done    (engine_read_done),
+      .read_error   (engine_read_error),
+      .read_data    (engine_read_data),
+      .read_release (read_move && read_engine),
+      .reg_req_valid(reg_req_valid),
+      .reg_req_ready(reg_req_ready),
+      .reg_req      (reg_req),
+      .reg_rsp_valid(reg_rsp_valid),
+      .reg_rsp      (reg_rsp)
+  );
+
   logic unused;
-  assign unused = ^{s_axil_wstrb, read_shadow.enable};
+  assign unused = read_shadow.enable;
 
 `ifndef SYNTHESIS
   // AXI4-Lite handshakes

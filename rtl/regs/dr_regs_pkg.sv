@@ -4,6 +4,7 @@ package dr_regs_pkg;
   import dr_pkg::*;
 
   localparam int unsigned AXIL_ADDR_W = 18;
+  localparam logic [3:0] ENGINE_BLOCK = 4'h9;
 
   typedef enum logic [5:0] {
     REG_NONE,
@@ -39,7 +40,8 @@ package dr_regs_pkg;
     REG_DPD_REFUSED,
     REG_COUNTER,
     REG_METER_AVG,
-    REG_METER_PEAK
+    REG_METER_PEAK,
+    REG_ENGINE
   } reg_e;
 
   typedef struct packed {
@@ -56,8 +58,12 @@ package dr_regs_pkg;
     sel.id = REG_NONE;
     offset = addr[11:0];
     block = addr[15:12];
-    if (addr[AXIL_ADDR_W-1:16] == '0 && addr[1:0] == 2'b00) begin
-      if (block == 4'd0) begin
+    if (addr[AXIL_ADDR_W-1:16] == 2'b01 && addr[1:0] == 2'b00) begin
+      sel.id = REG_ENGINE;
+    end else if (addr[AXIL_ADDR_W-1:16] == '0 && addr[1:0] == 2'b00) begin
+      if (block == ENGINE_BLOCK) begin
+        sel.id = REG_ENGINE;
+      end else if (block == 4'd0) begin
         unique case (offset)
           12'h000: sel.id = REG_ID;
           12'h004: sel.id = REG_BUILD;

@@ -76,11 +76,18 @@ module dr_dfe
   logic strobe_mismatch;
   logic strobe_missing;
 
-  logic [CFG.paths-1:0] dpd_req_valid;
-  logic [CFG.paths-1:0] dpd_req_ready;
-  dr_dpd_req_t dpd_req;
-  logic [CFG.paths-1:0] dpd_rsp_valid;
-  dr_dpd_rsp_t [CFG.paths-1:0] dpd_rsp;
+  logic [CFG.paths-1:0] sw_req_valid;
+  logic [CFG.paths-1:0] sw_req_ready;
+  dr_dpd_req_t sw_req;
+  logic [CFG.paths-1:0] sw_rsp_valid;
+  dr_dpd_rsp_t [CFG.paths-1:0] sw_rsp;
+
+  logic engine_req_valid;
+  logic engine_req_ready;
+  dr_reg_req_t engine_req;
+  logic engine_rsp_valid;
+  dr_reg_rsp_t engine_rsp;
+  dr_adapt_event_t event_pulse;
 
   dr_dpd_status_t [CFG.paths-1:0] dpd_status;
   logic [CFG.paths-1:0] protect;
@@ -97,9 +104,11 @@ module dr_dfe
   logic [CFG.paths-1:0] meter_peak_clear;
 
   dr_regs #(
-      .CFG  (CFG),
+      .CFG(CFG),
       .req_t(dr_dpd_req_t),
-      .rsp_t(dr_dpd_rsp_t)
+      .rsp_t(dr_dpd_rsp_t),
+      .reg_req_t(dr_reg_req_t),
+      .reg_rsp_t(dr_reg_rsp_t)
   ) u_regs (
       .clk               (clk),
       .rst_n             (rst_sync_n),
@@ -137,11 +146,17 @@ module dr_dfe
       .table_late        (table_late),
       .strobe_mismatch   (strobe_mismatch),
       .strobe_missing    (strobe_missing),
-      .dpd_req_valid     (dpd_req_valid),
-      .dpd_req_ready     (dpd_req_ready),
-      .dpd_req           (dpd_req),
-      .dpd_rsp_valid     (dpd_rsp_valid),
-      .dpd_rsp           (dpd_rsp),
+      .dpd_req_valid     (sw_req_valid),
+      .dpd_req_ready     (sw_req_ready),
+      .dpd_req           (sw_req),
+      .dpd_rsp_valid     (sw_rsp_valid),
+      .dpd_rsp           (sw_rsp),
+      .reg_req_valid     (engine_req_valid),
+      .reg_req_ready     (engine_req_ready),
+      .reg_req           (engine_req),
+      .reg_rsp_valid     (engine_rsp_valid),
+      .reg_rsp           (engine_rsp),
+      .event_pulse       (event_pulse),
       .dpd_status        (dpd_status),
       .protect           (protect),
       .pulse_valid       (pulse_valid),
@@ -197,8 +212,43 @@ module dr_dfe
 
   // Transmit paths
   dr_pair_t [CFG.paths-1:0] capture_tap;
+  logic [CFG.paths-1:0] dpd_lock;
+  logic [CFG.paths-1:0] loop_req_valid;
+  logic [CFG.paths-1:0] loop_req_ready;
+  dr_dpd_req_t loop_req;
+  logic [CFG.paths-1:0] loop_rsp_valid;
+  dr_dpd_rsp_t [CFG.paths-1:0] loop_rsp;
+  logic [CFG.paths-1:0] act_req_valid;
+  logic [CFG.paths-1:0] act_req_ready;
+  dr_dpd_req_t [CFG.paths-1:0] act_req;
+  logic [CFG.paths-1:0] act_rsp_valid;
+  dr_dpd_rsp_t [CFG.paths-1:0] act_rsp;
 
   for (genvar p = 0; p < CFG.paths; p++) begin : g_path
+    dr_dpd_arb #(
+        .req_t(dr_dpd_req_t),
+        .rsp_t(dr_dpd_rsp_t)
+    ) u_arb (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .lock          (dpd_lock[p]),
+        .sw_req_valid  (sw_req_valid[p]),
+        .sw_req_ready  (sw_req_ready[p]),
+        .sw_req        (sw_req),
+        .sw_rsp_valid  (sw_rsp_valid[p]),
+        .sw_rsp        (sw_rsp[p]),
+        .loop_req_valid(loop_req_valid[p]),
+        .loop_req_ready(loop_req_ready[p]),
+        .loop_req      (loop_req),
+        .loop_rsp_valid(loop_rsp_valid[p]),
+        .loop_rsp      (loop_rsp[p]),
+        .act_req_valid (act_req_valid[p]),
+        .act_req_ready (act_req_ready[p]),
+        .act_req       (act_req[p]),
+        .act_rsp_valid (act_rsp_valid[p]),
+        .act_rsp       (act_rsp[p])
+    );
+
     dr_path #(
         .CFG  (CFG),
         .req_t(dr_dpd_req_t),
@@ -221,11 +271,11 @@ module dr_dfe
         .dac_data        (dac_data[p]),
         .dac_valid       (dac_valid[p]),
         .capture_tap     (capture_tap[p]),
-        .req_valid       (dpd_req_valid[p]),
-        .req_ready       (dpd_req_ready[p]),
-        .req             (dpd_req),
-        .rsp_valid       (dpd_rsp_valid[p]),
-        .rsp             (dpd_rsp[p]),
+        .req_valid       (act_req_valid[p]),
+        .req_ready       (act_req_ready[p]),
+        .req             (act_req[p]),
+        .rsp_valid       (act_rsp_valid[p]),
+        .rsp             (act_rsp[p]),
         .dpd_status      (dpd_status[p]),
         .protect         (protect[p]),
         .pulse_valid     (pulse_valid[p]),
@@ -242,13 +292,29 @@ module dr_dfe
     );
   end
 
-  // The adaptation loop drives the switch and reads the capture taps and the
-  // observation port. It is not part of this build, so the switch is parked.
+  // The engine is not part of this build yet. Its window answers SLVERR, the
+  // switch is parked and the loop side of every arbiter is idle.
+  assign engine_req_ready = 1'b1;
+  assign engine_rsp = '{error: 1'b1, rdata: '0};
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      engine_rsp_valid <= 1'b0;
+    end else begin
+      engine_rsp_valid <= engine_req_valid;
+    end
+  end
+
+  assign event_pulse = '0;
+  assign dpd_lock = '0;
+  assign loop_req_valid = '0;
+  assign loop_req = '0;
   assign obs_select = '0;
   assign obs_select_valid = 1'b0;
 
   logic unused;
-  assign unused = ^{capture_tap, obs_data, obs_valid, obs_overrange};
+  assign unused = ^{capture_tap, obs_data, obs_valid, obs_overrange, engine_req, loop_req_ready, loop_rsp_valid,
+                    loop_rsp};
 
 `ifndef SYNTHESIS
   // No port takes or answers a transfer while the block is in reset. The

@@ -75,6 +75,18 @@ module tb_regs_tdd;
   logic [P-1:0] protect_clear;
   logic [P-1:0] meter_peak_clear;
   dr_side_t [P-1:0] side;
+  logic engine_req_valid;
+  dr_reg_req_t engine_req;
+  logic engine_rsp_valid;
+
+  // Engine window stand-in, every access answers SLVERR a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_rsp_valid <= 1'b0;
+    end else begin
+      engine_rsp_valid <= engine_req_valid;
+    end
+  end
 
   dr_regs #(
       .CFG(CFG)
@@ -120,6 +132,12 @@ module tb_regs_tdd;
       .dpd_req           (dpd_req),
       .dpd_rsp_valid     (dpd_rsp_valid),
       .dpd_rsp           (dpd_rsp),
+      .reg_req_valid     (engine_req_valid),
+      .reg_req_ready     (1'b1),
+      .reg_req           (engine_req),
+      .reg_rsp_valid     (engine_rsp_valid),
+      .reg_rsp           ('{error: 1'b1, rdata: '0}),
+      .event_pulse       ('0),
       .dpd_status        ('0),
       .protect           ('0),
       .pulse_valid       ('0),

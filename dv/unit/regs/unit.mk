@@ -1,6 +1,6 @@
 # dr_regs and dr_tdd together against the TDD section's rules
 REGS_DIR := dv/unit/regs
-REGS_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_pkg.sv rtl/regs/dr_regs_counter.sv rtl/regs/dr_regs.sv rtl/tdd/dr_tdd.sv
+REGS_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_pkg.sv rtl/regs/dr_regs_counter.sv rtl/regs/dr_regs_forward.sv rtl/regs/dr_regs.sv rtl/tdd/dr_tdd.sv
 
 TESTS += regs_tdd
 
