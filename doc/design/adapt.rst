@@ -325,3 +325,55 @@ allows 0.5 dB.
      - 9,863
      - -43.59
      - -43.59
+
+Engine registers
+----------------
+
+``dr_adapt_regs`` takes one forwarded access at a time from ``dr_regs``. It
+decodes the address when it accepts the request into a small select
+(register, path, index) and works in one of three ways:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Handling
+   * - Any register, holes included
+     - The write or the read-data multiplexer runs in the next cycle, and
+       the response is registered, so it comes two cycles after the
+       handshake. Read-clear counters clear in that cycle.
+   * - ``COEFF_LOAD`` (either bit) and ``PATH_REF_GAIN`` writes
+     - The access offers a ``dr_loop_cmd_t`` and answers once ``dr_loop``
+       has taken it. A ``COEFF_LOAD`` with both bits sends the coefficient
+       first and the apply second. ``COEFF_ADDR`` steps after the
+       coefficient command is taken.
+   * - Capture-buffer reads
+     - The access offers the sample address on ``dr_cap``'s software port
+       and answers with its data. Buffer writes answer ``SLVERR`` at once.
+
+The settings are flops that feed ``dr_loop`` directly as ``dr_adapt_cfg_t``.
+``dr_loop`` snapshots them when it arms a capture, so they need no shadow.
+``PATH_REF_GAIN`` is the one register that does not read back what was
+written. A write becomes a command, and a read returns the loop's ``G_ref``
+from the status.
+
+The counters are ``dr_regs_counter`` instances, eight for the events of all
+paths and four per path. They count ``status.event_pulse`` as ``dr_adapt``
+registers it, and ``dr_regs`` sets the ``IRQ_STATUS`` bits from the same
+register, so the bit and the counts move at the same edge. A per-path
+counter counts an event when ``event_path`` names its path.
+
+``dv/unit/adapt_regs`` checks the block against the register table with
+stand-ins for ``dr_loop`` and ``dr_cap``: reset values, read-back of every
+settings field and its place in ``dr_adapt_cfg_t``, status fields, 300
+random events with the all-path and per-path counts and their clearing,
+coefficient and reference-gain commands under a stalling ``cmd_ready``,
+200 buffer reads with a random ``sw_ready``, and ``SLVERR`` for holes,
+buffer writes, unaligned addresses and the paths a build does not have. It
+runs with eight paths (``adapt_regs``) and two (``adapt_regs_p2``). The
+same folder holds ``dpd_arb``, which drives ``dr_dpd_arb`` with a streaming
+loop, a software source that waits for each answer, a toggling lock and an
+actuator that drops ``req_ready`` at random. It checks the refusals under
+the lock, the loop's priority and that every answer reaches its requester
+one cycle after acceptance.

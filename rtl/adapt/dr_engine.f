@@ -1,3 +1,5 @@
 -f rtl/common/common.f
 -f rtl/adapt/dr_solve.f
 -f rtl/adapt/dr_corr.f
+rtl/regs/dr_regs_counter.sv
+rtl/adapt/dr_adapt_regs.sv

@@ -36,6 +36,15 @@
 #define DR_IRQ_STROBE_MISMATCH       0x00000800u
 #define DR_IRQ_STROBE_MISSING        0x00001000u
 #define DR_IRQ_ADAPT_SHIFT           16
+#define DR_IRQ_ADAPT_MASK            0x00FF0000u
+#define DR_IRQ_DIVERGED              0x00010000u
+#define DR_IRQ_IDENTITY_RELOAD       0x00020000u
+#define DR_IRQ_SOLVE_FAILED          0x00040000u
+#define DR_IRQ_RETRIES_EXHAUSTED     0x00080000u
+#define DR_IRQ_CONVERGED             0x00100000u
+#define DR_IRQ_ITER_DONE             0x00200000u
+#define DR_IRQ_CAP_REJECTED          0x00400000u
+#define DR_IRQ_ROLLED_BACK           0x00800000u
 
 #define DR_EVENT_STATUS              0x00018u
 #define DR_EVENT_COMMIT_DEFERRED     0x00000001u
@@ -147,9 +156,113 @@
 #define DR_METER_AVG                 0x140u
 #define DR_METER_PEAK                0x144u
 
-/* Adaptation engine and capture buffers */
+/* Adaptation engine, floats in the solver format (sign, 8-bit exponent, 23-bit fraction) */
 #define DR_ADAPT_BASE                0x09000u
+
+#define DR_ADAPT_CTRL                0x09000u
+#define DR_ADAPT_CTRL_LOOP_ENABLE    0x00000001u
+#define DR_ADAPT_CTRL_PATH_SHIFT     8
+#define DR_ADAPT_CTRL_PATH_MASK      0x0000FF00u
+
+#define DR_ADAPT_STATUS              0x09004u
+#define DR_ADAPT_STATUS_BUSY         0x00000001u
+#define DR_ADAPT_STATUS_PATH_SHIFT   1
+#define DR_ADAPT_STATUS_PATH_MASK    0x0000000Eu
+#define DR_ADAPT_STATUS_PHASE_SHIFT  4
+#define DR_ADAPT_STATUS_PHASE_MASK   0x00000070u
+#define DR_ADAPT_STATUS_CONVERGED_SHIFT 8
+#define DR_ADAPT_STATUS_CONVERGED_MASK 0x0000FF00u
+#define DR_ADAPT_PHASE_IDLE          0u
+#define DR_ADAPT_PHASE_SETTLE        1u
+#define DR_ADAPT_PHASE_CAPTURE       2u
+#define DR_ADAPT_PHASE_ALIGN         3u
+#define DR_ADAPT_PHASE_CORRELATE     4u
+#define DR_ADAPT_PHASE_SOLVE         5u
+#define DR_ADAPT_PHASE_UPDATE        6u
+
+#define DR_ADAPT_STEP                0x09008u
+#define DR_SOLVE_RHO                 0x0900Cu
+#define DR_SOLVE_FLOOR               0x09010u
+#define DR_CAP_LENGTH                0x09014u
+#define DR_CAP_LENGTH_LOG2_MASK      0x0000000Fu
+#define DR_CAP_TRIGGER               0x09018u
+#define DR_CAP_TRIGGER_MASK          0x003FFFFFu
+#define DR_CAP_LOOP_DELAY            0x0901Cu
+#define DR_CAP_LOOP_DELAY_MASK       0x000003FFu
+#define DR_CAP_POWER_FLOOR           0x09020u
+#define DR_CAP_RETRIES               0x09024u
+#define DR_CAP_RETRIES_MASK          0x0000000Fu
+#define DR_SWITCH_SETTLE             0x09028u
+#define DR_SWITCH_SETTLE_MASK        0x0000FFFFu
+#define DR_NMSE_MARGIN               0x0902Cu
+#define DR_NMSE_CEILING              0x09030u
+#define DR_NMSE_TARGET               0x09034u
+#define DR_CONVERGE_COUNT            0x09038u
+#define DR_CONVERGE_COUNT_MASK       0x000000FFu
+#define DR_TRACK_INTERVAL            0x0903Cu
+#define DR_SOLVE_CYCLES              0x09040u
+#define DR_ITER_CYCLES               0x09044u
+
+#define DR_ADAPT_LAST_REJECT         0x09048u
+#define DR_ADAPT_LAST_REJECT_STATUS_MASK 0x00000007u
+#define DR_ADAPT_LAST_REJECT_PATH_SHIFT 4
+#define DR_ADAPT_LAST_REJECT_PATH_MASK 0x00000070u
+#define DR_CAP_STATUS_OK             0u
+#define DR_CAP_STATUS_OVERRANGE      1u
+#define DR_CAP_STATUS_OBS_INVALID    2u
+#define DR_CAP_STATUS_WINDOW_END     3u
+#define DR_CAP_STATUS_PROTECT        4u
+#define DR_CAP_STATUS_LOW_POWER      5u
+#define DR_CAP_STATUS_GAIN_CHANGE    6u
+#define DR_CAP_STATUS_BANK_CHANGE    7u
+
+/* Engine event counters, read clears, e is the IRQ_STATUS bit minus 16 */
+#define DR_CNT_EVENT(e)              (0x09080u + 4u * (e))
+#define DR_ADAPT_EVENT_DIVERGED      0
+#define DR_ADAPT_EVENT_IDENTITY_RELOAD 1
+#define DR_ADAPT_EVENT_SOLVE_FAILED  2
+#define DR_ADAPT_EVENT_RETRIES_EXHAUSTED 3
+#define DR_ADAPT_EVENT_CONVERGED     4
+#define DR_ADAPT_EVENT_ITER_DONE     5
+#define DR_ADAPT_EVENT_CAP_REJECTED  6
+#define DR_ADAPT_EVENT_ROLLED_BACK   7
+
+/* Engine registers of path p, offsets from DR_ADAPT_PATH_BASE(p) */
+#define DR_ADAPT_PATH_BASE(p)        (0x09100u + 0x40u * (p))
+#define DR_ADAPT_BRANCH              0x00u
+#define DR_ADAPT_BRANCH_MASK         0x000000FFu
+#define DR_ADAPT_SAMPLE_DELAY        0x04u
+#define DR_ADAPT_BIN_DELAY           0x08u
+#define DR_ADAPT_ORDER               0x0Cu
+#define DR_ADAPT_FIELD_SHIFT(k)      (4u * (k))
+#define DR_ADAPT_FIELD_MASK(k)       (0xFu << (4u * (k)))
+#define DR_PATH_NMSE                 0x10u
+#define DR_PATH_REF_GAIN             0x14u
+#define DR_PATH_ADAPT_STATUS         0x18u
+#define DR_PATH_ADAPT_CONVERGED      0x00000001u
+#define DR_PATH_ADAPT_GOOD_VALID     0x00000002u
+#define DR_PATH_ADAPT_NEWER          0x00000004u
+#define DR_CNT_ITER                  0x1Cu
+#define DR_CNT_DIVERGE               0x20u
+#define DR_CNT_CAP_REJECT            0x24u
+#define DR_CNT_SOLVE_FAIL            0x28u
+
+/* Software coefficient loads */
+#define DR_COEFF_ADDR                0x09400u
+#define DR_COEFF_ADDR_INDEX_MASK     0x0000001Fu
+#define DR_COEFF_ADDR_PATH_SHIFT     8
+#define DR_COEFF_ADDR_PATH_MASK      0x00000700u
+#define DR_COEFF_RE                  0x09404u
+#define DR_COEFF_IM                  0x09408u
+#define DR_COEFF_LOAD                0x0940Cu
+#define DR_COEFF_LOAD_WRITE          0x00000001u
+#define DR_COEFF_LOAD_APPLY          0x00000002u
+
+/* Capture buffers, read only, sample n of 8,192 */
 #define DR_CAP_REF_BASE              0x10000u
 #define DR_CAP_OBS_BASE              0x18000u
+#define DR_CAP_DEPTH                 8192u
+#define DR_CAP_REF(n)                (DR_CAP_REF_BASE + 4u * (n))
+#define DR_CAP_OBS(n)                (DR_CAP_OBS_BASE + 4u * (n))
 
 #endif
