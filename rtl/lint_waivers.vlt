@@ -10,3 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/dr_pkg.sv"
 
 // dr_delay reads rst_n only when built with RESET = 1
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dr_delay.sv" -match "*rst_n*"
+
+// The capture read types keep the specification's field name "reference",
+// which Verilator only renames in its generated C++
+lint_off -rule SYMRSVDWORD -file "*rtl/common/dr_pkg.sv" -match "*reference*"

@@ -365,6 +365,27 @@ package dr_pkg;
     dr_cfloat_t            value;
   } dr_loop_cmd_t;
 
+  // Work orders inside dr_loop: build a coefficient set, or load one into the idle bank
+  localparam int unsigned DR_LOOP_SLOTS = 4;
+  localparam int unsigned DR_LOOP_SLOT_W = 2;
+
+  typedef enum logic [1:0] {
+    DR_LOOP_BUILD_UPDATE   = 2'd0,
+    DR_LOOP_BUILD_COPY     = 2'd1,
+    DR_LOOP_BUILD_IDENTITY = 2'd2
+  } dr_loop_build_e;
+
+  typedef struct packed {
+    logic                      load;
+    dr_loop_build_e            mode;
+    logic [DR_PATH_W-1:0]      path;
+    logic [DR_LOOP_SLOT_W-1:0] source;
+    logic [DR_LOOP_SLOT_W-1:0] target;
+    dr_corr_req_t              source_basis;
+    dr_corr_req_t              basis;
+    dr_float_t                 step;
+  } dr_loop_job_t;
+
   typedef enum logic [2:0] {
     DR_PHASE_IDLE      = 3'd0,
     DR_PHASE_SETTLE    = 3'd1,

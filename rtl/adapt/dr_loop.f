@@ -1,0 +1,2 @@
+rtl/adapt/dr_loop_regen.sv
+rtl/adapt/dr_loop.sv
