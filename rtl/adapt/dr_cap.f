@@ -1,0 +1,2 @@
+rtl/adapt/dr_cap_buffer.sv
+rtl/adapt/dr_cap.sv
