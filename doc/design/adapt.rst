@@ -3,8 +3,148 @@ Adaptation engine design
 
 This page describes how the adaptation engine is built. The behaviour seen
 at its ports is specified in the interface document, section "Adaptation
-engine". ``dr_corr`` and ``dr_solve`` exist so far. ``dr_cap``,
+engine". ``dr_cap``, ``dr_corr`` and ``dr_solve`` exist so far.
 ``dr_align`` and ``dr_loop`` are not built yet.
+
+dr_cap
+------
+
+``dr_cap`` is a sequencer that looks at one port cycle per clock, a pair of
+buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
+decides in one cycle, for the pair that arrived one cycle earlier, whether
+the capture has started, which buffers take the pair and whether any reject
+cause holds. A reject and a write are decided in the same cycle, so the
+pair that rejects is never written.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Work
+   * - ``c``
+     - Port values. The full-scale test of both observation lanes is done
+       here and registered as two flags.
+   * - ``c + 1``
+     - Registered eight-way tap mux, the path's ``protect``,
+       ``gain_change`` and ``active_bank``, the observation pair and the late
+       lane of the pair before. The sequencer decides, and the write goes
+       into the request registers of the buffers.
+   * - ``c + 2``
+     - The request registers drive the macros.
+   * - ``c + 2`` to ``c + 4``
+     - Reference power: four squares, the pair sum, the accumulator.
+
+The request is taken into registers at the handshake. The tap mux only
+follows the new path one cycle later, so the sequencer spends two cycles in
+``S_ARM`` and ``S_PRIME`` before it trusts the previous flags of its edge
+detector. It uses them to work out the compare values for the run: the last
+pair index ``N / 2 - 1``, ``floor(D / 2)``, ``ceil(D / 2)`` and the last run
+cycle.
+
+.. list-table:: Sequencer states
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Waits for
+   * - ``S_WAIT``
+     - An on-edge of the window (``window`` rising, or ``window_seq``
+       toggling with ``window`` held)
+   * - ``S_RAMP``
+     - The first cycle without ``DR_RAMP_UP``
+   * - ``S_OFFSET``
+     - A down-counter loaded with ``trigger_offset - 1`` to reach zero
+   * - ``S_RUN``
+     - The run counter to reach the last cycle ``C``
+   * - ``S_DRAIN``
+     - Four cycles, for the last pair power to reach the mean
+   * - ``S_RESPOND``
+     - ``rsp_ready``
+
+The run starts in the cycle in which the ramp ends (offset zero) or the
+down-counter is at zero, so no cycle is lost between the trigger and the
+first pair. From there one counter ``k`` gives every phase. The reference is
+written while ``k <= N / 2 - 1``. The observation checks start at
+``floor(D / 2)`` and its writes at ``ceil(D / 2)``. For an odd ``D`` the
+even observation sample is the late lane of the previous cycle, so we keep
+that lane in one extra register and write the pair (late lane of
+``k - 1``, early lane of ``k``). The reference write address is ``k``
+itself and the observation has its own address counter.
+
+The window check uses the sequence bit seen at the on-edge rather than only
+the ``window`` level. Two windows that touch without a gap then still end
+the capture, because ``window_seq`` toggles between them.
+
+Buffers
+~~~~~~~
+
+Each buffer holds two banks of 4,096 x 32 bits behind ``dr_ram_1rw``. The
+wrapper builds each bank from two ``fakeram7_2048x39`` macros, which have
+the least area for that shape, so the unit has eight macros. A request
+register sits in front of each bank, and the bank select of a read is
+delayed twice to steer the macro output, which gives the two cycles of read
+latency. The macro output goes through the wrapper's row mux and our bank
+mux straight to ``rd_rsp``, and ``dr_align`` is expected to register it.
+
+A capture writes both banks of a buffer in every cycle, so a single-port
+bank has no cycle to spare during its writes. Writes therefore win, reads
+of ``dr_align`` must not overlap a capture (an assertion checks this), and a
+software read waits in a one-entry hold for a cycle in which neither
+``dr_align`` nor the capture uses its buffer. The hold keeps ``sw_ready`` a
+plain register output, at the cost of one software read per two cycles at
+best.
+
+Reference power
+~~~~~~~~~~~~~~~
+
+The four squares of a pair are 31 bits each, ``(-32768)^2 = 2^30`` being
+the largest. Their sum takes two adder levels in one stage and is 33 bits.
+The accumulator adds one pair sum per cycle, up to 4,096 of them, so it
+needs 45 bits. The mean is the accumulator shifted right by ``L`` (a
+four-way mux) and always fits 32 bits. The sum is cleared in the first run
+cycle, so pairs of a previous rejected capture that are still in the
+pipeline cannot reach it.
+
+The response of a complete capture comes a fixed six cycles after ``C``.
+When ``D`` is 0 the last reference pair is in ``C`` itself, and it needs
+three cycles to reach the accumulator and one more for the mean register.
+
+Size
+~~~~
+
+Yosys (``read_slang -D SYNTHESIS``, ``synth -top dr_cap``, ``stat``, with
+the macros read from their liberty views) gives the counts below. They are
+generic gates before technology mapping, so they compare units with each
+other but are not ASAP7 cell counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Item
+     - Count
+   * - Cells, macros included
+     - 9,375
+   * - Flops
+     - 825
+   * - ``fakeram7_2048x39`` macros
+     - 8
+
+The four squarers of the power accumulator are about half of it (4,759
+cells for the four alone in the same flow). The rest is the tap mux, the
+buffer request registers and the sequencer. There is one ``dr_cap`` for all
+eight paths, so we kept the exact squares rather than trade them for a
+cheaper estimate of the power.
+
+Verification
+~~~~~~~~~~~~
+
+``dr_cap`` has no testbench of its own in the repository. It is tested at
+the top level, from the interface specification, by the engine tests.
 
 dr_solve
 --------

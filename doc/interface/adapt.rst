@@ -10,7 +10,7 @@ the gain, ``dr_corr`` builds the normal equations of the least-squares fit,
 the path's look-up tables in the idle bank and commits them. The units hand
 over through valid/ready request and response structs from ``dr_pkg``.
 
-``dr_corr`` and ``dr_solve`` are built. The sections on the other units are
+``dr_cap``, ``dr_corr`` and ``dr_solve`` are built. The sections on the other units are
 requirements, marked *not built yet*, and are written so that those units
 and their tests can be built from them.
 
@@ -374,49 +374,196 @@ loop's requests reach a path's actuator through one arbiter in ``dr_dfe``.
 ``dpd_lock`` rises with the loop's first actuator request of a load and
 falls in the cycle after the response to its commit.
 
-dr_cap (not built yet)
-----------------------
+dr_cap
+------
 
-``dr_cap`` holds two capture buffers of 8,192 samples, each as two banks of
-4,096 32-bit words (even and odd samples) in single-port macros. A request
-``dr_cap_req_t`` arms a capture of ``2^length_log2`` samples (1,024 to
-8,192) on ``path``, starting ``trigger_offset`` cycles after the ramp-up of
-the next TX window, with the observation start delayed by ``loop_delay``
-samples. The reference is the actuator input of the path. The response
-``dr_cap_rsp_t`` gives the status, the DPD bank that was active during the
-capture and the mean reference power ``sum |u|^2 / N`` in the ``2^-30``
-power code.
+``dr_cap`` records the reference ``u`` (the actuator input of one path) and
+the observation ``y`` side by side in two buffers of 8,192 samples. A
+request arms one capture. The capture waits for the next TX window on its
+path, starts a programmed number of cycles after the ramp-up, writes two
+samples of each buffer per cycle and answers with a status, the actuator
+bank that was active and the mean reference power. Afterwards ``dr_align``
+reads both buffers, one sample of each per cycle, and software can read them
+through the engine's register block.
 
-A capture is rejected, with the status below, when any of these happen
-between its first and last sample:
+It has the parameters ``CFG``, ``req_t`` (``dr_cap_req_t``), ``rsp_t``
+(``dr_cap_rsp_t``), ``rd_req_t`` (``dr_cap_rd_req_t``) and ``rd_rsp_t``
+(``dr_cap_rd_rsp_t``). ``CFG.capture_depth`` must be ``2^DR_CAP_ADDR_W``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 8 18 44
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset
+   * - ``req_valid``, ``req_ready``, ``req``
+     - in, out, in
+     - ``req_t``
+     - Arms one capture
+   * - ``rsp_valid``, ``rsp_ready``, ``rsp``
+     - out, in, out
+     - ``rsp_t``
+     - Status, bank tag and mean reference power
+   * - ``capture_tap``
+     - in
+     - ``dr_pair_t [P]``
+     - Actuator input of every path with its sideband
+   * - ``protect``
+     - in
+     - ``[P]``
+     - Latched PA protection of every path
+   * - ``gain_change``
+     - in
+     - ``[P]``
+     - One-cycle pulse when a new ``TX_GAIN`` of the path becomes active
+   * - ``dpd_status``
+     - in
+     - ``dr_dpd_status_t [P]``
+     - Actuator bank state, ``active_bank`` is the bank tag
+   * - ``obs_data``, ``obs_valid``, ``obs_overrange``
+     - in
+     - ``[2][32]``, 1, 1
+     - Observation receiver, lane 0 is the earlier sample
+   * - ``rd_valid``, ``rd_req``, ``rd_rsp``
+     - in, in, out
+     - ``rd_req_t``, ``rd_rsp_t``
+     - Reads of ``dr_align``, one sample of each buffer
+   * - ``sw_valid``, ``sw_ready``, ``sw_addr``
+     - in, out, in
+     - 1, 1, 14
+     - Software read, bit 13 selects the observation buffer, bits 12:0 the
+       sample
+   * - ``sw_rsp_valid``, ``sw_rsp_data``
+     - out, out
+     - 1, 32
+     - One response per software read, no backpressure
+   * - ``busy``
+     - out
+     - 1
+     - A capture is armed or running
+
+Every input is sampled in the same clock, so below "cycle ``c``" means the
+values at the ports of ``dr_cap`` in cycle ``c``. Lane ``l`` of a pair in
+cycle ``c`` is stream sample ``2c + l``. ``P`` is ``CFG.paths``.
+
+Request
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``path``
+     - Path to capture, below ``P``
+   * - ``length_log2``
+     - ``L``, the capture holds ``N = 2^L`` samples of each stream. Values
+       below 10 are taken as 10 and values above 13 as 13
+   * - ``trigger_offset``
+     - Cycles from the end of the ramp-up to the first sample
+   * - ``loop_delay``
+     - ``D``, samples by which the observation starts after the reference.
+       Odd values are allowed
+   * - ``power_floor``
+     - Mean reference power below which the capture is rejected, in the
+       power code
+
+Trigger
+~~~~~~~
+
+Let the request handshake be in cycle ``h``. The sideband below is
+``capture_tap[path].side``.
+
+#. The capture waits for the first *on-edge* ``W >= h + 2``, a cycle in
+   which ``window`` is 1 and, in cycle ``W - 1``, ``window`` was 0 or
+   ``window_seq`` had the other value. A window that opened in ``h + 1`` or
+   earlier is therefore not used.
+#. The end of the ramp-up ``E`` is the first cycle from ``W`` on in which
+   ``ramp`` is not ``DR_RAMP_UP``. With the TDD timer's sideband this is
+   ``W + H``, and ``E = W`` when the window has no ramp.
+#. The first reference sample is in cycle ``S = E + trigger_offset``.
+
+There is no time-out. A capture whose path never opens a window stays
+armed until a reset.
+
+For example, with a request in cycle 1,000, a window whose on-edge reaches
+the tap in cycle 1,300 with ``H = 4`` and ``trigger_offset = 10``, the ramp
+ends at ``E = 1,304`` and the first pair is taken in ``S = 1,314``.
+
+Samples
+~~~~~~~
+
+Reference sample ``n``, for ``n`` from 0 to ``N - 1``, is lane ``n mod 2``
+of ``capture_tap[path]`` in cycle ``S + floor(n / 2)``. It is stored at
+reference buffer address ``n``.
+
+Observation sample ``n`` is stream sample ``2S + D + n`` of ``obs_data``,
+that is lane ``(D + n) mod 2`` in cycle ``S + floor((D + n) / 2)``. It is
+stored at observation buffer address ``n``. With ``D = 0`` the two samples
+at one address arrived in the same cycle and lane. With ``D = 5``,
+observation sample 0 is lane 1 of cycle ``S + 2`` and sample 1 is lane 0 of
+cycle ``S + 3``.
+
+The last sample of either buffer is in cycle
+``C = S + ceil(D / 2) + N / 2 - 1``. For ``N = 8,192`` and ``D = 5`` that is
+``S + 4,098``.
+
+Reject causes
+~~~~~~~~~~~~~
+
+Each cause is checked in every cycle of its range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
 
    * - Status
+     - Cycles checked
      - Cause
    * - ``DR_CAP_OVERRANGE``
-     - ``obs_overrange`` is asserted or an observation sample is at full
-       scale
+     - ``S + floor(D / 2)`` to ``C``
+     - ``obs_valid`` is 1 and either ``obs_overrange`` is 1 or a lane that
+       carries an observation sample has I or Q at -32768 or 32767
    * - ``DR_CAP_OBS_INVALID``
-     - ``obs_valid`` drops
+     - ``S + floor(D / 2)`` to ``C``
+     - ``obs_valid`` is 0
    * - ``DR_CAP_WINDOW_END``
-     - The window would end, or the ramp-down would start, before the last
-       sample
+     - ``W`` to ``S + N / 2 - 1``
+     - ``window`` is 0, ``window_seq`` differs from its value in ``W``, or
+       ``ramp`` is ``DR_RAMP_DOWN``
    * - ``DR_CAP_PROTECT``
-     - PA protection of the path trips
-   * - ``DR_CAP_LOW_POWER``
-     - The mean reference power is below ``CAP_POWER_FLOOR``
+     - ``S`` to ``C``
+     - ``protect[path]`` is 1
    * - ``DR_CAP_GAIN_CHANGE``
-     - A ``TX_GAIN`` commit of the path falls inside the capture
+     - ``S`` to ``C``
+     - ``gain_change[path]`` is 1
    * - ``DR_CAP_BANK_CHANGE``
-     - The active actuator bank of the path changes inside the capture
+     - ``S + 1`` to ``C``
+     - ``dpd_status[path].active_bank`` differs from its value in ``S``
+   * - ``DR_CAP_LOW_POWER``
+     - after ``C``
+     - No other cause was found and the mean reference power is below
+       ``power_floor``
 
-A rejected capture is never used. It does not judge a set, does not fix the
-reference gain and does not start a solve. Software can read both buffers
-when the loop is idle. A read during a capture returns the buffer as it is
-at that moment.
+The capture is rejected in the first cycle ``c`` in which any cause holds.
+When several hold in that cycle, the lowest status code wins, which is the
+order of the table. The low-power rule is judged only when the capture has
+run to ``C`` without another cause. Full scale counts only for samples that
+belong to the capture. With an odd ``D``, lane 0 of cycle
+``S + floor(D / 2)`` and lane 1 of cycle ``C`` are not looked at, while
+``obs_valid`` and ``obs_overrange`` still count in both cycles.
+
+A reject stops the capture at once. Samples of cycle ``c`` and later are not
+written, and the samples of earlier cycles stay in the buffers. A rejected
+capture is never used. It does not judge a set, does not fix the reference
+gain and does not start a solve.
 
 The low-power rule covers an empty symbol. Suppose a good set is active and
 the capture falls in a symbol with no allocated resource blocks. Then ``u``
@@ -424,6 +571,69 @@ is near zero, the measured NMSE is dominated by receiver noise, and without
 the rule the loop would call the good set diverged and roll it back, or fix
 the reference gain from noise. With the floor, the capture is rejected and
 retried.
+
+Response
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``status``
+     - ``DR_CAP_OK`` or the reject cause
+   * - ``bank``
+     - ``dpd_status[path].active_bank`` in cycle ``S``, or 0 when the
+       capture was rejected before ``S``
+   * - ``reference_power``
+     - For ``DR_CAP_OK`` and ``DR_CAP_LOW_POWER``,
+       ``floor(sum (I^2 + Q^2) / N)`` over the ``N`` reference samples, in
+       the power code (units of ``2^-30``). Zero for every other status
+
+The mean is truncated. It is at most ``2^31``, reached when every sample is
+(-32768, -32768).
+
+``rsp_valid`` rises in cycle ``c + 2`` after a reject in cycle ``c``, and in
+cycle ``C + 6`` after a capture that ran to ``C``. It holds with its value
+until ``rsp_ready``. ``busy`` is high from cycle ``h + 1`` until the cycle
+before ``rsp_valid`` rises. ``req_ready`` is high only when no capture is
+armed or running and no response is waiting, so there is exactly one
+response per request. ``req_ready`` is low during reset and in the first
+cycle after ``rst_n`` rises.
+
+Buffer reads
+~~~~~~~~~~~~
+
+A read of ``dr_align`` in cycle ``t`` (``rd_valid`` high) returns reference
+sample ``rd_req.reference`` and observation sample ``rd_req.observation`` on
+``rd_rsp`` in cycle ``t + 2``. Reads are taken in every cycle and never
+stalled. ``rd_rsp`` is undefined in a cycle without a read two cycles
+before. ``dr_align`` must not read while ``busy`` is high.
+
+A software read is taken with the ``sw_valid`` and ``sw_ready`` handshake.
+``sw_ready`` is low during reset, in the first cycle after it, and while an
+earlier software read waits. A read taken in cycle ``u`` is issued in the
+first cycle ``v > u`` in which ``rd_valid`` is low and no capture write of
+its buffer is issued. ``sw_rsp_valid`` is high for one cycle in ``v + 2``
+with the sample on ``sw_rsp_data``. The read returns the word as every write
+issued before ``v`` left it.
+
+The capture writes the pair of cycle ``x`` in cycle ``x + 1``. Writes of the
+reference buffer are therefore issued in cycles ``S + 1`` to
+``S + N / 2``, and writes of the observation buffer in
+``S + ceil(D / 2) + 1`` to ``C + 1``, both ending early at a reject. A
+software read during a capture thus returns the previous content while the
+capture waits for its window, and the new content once it has waited for the
+writes of its buffer to end. A software read waits without limit while
+``dr_align`` reads in every cycle.
+
+Reset
+~~~~~
+
+A reset abandons an armed or running capture with no response, and drops a
+software read that waits or is in flight, with no response. The buffers keep
+what was written before the reset.
 
 dr_align (not built yet)
 ------------------------

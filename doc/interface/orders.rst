@@ -61,7 +61,17 @@ the table says so.
    * - Software coefficient load while the loop runs (not built yet)
      - Applied between iterations.
      - Adaptation engine
-   * - Capture readback during a capture (not built yet)
-     - The read returns the buffer as it is at that moment. The order
-       against the capture writes is free.
-     - Adaptation engine
+   * - Capture readback during a capture
+     - While the capture waits for its window the read returns the previous
+       content. Once a buffer is being written, a read of it waits until its
+       last write and returns the new content.
+     - Adaptation engine, dr_cap
+   * - Several capture reject causes in one cycle
+     - The lowest status code wins. A cause in an earlier cycle wins over
+       any later one, and the power floor is judged last.
+     - Adaptation engine, dr_cap
+   * - ``dr_align`` read and software read of the capture buffers in one
+       cycle
+     - The ``dr_align`` read goes first and is never stalled. The software
+       read waits for a cycle without one.
+     - Adaptation engine, dr_cap
