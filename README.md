@@ -10,8 +10,9 @@ registers committed at the frame strobe.
 
 The transmit paths are complete. Of the shared adaptation engine, the solver
 (`dr_solve`) and the Gram accumulator (`dr_corr`) are built and tested on
-their own. The capture, alignment and loop units are not built yet, so the
-block cannot adapt its predistorter by itself today (see Known issues).
+their own, and the capture unit (`dr_cap`) is built but not wired in. The
+alignment and loop units are not built yet, so the block cannot adapt its
+predistorter by itself today (see Known issues).
 
 ```
                          AXI4-Lite          frame_strobe
@@ -31,7 +32,7 @@ block cannot adapt its predistorter by itself today (see Known issues).
                 +---------------------------|-------------------------------+
                                             | reference tap (for dr_cap)
                 +---------------------------v-------------------------------+
-                | adaptation engine: dr_cap, dr_align (not built yet)       |<-- obs_data
+                | adaptation engine: dr_cap (built), dr_align (not built)   |<-- obs_data
                 |   dr_corr -> dr_solve (built, unit-tested)                |--> obs_select
                 |   dr_loop (not built yet)                                 |
                 +-----------------------------------------------------------+
@@ -52,7 +53,8 @@ block cannot adapt its predistorter by itself today (see Known issues).
 | AXI4-Lite register file with shadow commit, interrupts, saturating counters, C header (`rtl/regs/dr_regs.h`) | built |
 | Regularized Cholesky solver for up to 32 complex unknowns in floating point with a 24-bit significand | built, unit level only |
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level only |
-| Capture buffers, alignment and the direct-learning loop | not built |
+| Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and the mean reference power | built, not yet instanced in `dr_dfe` |
+| Alignment and the direct-learning loop | not built |
 
 ## Layout
 
@@ -126,7 +128,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| `dr_cap`, `dr_align` and `dr_loop` are not built. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
+| `dr_align` and `dr_loop` are not built, and `dr_cap` is built but not instanced. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
 | The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | They need the capture, alignment and loop units |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
 | Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path, the CFR pulse tables are 32 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
@@ -140,4 +142,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_fp_add` and `dr_fp_mul` repeat their rounding code | Not yet folded into a shared function |
 | `regs_strobes` fails (known failure) | `dr_regs` ignores `wstrb`, while the register section says a partial write answers `SLVERR` and changes nothing |
+| `dr_cap` has no test in the repository | It is to be tested at the top level from the interface specification once the engine is wired |
+| An armed capture whose path never opens a TX window waits until a reset, because `dr_cap` has no time-out and `dr_loop` cannot cancel a request | Not designed in. The loop stalls on that path |
+| A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
