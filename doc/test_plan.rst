@@ -239,6 +239,17 @@ built yet. Their rules are in the interface specification, section
    * - Capture readback
      - Both buffers read over AXI4-Lite after a capture match the
        testbench's own record
+   * - Capture trigger and alignment
+     - The first sample follows the ramp-up by the trigger offset, and both
+       buffers hold the samples that the specification names, for even and
+       odd loop delays and every length
+   * - Capture reject rules
+     - Each cause rejects in the first cycle of its range and not one cycle
+       outside it, two causes in one cycle give the lower status code, and
+       the response comes at the specified cycle
+   * - Capture and reset
+     - A reset during a capture gives no response, and a request offered in
+       the first cycle after the reset is taken in the next one
    * - Observation saturation
      - Overrange in mid-capture rejects the capture and the loop retries
    * - Near-singular Gram matrix at low drive
