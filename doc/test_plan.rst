@@ -218,12 +218,19 @@ NumPy, in every cycle.
      - ``dr_corr`` bit-exact against NumPy, and the coefficients of
        ``dr_corr`` and ``dr_solve`` together within 0.5 dB NMSE of
        ``lstsq``
+   * - ``loop_unit``
+     - ``dr_loop`` against models of the other engine units and the
+       actuator banks: identity load, updates, rollback, convergence,
+       solve failure, gain change, capture retries, software set, identity
+       reload and a structure change with remap, the LUTs of the active
+       bank within one LSB of a real-arithmetic model, and the 30,000-cycle
+       update budget
 
 Planned tests
 =============
 
-These cases need ``dr_cap``, ``dr_align`` and ``dr_loop``, which are not
-built yet. Their rules are in the interface specification, section
+These cases need ``dr_cap`` and ``dr_align``, which are not built yet, and
+the engine top ``dr_adapt``. Their rules are in the interface specification, section
 "Adaptation engine".
 
 .. list-table::

@@ -3,8 +3,8 @@ Adaptation engine design
 
 This page describes how the adaptation engine is built. The behaviour seen
 at its ports is specified in the interface document, section "Adaptation
-engine". ``dr_corr`` and ``dr_solve`` exist so far. ``dr_cap``,
-``dr_align`` and ``dr_loop`` are not built yet.
+engine". ``dr_corr``, ``dr_solve`` and ``dr_loop`` exist so far. ``dr_cap``
+and ``dr_align`` are not built yet.
 
 dr_solve
 --------
@@ -295,11 +295,129 @@ and one near the end of a correlation). After each reset the request is
 offered in the first cycle after reset. The full-size case also checks the
 cycle budget.
 
+dr_loop
+-------
+
+The loop is two modules. ``dr_loop`` is the sequencer. It keeps the per-path
+state in flops, picks paths, talks to the other engine units and judges each
+capture. ``dr_loop_regen`` holds the coefficient sets and does all the
+vector work: it builds new sets and regenerates LUTs, and it is the only
+block that talks to the actuators.
+
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Block
+     - Contents
+   * - Coefficient RAM
+     - ``dr_ram_1r1w``, ``P x 4 x 32`` words of 64 bits (one complex
+       float), at address ``{path, slot, t}``. Slots 0 to 2 hold the loop's
+       sets, slot 3 the software set. For eight paths that is 64 kbit, so
+       it maps onto register-file macros.
+   * - ``dc`` buffer
+     - ``dr_ram_1r1w``, 32 x 64 bits (flops), filled from the solve beats
+   * - MAC
+     - One ``dr_fp_cmac``, shared by set builds, Horner steps and the scalar
+       products of the NMSE and the ``G_ref`` rescale
+   * - Reciprocal square root
+     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside), for ``1 / E_u`` and
+       ``1 / gain``
+   * - Integer to float
+     - Two stages: leading-zero count and shift, then rounding
+   * - LUT converter
+     - Two stages: shift to Q2.14 with a rounding bit, then round,
+       negate and saturate
+   * - Entry FIFO
+     - ``dr_fifo``, 32 entries of branch, bin and LUT code, ahead of the
+       actuator writer
+
+Slots
+~~~~~
+
+Each path has three loop slots. The sequencer keeps two 2-bit pointers per
+path, active and last good, which may be equal. A new set is always built
+into the slot that neither pointer names, so the active set is never
+overwritten while it is live, and a refused load leaves both sets intact.
+A rollback only moves the active pointer. A structure change with two
+different sets needs two builds: the active set goes into the spare slot,
+then the last good set goes into the old active slot.
+
+Builds walk every branch and power (8 x 15 steps) and issue one MAC
+operation for each slot that exists in the new structure. The operation is
+``c + mu * dc`` for an update and ``c + 0 * 0`` for a copy, a remap or the
+identity, so every build takes the same path through the RAM and the MAC.
+A build takes about 140 cycles.
+
+Horner regeneration
+~~~~~~~~~~~~~~~~~~~
+
+The MAC has a latency of twelve cycles, so one bin at a time would leave it
+idle most of the time. We interleave sixteen bins instead. For each branch
+and each group of sixteen bins, each Horner step fetches one coefficient
+from the RAM (two cycles) and issues sixteen operations, one per bin. The
+partial sums come back into sixteen lane registers before the same lane is
+issued again 18 cycles later. The final step of a group goes through the LUT
+converter into the entry FIFO. A group only starts its final step when the
+FIFO has room for sixteen entries, so the MAC never has to stall.
+
+A branch of order ``P_k`` takes ``8 x 18 x P_k`` cycles, which is 4,608
+cycles for 32 terms. The actuator writer needs two cycles per request (the
+response comes one cycle after acceptance), so 1,024 LUT writes take about
+2,048 cycles and overlap with the evaluation. For small orders the writer
+is the limit.
+
+.. list-table:: Measured by ``make test-loop_unit`` (seed 1), from the last solve beat to the commit response
+   :header-rows: 1
+
+   * - Terms
+     - Branches
+     - Cycles
+     - Budget
+   * - 6
+     - 2
+     - 1,139
+     -
+   * - 32
+     - 8
+     - 4,797
+     - 30,000
+
+Judgement and rescale
+~~~~~~~~~~~~~~~~~~~~~
+
+The NMSE needs a ratio. We turn both energies into floats, take
+``1 / sqrt(E_u)`` from ``dr_solve_pivot``, square it and multiply by
+``E_e`` on the MAC. With the limit product, the judgement takes about 80
+cycles. The ``G_ref`` rescale uses the same chain with the two gains. It
+runs only at the loop's idle point, where the MAC is free.
+
+The bank for a load is chosen at its first request rather than when the
+load starts. The lock is raised when the load starts, so by the first
+request any software request that was already on its way has taken effect
+and no further one can pass.
+
+Verification
+~~~~~~~~~~~~
+
+``loop_unit`` in ``dv/unit/loop`` runs ``dr_loop`` on path 0 against
+behavioural models of ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve``
+and the actuator banks. The correlation model holds its response until the
+test gives the NMSE of that capture, so each step of the test judges a known
+set. After each step the LUTs and structure of the active bank are compared
+with a model in real arithmetic, within one LSB. The test covers the
+identity load, the first update with ``G_ref`` fixed from ``|g|``, a
+rollback, convergence, a failed solve, a gain change, rejected captures with
+retries, a software set with ``COEFF_LOAD``, an identity reload from the
+ceiling, and a structure change from 6 to 32 terms that remaps both sets.
+The assertions in both modules check the handshakes, that only the idle
+bank is written and that at most one actuator request is outstanding.
+
 Correlation and solve together
 ------------------------------
 
 ``corr_solve_lstsq`` connects ``dr_corr`` to ``dr_solve`` as ``dr_loop``
-will, with the testbench sending the run beat (``rho = 10^-6``) once
+does, with the testbench sending the run beat (``rho = 10^-6``) once
 ``dr_corr`` has answered. The capture comes from a PA model with
 compression, AM/PM and a short memory, and the check compares the NMSE of
 the residual ``e - Phi dc`` with that of ``numpy.linalg.lstsq`` on the same

@@ -10,9 +10,9 @@ the gain, ``dr_corr`` builds the normal equations of the least-squares fit,
 the path's look-up tables in the idle bank and commits them. The units hand
 over through valid/ready request and response structs from ``dr_pkg``.
 
-``dr_corr`` and ``dr_solve`` are built. The sections on the other units are
-requirements, marked *not built yet*, and are written so that those units
-and their tests can be built from them.
+``dr_corr``, ``dr_solve`` and ``dr_loop`` are built. The sections on the
+other units are requirements, marked *not built yet*, and are written so
+that those units and their tests can be built from them.
 
 Flow of one iteration
 ---------------------
@@ -371,8 +371,9 @@ loop's requests reach a path's actuator through one arbiter in ``dr_dfe``.
      - Taken after the iteration's commit, before the next capture of the
        path. The set becomes the active set and is not judged as newer
 
-``dpd_lock`` rises with the loop's first actuator request of a load and
-falls in the cycle after the response to its commit.
+``dpd_lock`` rises when the loop starts a load, ahead of its first actuator
+request, and falls in the cycle after the response to its commit (see
+`Loads`_).
 
 dr_cap (not built yet)
 ----------------------
@@ -561,34 +562,230 @@ reset and in the first cycle after it. A reset in the middle of a
 correlation abandons it, with no beat and no response, and a pass in
 progress ends without its remaining pairs being taken.
 
-dr_loop (not built yet)
------------------------
+dr_loop
+-------
 
-The loop holds, per path, the active set, the last good set with its
-recorded NMSE, and the reference gain ``G_ref``. The NMSE of a capture is
-``sum |e|^2 / sum |u|^2``. It judges the set that was active during the
-capture (the bank tag of the capture tells which one):
+``dr_loop`` sequences the engine and owns the coefficient sets. It has the
+parameters ``CFG``, ``dpd_req_t`` (``dr_dpd_req_t``) and ``dpd_rsp_t``
+(``dr_dpd_rsp_t``). Its ports are the hand-overs listed in `Engine ports and
+hand-overs`_, plus ``cfg`` and ``cmd`` from the register block, ``status``
+towards it, and ``gain_change`` and ``gain_prev``, which ``dr_adapt`` forms
+by registering ``path_cfg[p].txout.gain``.
 
-* If it is the last good set, its recorded NMSE is refreshed and the update
-  goes ahead. A drifting PA therefore never locks the loop into repeated
-  rollbacks.
-* If it is newer and its NMSE is at most the last good NMSE times
-  ``NMSE_MARGIN`` and below ``NMSE_CEILING``, it becomes the last good set
-  and the update goes ahead.
-* If it is newer and worse, the loop rolls back once: it regenerates and
-  commits the last good set, counts a divergence and raises the divergence
-  interrupt. No update is made from this capture.
-* If the last good set is itself above ``NMSE_CEILING``, the loop loads the
-  identity set and raises the identity interrupt.
+Per-path state
+~~~~~~~~~~~~~~
 
-A path whose NMSE stays below ``NMSE_TARGET`` for ``CONVERGE_COUNT``
-iterations in a row is marked converged, and is then visited only every
-``TRACK_INTERVAL`` cycles. Enabling DPD on a path first loads and commits
-the identity set, which also becomes the last good set. A software
-coefficient load, a structure change or a capture length change is taken
-between iterations. A structure change remaps the sets by branch and power,
-with new terms at zero, and regenerates every enabled branch into the idle
-bank. Loop commits always swap at the next cycle boundary.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - State
+     - Reset value
+     - Meaning
+   * - Active set
+     - none
+     - The set the loop last loaded, or is about to load, on the path
+   * - Last good set, good NMSE
+     - none, largest float
+     - The set the loop rolls back to, and its recorded NMSE
+   * - ``newer``
+     - 0
+     - The active set is newer than the last good set
+   * - ``G_ref``
+     - 0
+     - Reference gain magnitude, 0 until fixed
+   * - Structure
+     - all branches off
+     - The basis of both sets, taken from ``cfg.basis[p]``
+   * - Committed bank
+     - 0
+     - The bank of the loop's last commit on the path
+   * - Run, ``converged``
+     - 0, 0
+     - Judged captures in a row below ``NMSE_TARGET``, and the converged flag
+   * - Identity flag
+     - 0
+     - The active set is the identity set as the loop loaded it
+
+A set holds ``K`` complex coefficients in the solver float format, numbered
+as in `Model and basis`_. ``K`` is the sum of the orders of the enabled
+branches, and a slot past 32 is dropped as in ``dr_corr``. Branches at or
+above ``CFG.branches`` count as disabled, and the delays and order of a
+disabled branch are ignored. Software writes coefficients into a third,
+software set per path with ``COEFF_LOAD`` bit 0.
+
+Visiting the paths
+~~~~~~~~~~~~~~~~~~
+
+Path ``p`` is adapting when ``path_cfg[p].enable``,
+``path_cfg[p].dpd_enable`` and ``ADAPT_CTRL`` bit ``8 + p`` are all set. It
+can be visited when it is adapting, the loop enable is set, ``protect[p]``
+is low and neither of its banks is pending. A converged path is visited
+only when at least ``TRACK_INTERVAL`` cycles have passed since its last
+visit ended. The loop picks the next such path in round robin, starting from
+the path after the one it visited last. With no such path the loop stays
+idle, and it lowers ``obs_select_valid`` while the loop enable is clear.
+
+At the idle point between two visits the loop first applies any pending
+``G_ref`` rescale (`Gain changes`_), then any rollback that PA protection
+asked for (`PA protection`_), and only then starts the next visit. Settings,
+commands and structure changes therefore never reach an iteration in
+progress.
+
+A visit runs these steps.
+
+#. **Housekeeping.** If one of the following applies, the loop builds the
+   new set, loads it (see `Loads`_) and checks the list again from the top.
+   If a load is refused, the visit ends.
+
+   a. The path became adapting since its last identity load (this includes
+      the first visit after reset). The structure is taken from
+      ``cfg.basis[p]`` and the identity set is loaded. It becomes both the
+      active and the last good set, with its good NMSE set to the largest
+      float, ``newer`` clear, the run and ``converged`` clear.
+   b. ``cfg.basis[p]`` differs from the structure of the sets. Both sets are
+      remapped: the coefficient of branch ``k`` and power ``p`` keeps its
+      value if that term exists in both structures and is zero otherwise.
+      The new structure is taken and the active set is loaded.
+   c. ``COEFF_LOAD`` bit 1 was written for the path. The software set is
+      copied into the active set, which also becomes the last good set, with
+      the good NMSE set to the largest float and ``newer`` clear.
+   d. The active bank of the path is not the committed bank (software
+      committed the other bank), or an earlier load of the active set was
+      refused. The active set is loaded again.
+
+#. **Settle.** ``obs_select`` becomes ``p`` and ``obs_select_valid`` is set.
+   The settings used by the rest of the visit (step size, ``rho``, pivot
+   floor, the three NMSE limits, ``CONVERGE_COUNT`` and the capture
+   settings) are taken from ``cfg`` here. The loop then waits
+   ``SWITCH_SETTLE`` cycles.
+#. **Capture.** ``dr_cap`` is armed with the path and the capture settings.
+   A rejected capture raises ``cap_rejected`` and updates
+   ``ADAPT_LAST_REJECT``. Up to ``CAP_RETRIES`` rejected captures are
+   re-armed at once. The one after that also raises ``retries_exhausted``
+   and ends the visit.
+#. **Bank tag.** If the capture's bank differs from the committed bank, the
+   active set is marked for reloading (step 1d) and the visit ends with no
+   judgement. Otherwise the cycle count of ``ITER_CYCLES`` starts.
+#. **Alignment.** ``dr_align`` is asked with ``ref_gain = G_ref``. If it
+   fails, the visit ends. If ``G_ref`` is still zero when the response
+   arrives, ``G_ref`` becomes the response's ``magnitude``.
+#. **Correlation.** ``dr_corr`` is asked with the structure of the sets.
+#. **Judgement.** The NMSE of the capture is computed (see
+   `NMSE and judgement`_) and written to ``PATH_NMSE``. The outcome is one of
+   the rows of the judgement table.
+#. **Solve.** Unless the judgement ended the visit, and if ``K`` is above
+   zero, the ``DR_SOLVE_RUN`` beat goes to ``dr_solve`` with ``size = K``,
+   the two block exponents of the ``dr_corr`` response, ``rho`` and
+   ``pivot_floor``. All beats of the response are taken. A beat with
+   ``failed`` or ``overflow`` set raises ``solve_failed`` and ends the visit
+   with no update.
+#. **Update.** If the path can still be visited (see above), the loop forms
+   ``c + mu * dc`` for every slot, loads it and, once the commit is
+   accepted, makes it the active set with ``newer`` set. It raises
+   ``iter_done`` and latches ``ITER_CYCLES``. If the path can no longer be
+   visited, or the load is refused, the update is dropped.
+
+NMSE and judgement
+~~~~~~~~~~~~~~~~~~
+
+The two 48-bit energies of the ``dr_corr`` response are rounded to floats
+(nearest, ties to even), with a reference energy of zero taken as one. The
+NMSE is ``m = E_e * (1 / sqrt(E_u))^2``, computed with the reciprocal square
+root of the solver and two float multiplies, so it is within a few units of
+roundoff of the exact ratio. The comparisons are made on these floats.
+``L = good NMSE * NMSE_MARGIN`` is also a float product.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - ``newer`` set, and ``m > L`` or ``m >= NMSE_CEILING``
+     - Rollback. The last good set becomes the active set and is loaded,
+       ``newer`` clears, run and ``converged`` clear. ``diverged`` and
+       ``rolled_back`` are raised. No solve.
+   * - ``newer`` clear, ``m >= NMSE_CEILING`` and the identity flag clear
+     - Identity reload. The good NMSE becomes ``m``, the identity set is
+       loaded as in step 1a and ``identity_reload`` is raised. No solve.
+   * - Any other
+     - Accept. The active set becomes the last good set with good NMSE
+       ``m``, and ``newer`` clears. The solve goes ahead.
+
+An accepted capture also updates convergence. If ``m < NMSE_TARGET`` the run
+grows by one (saturating at 255), otherwise the run and ``converged``
+clear. When the run reaches ``CONVERGE_COUNT`` (or 1, if it is zero) and the
+path is not converged yet, ``converged`` sets and ``converged`` is raised.
+The identity set is never reloaded over itself, so a PA whose identity NMSE
+is above the ceiling still adapts.
+
+Loads
+~~~~~
+
+A load puts a set into the idle bank of the path and commits it. Every
+enabled branch ``k`` is evaluated at the bin centres
+``r_b = (2 b + 1) / 256`` by Horner's rule in the float format,
+``v = c(k, P_k - 1)``, then ``v = c(k, p) + v * r_b`` for ``p`` from
+``P_k - 2`` down to 0, each step rounded as one complex multiply-add of the
+solver MAC. A branch of order zero gives zero. Each part of ``v`` is then
+converted to the Q2.14 LUT code: ``|v| * 2^14`` is rounded to the nearest
+integer with halves away from zero, the sign is applied, and the result is
+saturated to -32,768 and 32,767. For example, 1.0 gives ``0x4000``,
+-0.5 gives ``0xE000``, 2.5 gives 32,767 and -3.0 gives -32,768.
+
+The actuator requests are one ``DR_DPD_OP_LUT`` per bin and enabled branch
+(branches in ascending order, bins in ascending order within a branch), one
+``DR_DPD_OP_STRUCT`` with the structure of the set, and one
+``DR_DPD_OP_COMMIT`` with ``at_strobe`` low, all to the same bank. Only one
+request is outstanding at a time: the next request is offered after the
+response to the previous one. The bank is the one that is not active when
+the first request is offered. If a bank of the path is pending at that
+moment, or any response is refused, the load is abandoned with no further
+request and no commit.
+
+``dpd_lock[p]`` rises in the cycle after the load is started, before its
+first request, and falls in the cycle after the response to the commit. An
+abandoned load lowers it after the evaluation of the set has drained (at
+most about 4,700 cycles). Because the lock is up before the bank is chosen,
+a software request that reached the actuator just before the load cannot
+make the chosen bank active.
+
+Commands
+~~~~~~~~
+
+``cmd_ready`` is low while a set is being built or a ``G_ref`` rescale is
+computed, and high otherwise. A command for a path at or above
+``CFG.paths`` is taken and ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - ``op``
+     - Effect
+   * - ``DR_LOOP_CMD_COEFF``
+     - Writes ``value`` to slot ``index`` of the software set of ``path``
+       at once
+   * - ``DR_LOOP_CMD_APPLY``
+     - Marks the software set of ``path`` for step 1c of the next visit
+   * - ``DR_LOOP_CMD_REF_GAIN``
+     - ``G_ref`` of ``path`` becomes ``value.re`` at once, and a pending
+       rescale of that path is dropped
+
+Events and status
+~~~~~~~~~~~~~~~~~
+
+Events are one-cycle pulses on ``status.event_pulse`` with the path on
+``status.event_path``, one cycle after the decision that raises them.
+``diverged`` and ``rolled_back`` come together.
+
+``status.phase`` is 0 while idle, 1 in housekeeping and settling, 2 while
+arming and waiting for the capture, 3 for alignment, 4 for correlation,
+5 from the ``DR_SOLVE_RUN`` beat to the last solve beat, and 6 while judging,
+building and loading. ``status.busy`` is set whenever the phase is not idle.
+``ITER_CYCLES`` counts from the cycle after the capture response was taken
+to the cycle after the response to the update's commit.
 
 Gain changes
 ~~~~~~~~~~~~
@@ -601,6 +798,15 @@ the command. Therefore, when a new ``TX_GAIN`` of a path commits, the loop
 multiplies that path's ``G_ref`` by the old gain over the new gain. A
 capture that spans the commit is rejected with ``DR_CAP_GAIN_CHANGE``.
 
+A ``gain_change`` pulse marks the path and keeps ``gain_prev`` of that
+pulse. Further pulses before the rescale keep the first ``gain_prev``, so
+the rescale spans all of them. The rescale is made at the next idle point
+of the loop, using the ``TX_GAIN`` active at that moment as the new gain:
+``G_ref`` becomes ``G_ref * (1 / sqrt(new))^2 * old`` in the float format,
+or zero if either gain is zero (it is then measured again from the next
+accepted capture). Until then ``PATH_REF_GAIN`` shows the old value. For
+example, a cut from ``0x4000`` to ``0x2000`` doubles ``G_ref``.
+
 PA protection
 ~~~~~~~~~~~~~
 
@@ -610,6 +816,14 @@ on a path while its active set is newer than its last good set, the loop
 counts a divergence and commits the last good set (the output is at the
 backoff gain meanwhile), and then skips the path until protection is
 cleared.
+
+The loop notes a rising edge of ``protect[p]`` while ``newer`` is set. At
+its next idle point, if the path is still adapting, the loop is enabled,
+no bank of the path is pending and ``newer`` is still set, it raises
+``diverged`` and ``rolled_back`` for the path, makes the last good set
+active and loads it, although the path is protected. An update of the
+same path that is still in progress when protection trips is dropped at
+its update step.
 
 Registers (not built yet)
 -------------------------
