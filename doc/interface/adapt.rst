@@ -10,9 +10,9 @@ the gain, ``dr_corr`` builds the normal equations of the least-squares fit,
 the path's look-up tables in the idle bank and commits them. The units hand
 over through valid/ready request and response structs from ``dr_pkg``.
 
-``dr_cap``, ``dr_corr``, ``dr_solve`` and ``dr_loop`` are built. The sections on the
-other units are requirements, marked *not built yet*, and are written so
-that those units and their tests can be built from them.
+``dr_cap``, ``dr_corr``, ``dr_solve`` and ``dr_loop`` are built. The
+sections on the other units are requirements, marked *not built yet*, and
+are written so that those units and their tests can be built from them.
 
 Flow of one iteration
 ---------------------
