@@ -389,17 +389,16 @@ module dr_cap
     if (!rst_n) begin
       sw_hold <= 1'b0;
       sw_pipe_valid <= '0;
-      sw_pipe_observation <= '0;
     end else begin
       if (sw_valid && sw_ready) sw_hold <= 1'b1;
       else if (sw_issue) sw_hold <= 1'b0;
       sw_pipe_valid <= {sw_pipe_valid[0], sw_issue};
-      sw_pipe_observation <= {sw_pipe_observation[0], sw_hold_observation};
     end
   end
 
   always_ff @(posedge clk) begin
     if (sw_valid && sw_ready) sw_hold_addr <= sw_addr;
+    sw_pipe_observation <= {sw_pipe_observation[0], sw_hold_observation};
   end
 
   // Buffers
