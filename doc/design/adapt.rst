@@ -53,11 +53,12 @@ cycle.
      - Waits for
    * - ``S_WAIT``
      - An on-edge of the window (``window`` rising, or ``window_seq``
-       toggling with ``window`` held)
+       toggling with ``window`` held), for at most ``2^22`` cycles
    * - ``S_RAMP``
      - The first cycle without ``DR_RAMP_UP``
    * - ``S_OFFSET``
-     - A down-counter loaded with ``trigger_offset - 1`` to reach zero
+     - A down-counter loaded with ``trigger_offset - 1`` to reach zero. The
+       same counter times out ``S_WAIT``
    * - ``S_RUN``
      - The run counter to reach the last cycle ``C``
    * - ``S_DRAIN``

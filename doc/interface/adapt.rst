@@ -491,8 +491,10 @@ Let the request handshake be in cycle ``h``. The sideband below is
    ``W + H``, and ``E = W`` when the window has no ramp.
 #. The first reference sample is in cycle ``S = E + trigger_offset``.
 
-There is no time-out. A capture whose path never opens a window stays
-armed until a reset.
+A capture that sees no on-edge in the ``2^22`` cycles ``h + 2`` to
+``h + 2^22 + 1`` is rejected with ``DR_CAP_WINDOW_END`` in cycle
+``h + 2^22 + 1``. That is a little more than a 10 ms frame, so a path
+without windows cannot hold the loop.
 
 For example, with a request in cycle 1,000, a window whose on-edge reaches
 the tap in cycle 1,300 with ``H = 4`` and ``trigger_offset = 10``, the ramp
@@ -538,7 +540,7 @@ Each cause is checked in every cycle of its range.
    * - ``DR_CAP_WINDOW_END``
      - ``W`` to ``S + N / 2 - 1``
      - ``window`` is 0, ``window_seq`` differs from its value in ``W``, or
-       ``ramp`` is ``DR_RAMP_DOWN``
+       ``ramp`` is ``DR_RAMP_DOWN``. Also the time-out above
    * - ``DR_CAP_PROTECT``
      - ``S`` to ``C``
      - ``protect[path]`` is 1

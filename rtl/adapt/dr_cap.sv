@@ -210,7 +210,10 @@ module dr_cap
   assign hit_overrange = observation_check && observation_valid && (observation_overrange ||
       (lane_early_on && observation_full[0]) || (lane_late_on && observation_full[1]));
   assign hit_obs_invalid = observation_check && !observation_valid;
-  assign hit_window_end = watching && window_bad;
+  // An armed capture gives up after 2^22 cycles without an on-edge, a little
+  // more than a 10 ms frame, so a path without windows cannot stall the loop.
+  assign hit_window_end = (watching && window_bad) || (state == S_WAIT && !window_start &&
+      countdown == '0);
   assign hit_protect = run && tap_protect;
   assign hit_gain_change = run && tap_gain_change;
   assign hit_bank_change = (state == S_RUN) && (tap_bank != bank_tag);
@@ -317,6 +320,7 @@ module dr_cap
           check_first <= count_t'(loop_delay) >> 1;
           write_first <= (count_t'(loop_delay) + count_t'(1)) >> 1;
           delay_odd <= loop_delay[0];
+          countdown <= '1;
           run_count <= '0;
           observation_addr <= '0;
         end
@@ -329,7 +333,7 @@ module dr_cap
         S_WAIT, S_RAMP, S_OFFSET, S_RUN: begin
           if (entering) window_seq <= tap.side.window_seq;
           if (ramp_done) countdown <= trigger_offset - DR_TIME_W'(1);
-          else if (state == S_OFFSET) countdown <= countdown - DR_TIME_W'(1);
+          else if (state inside {S_WAIT, S_OFFSET}) countdown <= countdown - DR_TIME_W'(1);
           if (start) bank_tag <= tap_bank;
           if (run) run_count <= run_count + count_t'(1);
           if (observation_write) observation_addr <= observation_addr + PAIR_W'(1);

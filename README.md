@@ -143,6 +143,5 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | `dr_fp_add` and `dr_fp_mul` repeat their rounding code | Not yet folded into a shared function |
 | `regs_strobes` fails (known failure) | `dr_regs` ignores `wstrb`, while the register section says a partial write answers `SLVERR` and changes nothing |
 | `dr_cap` has no test in the repository | It is to be tested at the top level from the interface specification once the engine is wired |
-| An armed capture whose path never opens a TX window waits until a reset, because `dr_cap` has no time-out and `dr_loop` cannot cancel a request | Not designed in. The loop stalls on that path |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
