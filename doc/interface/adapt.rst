@@ -564,7 +564,9 @@ belong to the capture. With an odd ``D``, lane 0 of cycle
 ``obs_valid`` and ``obs_overrange`` still count in both cycles.
 
 A reject stops the capture at once. Samples of cycle ``c`` and later are not
-written, and the samples of earlier cycles stay in the buffers. A rejected
+written, and the samples of earlier cycles stay in the buffers. The one
+exception is lane 1 of cycle ``c - 1`` with an odd ``D``, which is written
+together with lane 0 of cycle ``c`` and so is lost as well. A rejected
 capture is never used. It does not judge a set, does not fix the reference
 gain and does not start a solve.
 
@@ -615,10 +617,10 @@ stalled. ``rd_rsp`` is undefined in a cycle without a read two cycles
 before. ``dr_align`` must not read while ``busy`` is high.
 
 A software read is taken with the ``sw_valid`` and ``sw_ready`` handshake.
-``sw_ready`` is low during reset, in the first cycle after it, and while an
-earlier software read waits. A read taken in cycle ``u`` is issued in the
-first cycle ``v > u`` in which ``rd_valid`` is low and no capture write of
-its buffer is issued. ``sw_rsp_valid`` is high for one cycle in ``v + 2``
+A read taken in cycle ``u`` is issued in the first cycle ``v > u`` in which
+``rd_valid`` is low and no capture write of its buffer is issued.
+``sw_ready`` is low in cycles ``u + 1`` to ``v``, during reset and in the
+first cycle after it. ``sw_rsp_valid`` is high for one cycle in ``v + 2``
 with the sample on ``sw_rsp_data``. The read returns the word as every write
 issued before ``v`` left it.
 
@@ -626,10 +628,11 @@ The capture writes the pair of cycle ``x`` in cycle ``x + 1``. Writes of the
 reference buffer are therefore issued in cycles ``S + 1`` to
 ``S + N / 2``, and writes of the observation buffer in
 ``S + ceil(D / 2) + 1`` to ``C + 1``, both ending early at a reject. A
-software read during a capture thus returns the previous content while the
-capture waits for its window, and the new content once it has waited for the
-writes of its buffer to end. A software read waits without limit while
-``dr_align`` reads in every cycle.
+software read during a capture thus returns the previous content of a buffer
+that the capture has not yet started to write. A read of a buffer that is
+being written waits for the last of those writes and returns the new
+content. A software read waits without limit while ``dr_align`` reads in
+every cycle.
 
 Reset
 ~~~~~
