@@ -129,7 +129,7 @@ other but are not ASAP7 cell counts.
    * - Item
      - Count
    * - Cells, macros included
-     - 9,375
+     - 9,420
    * - Flops
      - 825
    * - ``fakeram7_2048x39`` macros
@@ -144,8 +144,8 @@ cheaper estimate of the power.
 For timing we mapped the same design to the ASAP7 slow-corner RVT cells
 (``dfflibmap``, then ABC with ``map -D 2713``, fanout buffering and gate
 sizing) and ran OpenSTA at 2,713 ps with an ideal clock and no wire load.
-That gives 12,776 cells and 1,138 um2 without the macros, and the worst
-register-to-register path, in a squarer, has 418 ps of slack. The sequencer
+That gives 12,768 cells and 1,139 um2 without the macros, and the worst
+register-to-register path has 473 ps of slack. The sequencer
 decision that drives every buffer write enable is about 950 ps deep before
 its fanout. None of this replaces a run of the real flow, which has not
 been made for ``dr_cap``.
