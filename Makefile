@@ -20,7 +20,7 @@ PATH_TOP := dr_path
 SIM_F := rtl/sim/sim.f
 # The adaptation engine units that dr_dfe does not instance yet
 ENGINE_F := rtl/adapt/dr_engine.f
-ENGINE_TOPS := dr_solve dr_corr
+ENGINE_TOPS := dr_solve dr_corr dr_align
 
 export TMPDIR ?= /tmp
 

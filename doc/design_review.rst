@@ -73,7 +73,8 @@ First review
      - high
      - The update error uses a per-path reference gain magnitude fixed at
        adaptation start. Only the phase is tracked.
-     - Specified for ``dr_align``, not built yet.
+     - ``align_numpy`` checks ``g_hat = G_ref * g / |g|`` in the pairs.
+       The long closed-loop run waits for ``dr_loop``.
    * - R7
      - Window flags for the first samples of a frame are made a fixed latency
        before the strobe, so a window-table commit at the strobe is too late.

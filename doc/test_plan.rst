@@ -201,6 +201,11 @@ NumPy, in every cycle.
      - ``dr_solve`` against ``numpy.linalg.solve`` and ``lstsq``,
        near-singular and failing cases, the top of the exponent range, and
        the floating-point MAC bit-exact
+   * - ``align_numpy``
+     - ``dr_align`` bit-exact against NumPy (response and every pair of
+       every pass), the delay within 1/64 sample of the truth, the gain
+       against a float computation, both cycle budgets, backpressure, a
+       silent observation and a reset in the middle of the lag passes
    * - ``corr_numpy``, ``corr_solve_lstsq``
      - ``dr_corr`` bit-exact against NumPy, and the coefficients of
        ``dr_corr`` and ``dr_solve`` together within 0.5 dB NMSE of
@@ -209,8 +214,7 @@ NumPy, in every cycle.
 Planned tests
 =============
 
-These cases need ``dr_cap``, ``dr_align`` and ``dr_loop``, which are not
-built yet. Their rules are in the interface specification, section
+These cases need ``dr_cap`` and ``dr_loop``, which are not built yet. Their rules are in the interface specification, section
 "Adaptation engine".
 
 .. list-table::

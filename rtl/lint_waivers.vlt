@@ -10,3 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/dr_pkg.sv"
 
 // dr_delay reads rst_n only when built with RESET = 1
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dr_delay.sv" -match "*rst_n*"
+
+// The capture read structs name their fields after the two buffers. The
+// name is flagged only because it is a common word in C++.
+lint_off -rule SYMRSVDWORD -file "*rtl/common/dr_pkg.sv" -match "*reference*"

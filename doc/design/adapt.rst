@@ -3,8 +3,8 @@ Adaptation engine design
 
 This page describes how the adaptation engine is built. The behaviour seen
 at its ports is specified in the interface document, section "Adaptation
-engine". ``dr_corr`` and ``dr_solve`` exist so far. ``dr_cap``,
-``dr_align`` and ``dr_loop`` are not built yet.
+engine". ``dr_align``, ``dr_corr`` and ``dr_solve`` exist so far.
+``dr_cap`` and ``dr_loop`` are not built yet.
 
 dr_solve
 --------
@@ -195,6 +195,172 @@ Verification
        of its solve and then run again, offering its first beat in the
        first cycle after reset. Some cases apply random backpressure on
        both sides.
+
+dr_align
+--------
+
+``dr_align`` is a read engine that walks the two capture buffers, an
+observation line of the last 12 samples, and four datapaths hung off that
+line: eight complex MACs for the correlations, a serial fractional search,
+the stream interpolator and a small float sequencer for the gain. One
+sequencer runs the phases in order: 18 lag passes, the fractional search,
+one gain pass, the gain computation, the response, and then one stream pass
+per pass request.
+
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Block
+     - Contents
+   * - ``dr_align``
+     - Sequencer, read addresses, read tags, observation line, pair FIFO
+       (16 entries) with its credit count
+   * - ``dr_align_mac``
+     - Eight lanes of ``a * conj(b)``, four 16 x 16 products, one add
+       stage and a 45-bit accumulator each
+   * - ``dr_align_peak``
+     - Holds the eight sums of a pass, walks them in lag order through the
+       lag metric, keeps the best lag and the 13 sums around it
+   * - ``dr_align_frac``
+     - Scales the 13 sums to 16 bits and evaluates the 64 candidates tap by
+       tap, then the exact metric from 15-bit limbs
+   * - ``dr_align_taps``
+     - The generated 64 x 12 table of 20-bit taps
+   * - ``dr_align_interp``
+     - 12-tap complex interpolator with 16-bit taps, four stages
+   * - ``dr_align_gain``
+     - Integer to float conversion, then ``g``, ``|g|`` and ``g_hat`` on
+       one ``dr_fp_mul``, one ``dr_fp_add`` and one ``dr_solve_pivot``
+   * - ``dr_align_scale``
+     - ``G * y'`` on ``dr_cmul3``, rounding and saturation, five stages
+
+Read engine
+~~~~~~~~~~~
+
+Every pass is a run of consecutive reads. The reference address is the
+sample index ``n`` and the observation address is ``n`` plus an offset, so
+the line holds ``y(n + offset - 11)`` to ``y(n + offset)`` when ``u(n)``
+arrives. In a lag pass the offset is the first lag of the pass plus 7 and
+lane ``j`` of the MACs takes line entry ``4 + j``. In the gain and stream
+passes the offset is ``lag + 6`` and the interpolator takes the whole line.
+Seven (lag) or eleven (interpolator) reads before the first sample fill
+the line. The reads carry a small tag (pass kind, sample, first, last)
+through the two cycles of read latency, so the datapaths never look at the
+sequencer state.
+
+The stream pass issues a read only while the reads in flight plus the
+pairs in the FIFO are fewer than 16. From read to FIFO the pipeline is 12
+cycles deep, so 16 credits keep one pair per cycle flowing, and a stall on
+``pair_ready`` stops the reads instead of losing data, because capture reads
+cannot be held.
+
+Fractional search
+~~~~~~~~~~~~~~~~~
+
+The budget allows 25,000 cycles, and filtering the observation for all 64
+phases over 4,096 samples would take 262,144 MAC steps per lane. We avoid
+that: interpolation is linear, so interpolating the 13 correlation sums
+around the peak gives exactly the correlation with the interpolated
+observation. The search is then 64 candidates of 12 taps on two multipliers,
+768 cycles, and the correlation window stays at the full 4,096 samples.
+
+The peak of ``|R|`` is flat, so the search needs precise taps. Rounding a
+tap to 16 bits leaves an error that differs from phase to phase and is as
+large as the difference between neighbouring candidates near the peak, and
+in our NumPy trials it moved the result by more than a step. With 20-bit
+taps the search matched a float search. It therefore uses the 20-bit table, split into a
+16-bit top and a 4-bit bottom so that each product stays a 16 x 16
+multiply, and the stream uses the same table rounded to 16 bits. For the
+same reason the lag passes reach from -70 to +73, so the 13 sums around any
+peak from -64 to +64 are real correlations.
+
+The interpolator is a least-squares design over ``|w| <= 0.6 pi``, that is
+signals within 0.3 of the sample rate around DC, and the generator refuses
+a table whose 16-bit stream taps deviate from the ideal delay by more than
+-60 dB anywhere in that band. Signals wider than that lose accuracy in the
+fraction and add interpolation error to the pairs.
+
+Gain
+~~~~
+
+``C`` and ``P`` come from lanes 0 and 1 of the MACs in one more pass
+through the interpolator. The float steps run one after another, each
+waiting for its result. This is slow but happens once per alignment, and
+it reuses the solver's float units and its reciprocal square root instead
+of adding a divider.
+
+Cycle counts
+~~~~~~~~~~~~
+
+.. list-table:: Measured by ``make test-align_numpy`` (seed 1)
+   :header-rows: 1
+
+   * - N
+     - Integer lag (cycles)
+     - Fraction and gain (cycles)
+     - Budget
+   * - 8,192
+     - 73,855
+     - 5,251
+     - 75,000 and 25,000
+   * - 4,096
+     - 36,991
+     - 3,203
+     -
+   * - 1,024
+     - 9,343
+     - 1,591
+     -
+
+The integer lag is counted from the request handshake to the last lag
+read, and the rest up to ``rsp_valid``. The lag passes are 18 x 4,103
+reads, so the margin to the budget is about 1,100 cycles. Of the
+fractional part, 4,107 cycles are the reads of the gain pass, and the
+search and the float steps take the remaining 1,150.
+
+A stream pass offers its first pair 25 cycles after the pass handshake (26
+when the handshake meets a FIFO pop), and then one pair per cycle. With
+8,032 pairs per pass the 35 passes of ``dr_corr`` take about
+35 x 8,057 = 282,000 cycles plus its own overhead of about 740, inside its
+290,000.
+
+Size
+~~~~
+
+The unit has 32 multipliers in the MACs, 24 in the stream interpolator,
+three in ``dr_cmul3``, four in the fractional search and six small ones for
+the search metric and two for the lag metric, plus the four 12 x 12
+multipliers of ``dr_fp_mul``.
+
+Verification
+~~~~~~~~~~~~
+
+``align_numpy`` in ``dv/unit/align`` generates band-limited captures
+(bandwidth 0.2 to 0.5 of the sample rate) with a known fractional delay,
+complex gain and noise at 40 dB SNR, and a NumPy model written from the
+interface document (``align_model.py``) computes everything that
+``dr_align`` reports and streams. The testbench serves the read port from
+its own copy of the buffers with a latency of two cycles and plays
+``dr_corr`` on the pass side. The check requires:
+
+* the response bit for bit equal to the model (failure flag, lag,
+  fraction, ``g`` and ``|g|``),
+* the delay ``lag + fraction/64`` within 1/64 sample of the true delay,
+  and the integer peak equal to the rounded true delay unless that is
+  within 0.05 of a half sample,
+* ``g`` within ``2^-18`` (relative) of ``C / P`` computed in float64 from
+  the model's integers, and within 2 % of the inverse of the true gain,
+* every pair of every pass bit for bit equal to the model, ``last`` only on
+  the final pair, the first pair at most 40 cycles after the pass
+  handshake, and no gap while ``pair_ready`` is high,
+* both cycle budgets.
+
+The seven cases cover ``N`` of 1,024 to 8,192, delays near both ends of
+the lag range (61.3 and -64.3), an integer delay, a reference gain in the
+request, backpressure on every other pass, a silent observation that must
+fail, and a reset in the middle of the lag passes with the request offered
+again in the first cycle after reset.
 
 dr_corr
 -------

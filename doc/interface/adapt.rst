@@ -10,9 +10,9 @@ the gain, ``dr_corr`` builds the normal equations of the least-squares fit,
 the path's look-up tables in the idle bank and commits them. The units hand
 over through valid/ready request and response structs from ``dr_pkg``.
 
-``dr_corr`` and ``dr_solve`` are built. The sections on the other units are
-requirements, marked *not built yet*, and are written so that those units
-and their tests can be built from them.
+``dr_align``, ``dr_corr`` and ``dr_solve`` are built. The sections on the
+other units are requirements, marked *not built yet*, and are written so
+that those units and their tests can be built from them.
 
 Flow of one iteration
 ---------------------
@@ -425,26 +425,206 @@ the rule the loop would call the good set diverged and roll it back, or fix
 the reference gain from noise. With the floor, the capture is rejected and
 retried.
 
-dr_align (not built yet)
-------------------------
+dr_align
+--------
 
-``dr_align`` correlates the reference against the observation over lags
--64 to +64 on 4,096 samples and keeps the lag with the largest ``|R|^2``
-(the earlier lag on a tie). It then refines the delay to 1/64 sample with a
-64-phase polyphase interpolator and computes the least-squares gain
-``g = sum u conj(y') / sum |y'|^2`` of the interpolated observation ``y'``,
-through a reciprocal. The result ``dr_align_rsp_t`` is reported.
+``dr_align`` lines the observation capture up with the reference capture
+and normalizes its gain. It correlates the two over integer lags, refines
+the delay to 1/64 sample through a 64-phase interpolator, measures the
+least-squares gain of the interpolated observation and then streams
+aligned pairs to ``dr_corr`` for every pass that ``dr_corr`` asks for. It
+has the parameters ``CFG`` (``dr_cfg_t``), ``req_t`` (``dr_align_req_t``),
+``rsp_t`` (``dr_align_rsp_t``), ``rd_req_t`` (``dr_cap_rd_req_t``),
+``rd_rsp_t`` (``dr_cap_rd_rsp_t``) and ``pair_t`` (``dr_align_pair_t``).
 
-The gain used for the error is ``g_hat = G_ref * g / |g|``. It keeps the
-measured phase but uses the path's reference gain magnitude ``G_ref``, which
-is fixed when the path starts adapting, from its first accepted capture with
-the identity set, or programmed in ``PATH_REF_GAIN``. This keeps the
-predistorter gain from creeping up, which a gain re-estimated at every
-capture would do. For every pass that ``dr_corr`` requests, ``dr_align``
-streams the same ``dr_align_pair_t`` pairs ``(u(n), g_hat * y'(n))``,
-rounded to 16 bits, over the valid range, which leaves out the lag and
-interpolator margins at both ends. The stream starts 15 samples early,
-because ``dr_corr`` uses the first 15 pairs of a pass as history only.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 16 46
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset
+   * - ``req_valid``, ``req_ready``, ``req``
+     - in, out, in
+     - ``req_t``
+     - Starts one alignment of the capture in ``dr_cap``
+   * - ``rsp_valid``, ``rsp_ready``, ``rsp``
+     - out, in, out
+     - ``rsp_t``
+     - Delay, gain and status of the alignment
+   * - ``rd_valid``, ``rd_req``
+     - out, out
+     - 1, ``rd_req_t``
+     - Capture reads, one sample of each buffer per read
+   * - ``rd_rsp``
+     - in
+     - ``rd_rsp_t``
+     - Read data, ``DR_CAP_RD_LAT`` (2) cycles after ``rd_valid``
+   * - ``pass_valid``, ``pass_ready``
+     - in, out
+     - 1, 1
+     - ``dr_corr`` asks for one pass
+   * - ``pair_valid``, ``pair_ready``, ``pair``
+     - out, in, out
+     - ``pair_t``
+     - Aligned pairs, ``last`` on the final pair of a pass
+
+Notation
+~~~~~~~~
+
+The request gives ``length_log2`` (10 to 13) and the capture holds
+``N = 2^length_log2`` samples. ``u(n)`` is reference sample ``n`` and
+``y(n)`` observation sample ``n``, each with 16-bit signed parts
+``(I, Q)``. All integer arithmetic below is exact, ``floor`` rounds
+towards minus infinity, and ``a >> s`` is ``floor(a / 2^s)``. ``sat16``
+clips to -32,768 and 32,767. For complex integers the conjugate product
+``a * conj(b)`` has the real part ``a.I b.I + a.Q b.Q`` and the imaginary
+part ``a.Q b.I - a.I b.Q``.
+
+Integer lag
+~~~~~~~~~~~
+
+The correlation runs over the middle half of the capture,
+``n = N/4`` to ``3N/4 - 1`` (``W = N/2`` samples, 2,048 to 6,143 for
+``N = 8,192``):
+
+``R(l) = sum_n u(n) * conj(y(n + l))``
+
+so a positive lag means the observation arrives late. ``R`` is computed for
+``l = -70`` to ``+73`` in 18 passes of 8 lags, but only lags -64 to +64
+compete. For each of them, with ``A = |Re R(l)|`` and ``B = |Im R(l)|``,
+``h`` the position of the highest set bit of ``A OR B`` (0 when both are
+zero) and ``s = max(0, h - 14)``, the lag metric is
+
+``M(l) = ((A >> s)^2 + (B >> s)^2) * 4^s``
+
+The peak ``L`` is the lag with the largest ``M``, and the lowest lag wins a
+tie.
+
+Fractional delay
+~~~~~~~~~~~~~~~~
+
+The interpolator has 64 phases ``f`` of 12 taps ``h_f[k]``, ``k`` from 0
+to 11, in Q2.18 (``2^18`` is one). They are the constant table of
+``dr_align_taps``, generated by ``scripts/gen_align_taps.py`` as a
+least-squares fit of each phase to the ideal delay over ``|w| <= 0.6 pi``,
+and the table is part of this specification. Phase ``f`` interpolates at ``f/64`` sample
+after tap 5, every phase sums to exactly ``2^18``, and phase 0 is the unit
+impulse on tap 5. The search interpolates the correlation rather than the
+observation, which gives the same result because the interpolator is
+linear.
+
+The 13 sums ``R(L - 6)`` to ``R(L + 6)`` are scaled together. With ``h``
+the highest set bit of the OR of all their ``|Re|`` and ``|Im|`` and
+``s = max(0, h - 13)``, ``x_j = R(L - 6 + j) >> s`` for ``j`` from 0 to 12,
+separately for the real and imaginary parts. Candidate ``c`` from 0 to 63
+stands for the delay ``L - 1/2 + c/64`` and uses
+
+* for ``c < 32`` the base ``b = L - 1``, phase ``f = c + 32`` and taps on
+  ``x_0`` to ``x_11``,
+* for ``c >= 32`` the base ``b = L``, phase ``f = c - 32`` and taps on
+  ``x_1`` to ``x_12``.
+
+Its sum ``S_c = sum_k h_f[k] * x_(k + [c >= 32])`` gives the metric
+``(Re S_c >> 4)^2 + (Im S_c >> 4)^2``. The candidate with the largest
+metric wins, the lowest ``c`` on a tie, and the response reports
+``lag = b`` and ``fraction = f``, so the delay is ``lag + fraction/64``.
+``lag`` ranges from -65 to +64.
+
+Interpolated observation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The observation is interpolated with the table rounded to 16-bit taps in
+Q2.14, ``g_f[k] = (h_f[k] + 8) >> 4``:
+
+``y'(n) = sat16((sum_k g_f[k] * y(n + lag - 5 + k) + 2^13) >> 14)``
+
+for ``I`` and ``Q`` separately, with the reported ``lag`` and ``fraction``
+as ``f``.
+
+Gain
+~~~~
+
+Over the same window ``n = N/4`` to ``3N/4 - 1`` the unit sums
+``C = sum u(n) * conj(y'(n))`` and ``P = sum |y'(n)|^2``, both exact. The
+gain ``g = C / P`` is then formed in the solver float format of
+``dr_float_t`` (section `Floating-point format`_), every step rounded as
+that section says:
+
+#. ``fl(P)``, ``fl(Re C)`` and ``fl(Im C)``, the integers rounded to
+   nearest even.
+#. ``r = rsqrt(fl(P))`` and ``q = fl(r * r)``.
+#. ``g = (fl(fl(Re C) * q), fl(fl(Im C) * q))``.
+#. ``m = fl(fl(Re g * Re g) + fl(Im g * Im g))``, ``v = rsqrt(m)`` and
+   ``|g| = fl(m * v)``.
+#. With ``ref_gain`` non-zero (exponent field not zero),
+   ``t = fl(ref_gain * v)`` and ``g_hat = (fl(Re g * t), fl(Im g * t))``.
+   With ``ref_gain`` zero, ``g_hat = g``.
+
+``rsqrt(d)`` of a positive float with exponent ``E`` and significand
+``s`` (hidden one included) is exact and truncated: with ``p = s * 2^8``
+for even ``E`` and ``s * 2^7`` for odd ``E``, and ``Y`` the largest integer
+with ``Y^2 * p <= 2^76``, it is
+``Y * 2^((158 - E - (E mod 2)) / 2 - 38)``.
+
+The response reports ``gain = g`` and ``magnitude = |g|``.
+
+Fixed-point gain and pairs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``g_hat`` is turned into a 16-bit complex mantissa ``G`` and a shift
+``S``. With ``e`` the larger exponent field of ``Re g_hat`` and
+``Im g_hat``, each part with exponent ``E``, sign and significand ``s``
+becomes ``G = +-(((s >> (e - E)) + 2^9) >> 10)``, or 0 when ``E`` is 0.
+The shift is ``S = min(140 - e, 32)``. Pair ``n`` then carries
+
+* ``actuator_input = u(n)``,
+* ``observation = sat16((G * y'(n) + 2^(S - 1)) >> S)``, the complex
+  product exact, rounded for ``I`` and ``Q`` separately.
+
+A pass carries the pairs ``n = 80`` to ``N - 81`` in order, ``N - 160``
+pairs (8,032 for ``N = 8,192``), with ``last`` on the final one. The first
+15 pairs are the history that ``dr_corr`` needs for its memory taps. The
+margin of 80 covers the lag range and the interpolator, so every read stays
+inside the capture. Every pass after one response carries the same pairs.
+
+Failure
+~~~~~~~
+
+``failed`` is set when ``P`` is zero (no observation), when ``m`` is zero,
+when a float step saturates, or when ``e`` is 0 or 140 and above (a gain of
+``2^13`` or more, which the fixed-point form cannot hold). A failed
+response reports the delay found, zero ``gain`` and zero ``magnitude``.
+Its passes are still served, with ``G = 0``, so every observation is zero.
+``dr_loop`` makes no update from a failed alignment.
+
+Timing, order and reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``req_ready`` is high when the unit is idle or serving passes and no pass
+is streaming. It is low during reset and in the first cycle after
+``rst_n`` rises. A new request ends the service of the previous capture,
+and ``pass_ready`` stays low while ``req_valid`` is high, so a request and
+a pass offered in one cycle go in the order request first. ``pass_ready``
+is low from the request until its response has been taken, and a pass
+asked for then waits.
+
+Reads are issued in every cycle of the lag passes and the gain pass. The
+18 lag passes take ``18 * (N/2 + 7)`` reads (73,854 for ``N = 8,192``), so
+for ``N = 8,192`` the lag phase ends at most 75,000 cycles after the
+request handshake, and the response comes at most 25,000 cycles after
+that. The first pair of a pass is offered at most 30 cycles after the pass
+handshake, and with ``pair_ready`` held high the pairs follow one per
+cycle. ``pair_ready`` can be dropped at any time.
+
+A reset abandons the alignment and any pass in progress, without a response
+and without the remaining pairs. Afterwards no pass is served until a new
+request has been answered.
 
 dr_corr
 -------

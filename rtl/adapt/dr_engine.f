@@ -1,3 +1,4 @@
 -f rtl/common/common.f
 -f rtl/adapt/dr_solve.f
 -f rtl/adapt/dr_corr.f
+-f rtl/adapt/dr_align.f

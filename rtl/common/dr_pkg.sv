@@ -280,6 +280,8 @@ package dr_pkg;
   // Alignment
   localparam int unsigned DR_LAG_W = 8;
   localparam int unsigned DR_FRAC_LAG_W = 6;
+  localparam int unsigned DR_ALIGN_TAPS = 12;
+  localparam int unsigned DR_ALIGN_TAP_W = 20;
 
   typedef struct packed {
     logic [DR_CAP_LEN_W-1:0] length_log2;

@@ -1,0 +1,362 @@
+// Least-squares gain from the gain pass sums, on one float multiplier, one
+// float adder and the pivot reciprocal square root. The steps run one after
+// another, which costs about 100 cycles once per alignment. The normalized
+// gain is also handed out in fixed point for the pair stream.
+module dr_align_gain
+  import dr_pkg::*;
+#(
+    parameter int unsigned ACC_W   = 45,
+    parameter int unsigned SHIFT_W = 6
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     start,
+    input  logic       [  ACC_W-1:0] corr_re,
+    input  logic       [  ACC_W-1:0] corr_im,
+    input  logic       [  ACC_W-1:0] power,
+    input  dr_float_t                ref_gain,
+    output logic                     done,
+    output logic                     failed,
+    output dr_cfloat_t               gain,
+    output dr_float_t                magnitude,
+    output dr_real_t                 scale_re,
+    output dr_real_t                 scale_im,
+    output logic       [SHIFT_W-1:0] scale_shift
+);
+
+  localparam int unsigned SIG_W = DR_FLOAT_FRAC_W + 1;
+  localparam int unsigned LZ_W = $clog2(ACC_W + 1);
+  localparam int unsigned FIXED_DROP = SIG_W - DR_SAMPLE_W + 2;
+  localparam int unsigned SHIFT_BASE = DR_FLOAT_BIAS + DR_FLOAT_FRAC_W - FIXED_DROP;
+  localparam int unsigned SHIFT_MAX = 2 * DR_SAMPLE_W;
+
+  typedef logic [DR_FLOAT_EXP_W-1:0] exponent_t;
+
+  typedef struct packed {
+    logic             sign;
+    logic             zero;
+    logic [LZ_W-1:0]  leading_zeros;
+    logic [ACC_W-1:0] normalized;
+  } normal_t;
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_NORMALIZE,
+    ST_ROUND,
+    ST_RECIP_ROOT,
+    ST_RECIP,
+    ST_GAIN_RE,
+    ST_GAIN_IM,
+    ST_SQUARE_RE,
+    ST_SQUARE_IM,
+    ST_SUM,
+    ST_ROOT,
+    ST_MAGNITUDE,
+    ST_FACTOR,
+    ST_TARGET_RE,
+    ST_TARGET_IM,
+    ST_ALIGN,
+    ST_FIXED
+  } state_e;
+
+  // Integer to float, rounded to nearest even
+  function automatic normal_t normalize(logic [ACC_W-1:0] value);
+    logic [ACC_W-1:0] magnitude_bits;
+    magnitude_bits = value[ACC_W-1] ? -value : value;
+    normalize.sign = value[ACC_W-1];
+    normalize.zero = (value == '0);
+    normalize.leading_zeros = LZ_W'(ACC_W);
+    for (int i = 0; i < ACC_W; i++) begin
+      if (magnitude_bits[i]) normalize.leading_zeros = LZ_W'(ACC_W - 1 - i);
+    end
+    normalize.normalized = magnitude_bits << normalize.leading_zeros;
+  endfunction
+
+  function automatic dr_float_t round_float(normal_t value);
+    logic [SIG_W:0] rounded;
+    logic round_bit;
+    logic sticky_bit;
+    round_bit = value.normalized[ACC_W-1-SIG_W];
+    sticky_bit = |value.normalized[ACC_W-2-SIG_W:0];
+    rounded = {1'b0, value.normalized[ACC_W-1-:SIG_W]}
+        + (SIG_W + 1)'(round_bit && (sticky_bit || value.normalized[ACC_W-SIG_W]));
+    round_float.sign = value.sign;
+    round_float.exponent = exponent_t'(DR_FLOAT_BIAS + ACC_W - 1 - 32'(value.leading_zeros)
+        + 32'(rounded[SIG_W]));
+    round_float.fraction = rounded[SIG_W] ? '0 : rounded[DR_FLOAT_FRAC_W-1:0];
+    if (value.zero) round_float = '0;
+  endfunction
+
+  // Fixed-point part: sign * floor((floor(sig / 2^drop) + 2^9) / 2^10)
+  function automatic dr_real_t fixed_part(dr_float_t value, exponent_t top);
+    logic [SIG_W:0] aligned;
+    aligned = {2'b01, value.fraction} >> (top - value.exponent);
+    fixed_part = dr_real_t'((aligned + (SIG_W + 1)'(1 << (FIXED_DROP - 1))) >> FIXED_DROP);
+    if (value.sign) fixed_part = -fixed_part;
+    if (value.exponent == '0) fixed_part = '0;
+  endfunction
+
+  state_e state;
+  logic issued;
+  logic overflow;
+
+  // Float units
+  logic mul_issue;
+  dr_float_t mul_a;
+  dr_float_t mul_b;
+  logic mul_valid;
+  dr_float_t mul_result;
+  logic mul_overflow;
+  logic add_issue;
+  logic add_valid;
+  dr_float_t add_result;
+  logic add_overflow;
+  logic root_issue;
+  dr_float_t root_in;
+  logic root_fail;
+  logic root_valid;
+  dr_float_t root_result;
+
+  normal_t norm_power;
+  normal_t norm_re;
+  normal_t norm_im;
+  dr_float_t float_power;
+  dr_float_t float_re;
+  dr_float_t float_im;
+  dr_float_t recip_root;
+  dr_float_t recip;
+  dr_float_t square_re;
+  dr_float_t square_im;
+  dr_float_t square_sum;
+  dr_float_t inverse_magnitude;
+  dr_float_t factor;
+  dr_cfloat_t target;
+  exponent_t top;
+  logic use_reference;
+  logic fixed_fail;
+
+  assign use_reference = (ref_gain.exponent != '0);
+  assign fixed_fail = failed || top >= exponent_t'(SHIFT_BASE) || top == '0;
+
+  always_comb begin
+    mul_issue  = !issued;
+    add_issue  = !issued && (state == ST_SUM);
+    root_issue = !issued && (state == ST_RECIP_ROOT || state == ST_ROOT);
+    root_in    = (state == ST_ROOT) ? square_sum : float_power;
+    mul_a      = recip_root;
+    mul_b      = recip_root;
+    case (state)
+      ST_RECIP: begin
+        mul_a = recip_root;
+        mul_b = recip_root;
+      end
+      ST_GAIN_RE: begin
+        mul_a = float_re;
+        mul_b = recip;
+      end
+      ST_GAIN_IM: begin
+        mul_a = float_im;
+        mul_b = recip;
+      end
+      ST_SQUARE_RE: begin
+        mul_a = gain.re;
+        mul_b = gain.re;
+      end
+      ST_SQUARE_IM: begin
+        mul_a = gain.im;
+        mul_b = gain.im;
+      end
+      ST_MAGNITUDE: begin
+        mul_a = square_sum;
+        mul_b = inverse_magnitude;
+      end
+      ST_FACTOR: begin
+        mul_a = ref_gain;
+        mul_b = inverse_magnitude;
+      end
+      ST_TARGET_RE: begin
+        mul_a = gain.re;
+        mul_b = factor;
+      end
+      ST_TARGET_IM: begin
+        mul_a = gain.im;
+        mul_b = factor;
+      end
+      default: mul_issue = 1'b0;
+    endcase
+  end
+
+  dr_fp_mul u_mul (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mul_issue),
+      .a        (mul_a),
+      .b        (mul_b),
+      .out_valid(mul_valid),
+      .result   (mul_result),
+      .overflow (mul_overflow)
+  );
+
+  dr_fp_add u_add (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (add_issue),
+      .a        (square_re),
+      .b        (square_im),
+      .out_valid(add_valid),
+      .result   (add_result),
+      .overflow (add_overflow)
+  );
+
+  dr_solve_pivot u_root (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .check         (root_issue),
+      .pivot         (root_in),
+      .floor_absolute('0),
+      .fail          (root_fail),
+      .out_valid     (root_valid),
+      .inverse       (root_result)
+  );
+
+  // Sequencer
+  logic step_done;
+
+  always_comb begin
+    step_done = 1'b0;
+    case (state)
+      ST_RECIP_ROOT, ST_ROOT: step_done = root_valid;
+      ST_SUM: step_done = add_valid;
+      ST_RECIP, ST_GAIN_RE, ST_GAIN_IM, ST_SQUARE_RE, ST_SQUARE_IM, ST_MAGNITUDE, ST_FACTOR,
+          ST_TARGET_RE, ST_TARGET_IM:
+      step_done = mul_valid;
+      default: step_done = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state    <= ST_IDLE;
+      issued   <= 1'b0;
+      overflow <= 1'b0;
+      failed   <= 1'b0;
+      done     <= 1'b0;
+    end else begin
+      done <= 1'b0;
+      if (mul_issue || add_issue || root_issue) issued <= 1'b1;
+      if (step_done) issued <= 1'b0;
+      if ((mul_valid && mul_overflow) || (add_valid && add_overflow)) overflow <= 1'b1;
+      case (state)
+        ST_IDLE: begin
+          if (start) begin
+            state    <= ST_NORMALIZE;
+            issued   <= 1'b0;
+            overflow <= 1'b0;
+            failed   <= 1'b0;
+          end
+        end
+        ST_NORMALIZE: state <= ST_ROUND;
+        ST_ROUND: state <= ST_RECIP_ROOT;
+        ST_RECIP_ROOT: begin
+          if (root_issue && root_fail) begin
+            failed <= 1'b1;
+            state  <= ST_ALIGN;
+          end else if (step_done) begin
+            state <= ST_RECIP;
+          end
+        end
+        ST_RECIP: if (step_done) state <= ST_GAIN_RE;
+        ST_GAIN_RE: if (step_done) state <= ST_GAIN_IM;
+        ST_GAIN_IM: if (step_done) state <= ST_SQUARE_RE;
+        ST_SQUARE_RE: if (step_done) state <= ST_SQUARE_IM;
+        ST_SQUARE_IM: if (step_done) state <= ST_SUM;
+        ST_SUM: if (step_done) state <= ST_ROOT;
+        ST_ROOT: begin
+          if (root_issue && root_fail) begin
+            failed <= 1'b1;
+            state  <= ST_ALIGN;
+          end else if (step_done) begin
+            state <= ST_MAGNITUDE;
+          end
+        end
+        ST_MAGNITUDE: if (step_done) state <= use_reference ? ST_FACTOR : ST_ALIGN;
+        ST_FACTOR: if (step_done) state <= ST_TARGET_RE;
+        ST_TARGET_RE: if (step_done) state <= ST_TARGET_IM;
+        ST_TARGET_IM: if (step_done) state <= ST_ALIGN;
+        ST_ALIGN: begin
+          state <= ST_FIXED;
+          if (overflow) failed <= 1'b1;
+        end
+        ST_FIXED: begin
+          state <= ST_IDLE;
+          done  <= 1'b1;
+          if (fixed_fail) failed <= 1'b1;
+        end
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Operands and results. A failure clears every result, and the fixed-point
+  // gain for the pair stream is made last.
+  always_ff @(posedge clk) begin
+    case (state)
+      ST_NORMALIZE: begin
+        norm_power <= normalize(power);
+        norm_re    <= normalize(corr_re);
+        norm_im    <= normalize(corr_im);
+      end
+      ST_ROUND: begin
+        float_power <= round_float(norm_power);
+        float_re    <= round_float(norm_re);
+        float_im    <= round_float(norm_im);
+        gain        <= '0;
+        magnitude   <= '0;
+        target      <= '0;
+      end
+      ST_RECIP_ROOT: if (root_valid) recip_root <= root_result;
+      ST_RECIP:      if (mul_valid) recip <= mul_result;
+      ST_GAIN_RE:    if (mul_valid) gain.re <= mul_result;
+      ST_GAIN_IM:    if (mul_valid) gain.im <= mul_result;
+      ST_SQUARE_RE:  if (mul_valid) square_re <= mul_result;
+      ST_SQUARE_IM:  if (mul_valid) square_im <= mul_result;
+      ST_SUM:        if (add_valid) square_sum <= add_result;
+      ST_ROOT:       if (root_valid) inverse_magnitude <= root_result;
+      ST_MAGNITUDE: begin
+        if (mul_valid) begin
+          magnitude <= mul_result;
+          target    <= gain;
+        end
+      end
+      ST_FACTOR:     if (mul_valid) factor <= mul_result;
+      ST_TARGET_RE:  if (mul_valid) target.re <= mul_result;
+      ST_TARGET_IM:  if (mul_valid) target.im <= mul_result;
+      ST_ALIGN: begin
+        top <= (target.re.exponent > target.im.exponent) ? target.re.exponent : target.im.exponent;
+      end
+      ST_FIXED: begin
+        scale_re    <= fixed_part(target.re, top);
+        scale_im    <= fixed_part(target.im, top);
+        scale_shift <= SHIFT_W'(SHIFT_MAX);
+        if (fixed_fail) begin
+          scale_re  <= '0;
+          scale_im  <= '0;
+          gain      <= '0;
+          magnitude <= '0;
+        end else if (exponent_t'(SHIFT_BASE) - top < exponent_t'(SHIFT_MAX)) begin
+          scale_shift <= SHIFT_W'(exponent_t'(SHIFT_BASE) - top);
+        end
+      end
+      default:       ;
+    endcase
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state == ST_IDLE);
+  // One float operation is in flight at a time
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {mul_issue, add_issue, root_issue}
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,106 @@
+// Normalized observation: the interpolated sample times the fixed-point gain,
+// rounded by the gain's shift and saturated to 16 bits
+module dr_align_scale
+  import dr_pkg::*;
+#(
+    parameter type tag_t = logic,
+    parameter int unsigned SHIFT_W = 6
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    input  dr_iq_t                 in_sample,
+    input  tag_t                   in_tag,
+    input  dr_real_t               gain_re,
+    input  dr_real_t               gain_im,
+    input  logic     [SHIFT_W-1:0] shift,
+    output logic                   out_valid,
+    output dr_iq_t                 out_sample,
+    output tag_t                   out_tag
+);
+
+  localparam int unsigned LATENCY = 5;
+  localparam int unsigned PROD_W = 2 * DR_SAMPLE_W + 1;
+  localparam int unsigned ROUND_W = PROD_W + 1;
+  localparam logic signed [ROUND_W-1:0] TOP = ROUND_W'(32767);
+  localparam logic signed [ROUND_W-1:0] BOTTOM = -ROUND_W'(32768);
+
+  typedef logic signed [ROUND_W-1:0] round_t;
+
+  function automatic dr_real_t saturate(round_t value);
+    if (value > TOP) begin
+      saturate = dr_real_t'(TOP);
+    end else if (value < BOTTOM) begin
+      saturate = dr_real_t'(BOTTOM);
+    end else begin
+      saturate = dr_real_t'(value);
+    end
+  endfunction
+
+  // Valid and tag
+  logic valid_pipe[LATENCY];
+  tag_t tag_pipe  [LATENCY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < LATENCY; i++) begin
+        valid_pipe[i] <= 1'b0;
+      end
+    end else begin
+      valid_pipe[0] <= in_valid;
+      for (int i = 1; i < LATENCY; i++) begin
+        valid_pipe[i] <= valid_pipe[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_pipe[0] <= in_tag;
+    for (int i = 1; i < LATENCY; i++) begin
+      tag_pipe[i] <= tag_pipe[i-1];
+    end
+  end
+
+  assign out_valid = valid_pipe[LATENCY-1];
+  assign out_tag   = tag_pipe[LATENCY-1];
+
+  // Complex product
+  logic signed [PROD_W-1:0] product_re;
+  logic signed [PROD_W-1:0] product_im;
+
+  dr_cmul3 #(
+      .A_W(DR_SAMPLE_W),
+      .B_W(DR_SAMPLE_W)
+  ) u_product (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .a_re (gain_re),
+      .a_im (gain_im),
+      .b_re (in_sample.i),
+      .b_im (in_sample.q),
+      .p_re (product_re),
+      .p_im (product_im)
+  );
+
+  // Round half up, then shift and saturate
+  round_t rounded_re;
+  round_t rounded_im;
+  round_t half;
+
+  assign half = round_t'(1) <<< (shift - 1'b1);
+
+  always_ff @(posedge clk) begin
+    rounded_re <= ROUND_W'(product_re) + half;
+    rounded_im <= ROUND_W'(product_im) + half;
+  end
+
+  always_ff @(posedge clk) begin
+    out_sample.i <= saturate(rounded_re >>> shift);
+    out_sample.q <= saturate(rounded_im >>> shift);
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> shift != '0);
+`endif
+
+endmodule

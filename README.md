@@ -8,10 +8,11 @@ clipper, predistorts it through look-up tables and gates it to the DAC at two
 samples per cycle. Software programs the block over AXI4-Lite through shadow
 registers committed at the frame strobe.
 
-The transmit paths are complete. Of the shared adaptation engine, the solver
-(`dr_solve`) and the Gram accumulator (`dr_corr`) are built and tested on
-their own. The capture, alignment and loop units are not built yet, so the
-block cannot adapt its predistorter by itself today (see Known issues).
+The transmit paths are complete. Of the shared adaptation engine, the
+alignment unit (`dr_align`), the solver (`dr_solve`) and the Gram accumulator
+(`dr_corr`) are built and tested on their own. The capture and loop units are
+not built yet, so the block cannot adapt its predistorter by itself today
+(see Known issues).
 
 ```
                          AXI4-Lite          frame_strobe
@@ -31,8 +32,8 @@ block cannot adapt its predistorter by itself today (see Known issues).
                 +---------------------------|-------------------------------+
                                             | reference tap (for dr_cap)
                 +---------------------------v-------------------------------+
-                | adaptation engine: dr_cap, dr_align (not built yet)       |<-- obs_data
-                |   dr_corr -> dr_solve (built, unit-tested)                |--> obs_select
+                | adaptation engine: dr_cap (not built yet)                 |<-- obs_data
+                |   dr_align -> dr_corr -> dr_solve (built, unit-tested)    |--> obs_select
                 |   dr_loop (not built yet)                                 |
                 +-----------------------------------------------------------+
 ```
@@ -97,6 +98,9 @@ customer's figures.
 | DUC worst image or NCO spur, tones at all rates | -70.1 dBc | none set | `make test-duc_spectrum` |
 | Solver cycles for 32 unknowns | 13,902 | 60,000 budget | `make test-solve_numpy` |
 | Gram and vector accumulation, 8,192 pairs, 32 terms | 287,458 cycles | 290,000 budget | `make test-corr_numpy` |
+| Integer lag search, 8,192-sample capture | 73,855 cycles | 75,000 budget | `make test-align_numpy` |
+| Fractional delay and gain, 8,192-sample capture | 5,251 cycles | 25,000 budget | `make test-align_numpy` |
+| Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the loop is not built |
 | End of capture to commit | not measured | 600,000 cycles | none, the loop is not built |
@@ -126,7 +130,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| `dr_cap`, `dr_align` and `dr_loop` are not built. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
+| `dr_cap` and `dr_loop` are not built. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_align`, `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
 | The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | They need the capture, alignment and loop units |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
 | Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path, the CFR pulse tables are 32 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
