@@ -3,8 +3,148 @@ Adaptation engine design
 
 This page describes how the adaptation engine is built. The behaviour seen
 at its ports is specified in the interface document, section "Adaptation
-engine". ``dr_align``, ``dr_corr`` and ``dr_solve`` exist so far.
-``dr_cap`` and ``dr_loop`` are not built yet.
+engine". ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and
+``dr_loop`` exist so far.
+
+dr_cap
+------
+
+``dr_cap`` is a sequencer that looks at one port cycle per clock, a pair of
+buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
+decides in one cycle, for the pair that arrived one cycle earlier, whether
+the capture has started, which buffers take the pair and whether any reject
+cause holds. A reject and a write are decided in the same cycle, so the
+pair that rejects is never written.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Work
+   * - ``c``
+     - Port values. The full-scale test of both observation lanes is done
+       here and registered as two flags.
+   * - ``c + 1``
+     - Registered eight-way tap mux, the path's ``protect``,
+       ``gain_change`` and ``active_bank``, the observation pair and the late
+       lane of the pair before. The sequencer decides, and the write goes
+       into the request registers of the buffers.
+   * - ``c + 2``
+     - The request registers drive the macros.
+   * - ``c + 2`` to ``c + 4``
+     - Reference power: four squares, the pair sum, the accumulator.
+
+The request is taken into registers at the handshake. The tap mux only
+follows the new path one cycle later, so the sequencer spends two cycles in
+``S_ARM`` and ``S_PRIME`` before it trusts the previous flags of its edge
+detector. It uses them to work out the compare values for the run: the last
+pair index ``N / 2 - 1``, ``floor(D / 2)``, ``ceil(D / 2)`` and the last run
+cycle.
+
+.. list-table:: Sequencer states
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Waits for
+   * - ``S_WAIT``
+     - An on-edge of the window (``window`` rising, or ``window_seq``
+       toggling with ``window`` held)
+   * - ``S_RAMP``
+     - The first cycle without ``DR_RAMP_UP``
+   * - ``S_OFFSET``
+     - A down-counter loaded with ``trigger_offset - 1`` to reach zero
+   * - ``S_RUN``
+     - The run counter to reach the last cycle ``C``
+   * - ``S_DRAIN``
+     - Four cycles, for the last pair power to reach the mean
+   * - ``S_RESPOND``
+     - ``rsp_ready``
+
+The run starts in the cycle in which the ramp ends (offset zero) or the
+down-counter is at zero, so no cycle is lost between the trigger and the
+first pair. From there one counter ``k`` gives every phase. The reference is
+written while ``k <= N / 2 - 1``. The observation checks start at
+``floor(D / 2)`` and its writes at ``ceil(D / 2)``. For an odd ``D`` the
+even observation sample is the late lane of the previous cycle, so we keep
+that lane in one extra register and write the pair (late lane of
+``k - 1``, early lane of ``k``). The reference write address is ``k``
+itself and the observation has its own address counter.
+
+The window check uses the sequence bit seen at the on-edge rather than only
+the ``window`` level. Two windows that touch without a gap then still end
+the capture, because ``window_seq`` toggles between them.
+
+Buffers
+~~~~~~~
+
+Each buffer holds two banks of 4,096 x 32 bits behind ``dr_ram_1rw``. The
+wrapper builds each bank from two ``fakeram7_2048x39`` macros, which have
+the least area for that shape, so the unit has eight macros. A request
+register sits in front of each bank, and the bank select of a read is
+delayed twice to steer the macro output, which gives the two cycles of read
+latency. The macro output goes through the wrapper's row mux and our bank
+mux straight to ``rd_rsp``, and ``dr_align`` is expected to register it.
+
+A capture writes both banks of a buffer in every cycle, so a single-port
+bank has no cycle to spare during its writes. Writes therefore win, reads
+of ``dr_align`` must not overlap a capture (an assertion checks this), and a
+software read waits in a one-entry hold for a cycle in which neither
+``dr_align`` nor the capture uses its buffer. The hold keeps ``sw_ready`` a
+plain register output, at the cost of one software read per two cycles at
+best.
+
+Reference power
+~~~~~~~~~~~~~~~
+
+The four squares of a pair are 31 bits each, ``(-32768)^2 = 2^30`` being
+the largest. Their sum takes two adder levels in one stage and is 33 bits.
+The accumulator adds one pair sum per cycle, up to 4,096 of them, so it
+needs 45 bits. The mean is the accumulator shifted right by ``L`` (a
+four-way mux) and always fits 32 bits. The sum is cleared in the first run
+cycle, so pairs of a previous rejected capture that are still in the
+pipeline cannot reach it.
+
+The response of a complete capture comes a fixed six cycles after ``C``.
+When ``D`` is 0 the last reference pair is in ``C`` itself, and it needs
+three cycles to reach the accumulator and one more for the mean register.
+
+Size
+~~~~
+
+Yosys (``read_slang -D SYNTHESIS``, ``synth -top dr_cap``, ``stat``, with
+the macros read from their liberty views) gives the counts below. They are
+generic gates before technology mapping, so they compare units with each
+other but are not ASAP7 cell counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Item
+     - Count
+   * - Cells, macros included
+     - 9,375
+   * - Flops
+     - 825
+   * - ``fakeram7_2048x39`` macros
+     - 8
+
+The four squarers of the power accumulator are about half of it (4,759
+cells for the four alone in the same flow). The rest is the tap mux, the
+buffer request registers and the sequencer. There is one ``dr_cap`` for all
+eight paths, so we kept the exact squares rather than trade them for a
+cheaper estimate of the power.
+
+Verification
+~~~~~~~~~~~~
+
+``dr_cap`` has no testbench of its own in the repository. It is tested at
+the top level, from the interface specification, by the engine tests.
 
 dr_solve
 --------
@@ -461,11 +601,129 @@ and one near the end of a correlation). After each reset the request is
 offered in the first cycle after reset. The full-size case also checks the
 cycle budget.
 
+dr_loop
+-------
+
+The loop is two modules. ``dr_loop`` is the sequencer. It keeps the per-path
+state in flops, picks paths, talks to the other engine units and judges each
+capture. ``dr_loop_regen`` holds the coefficient sets and does all the
+vector work: it builds new sets and regenerates LUTs, and it is the only
+block that talks to the actuators.
+
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Block
+     - Contents
+   * - Coefficient RAM
+     - ``dr_ram_1r1w``, ``P x 4 x 32`` words of 64 bits (one complex
+       float), at address ``{path, slot, t}``. Slots 0 to 2 hold the loop's
+       sets, slot 3 the software set. For eight paths that is 64 kbit, so
+       it maps onto register-file macros.
+   * - ``dc`` buffer
+     - ``dr_ram_1r1w``, 32 x 64 bits (flops), filled from the solve beats
+   * - MAC
+     - One ``dr_fp_cmac``, shared by set builds, Horner steps and the scalar
+       products of the NMSE and the ``G_ref`` rescale
+   * - Reciprocal square root
+     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside), for ``1 / E_u`` and
+       ``1 / gain``
+   * - Integer to float
+     - Two stages: leading-zero count and shift, then rounding
+   * - LUT converter
+     - Two stages: shift to Q2.14 with a rounding bit, then round,
+       negate and saturate
+   * - Entry FIFO
+     - ``dr_fifo``, 32 entries of branch, bin and LUT code, ahead of the
+       actuator writer
+
+Slots
+~~~~~
+
+Each path has three loop slots. The sequencer keeps two 2-bit pointers per
+path, active and last good, which may be equal. A new set is always built
+into the slot that neither pointer names, so the active set is never
+overwritten while it is live, and a refused load leaves both sets intact.
+A rollback only moves the active pointer. A structure change with two
+different sets needs two builds: the active set goes into the spare slot,
+then the last good set goes into the old active slot.
+
+Builds walk every branch and power (8 x 15 steps) and issue one MAC
+operation for each slot that exists in the new structure. The operation is
+``c + mu * dc`` for an update and ``c + 0 * 0`` for a copy, a remap or the
+identity, so every build takes the same path through the RAM and the MAC.
+A build takes about 140 cycles.
+
+Horner regeneration
+~~~~~~~~~~~~~~~~~~~
+
+The MAC has a latency of twelve cycles, so one bin at a time would leave it
+idle most of the time. We interleave sixteen bins instead. For each branch
+and each group of sixteen bins, each Horner step fetches one coefficient
+from the RAM (two cycles) and issues sixteen operations, one per bin. The
+partial sums come back into sixteen lane registers before the same lane is
+issued again 18 cycles later. The final step of a group goes through the LUT
+converter into the entry FIFO. A group only starts its final step when the
+FIFO has room for sixteen entries, so the MAC never has to stall.
+
+A branch of order ``P_k`` takes ``8 x 18 x P_k`` cycles, which is 4,608
+cycles for 32 terms. The actuator writer needs two cycles per request (the
+response comes one cycle after acceptance), so 1,024 LUT writes take about
+2,048 cycles and overlap with the evaluation. For small orders the writer
+is the limit.
+
+.. list-table:: Measured by ``make test-loop_unit`` (seed 1), from the last solve beat to the commit response
+   :header-rows: 1
+
+   * - Terms
+     - Branches
+     - Cycles
+     - Budget
+   * - 6
+     - 2
+     - 1,139
+     -
+   * - 32
+     - 8
+     - 4,797
+     - 30,000
+
+Judgement and rescale
+~~~~~~~~~~~~~~~~~~~~~
+
+The NMSE needs a ratio. We turn both energies into floats, take
+``1 / sqrt(E_u)`` from ``dr_solve_pivot``, square it and multiply by
+``E_e`` on the MAC. With the limit product, the judgement takes about 80
+cycles. The ``G_ref`` rescale uses the same chain with the two gains. It
+runs only at the loop's idle point, where the MAC is free.
+
+The bank for a load is chosen at its first request rather than when the
+load starts. The lock is raised when the load starts, so by the first
+request any software request that was already on its way has taken effect
+and no further one can pass.
+
+Verification
+~~~~~~~~~~~~
+
+``loop_unit`` in ``dv/unit/loop`` runs ``dr_loop`` on path 0 against
+behavioural models of ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve``
+and the actuator banks. The correlation model holds its response until the
+test gives the NMSE of that capture, so each step of the test judges a known
+set. After each step the LUTs and structure of the active bank are compared
+with a model in real arithmetic, within one LSB. The test covers the
+identity load, the first update with ``G_ref`` fixed from ``|g|``, a
+rollback, convergence, a failed solve, a gain change, rejected captures with
+retries, a software set with ``COEFF_LOAD``, an identity reload from the
+ceiling, and a structure change from 6 to 32 terms that remaps both sets.
+The assertions in both modules check the handshakes, that only the idle
+bank is written and that at most one actuator request is outstanding.
+
 Correlation and solve together
 ------------------------------
 
 ``corr_solve_lstsq`` connects ``dr_corr`` to ``dr_solve`` as ``dr_loop``
-will, with the testbench sending the run beat (``rho = 10^-6``) once
+does, with the testbench sending the run beat (``rho = 10^-6``) once
 ``dr_corr`` has answered. The capture comes from a PA model with
 compression, AM/PM and a short memory, and the check compares the NMSE of
 the residual ``e - Phi dc`` with that of ``numpy.linalg.lstsq`` on the same

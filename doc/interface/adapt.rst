@@ -10,9 +10,10 @@ the gain, ``dr_corr`` builds the normal equations of the least-squares fit,
 the path's look-up tables in the idle bank and commits them. The units hand
 over through valid/ready request and response structs from ``dr_pkg``.
 
-``dr_align``, ``dr_corr`` and ``dr_solve`` are built. The sections on the
-other units are requirements, marked *not built yet*, and are written so
-that those units and their tests can be built from them.
+``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and ``dr_loop`` are
+built. The sections on the other units are requirements, marked *not built
+yet*, and are written so that those units and their tests can be built from
+them.
 
 Flow of one iteration
 ---------------------
@@ -371,52 +372,200 @@ loop's requests reach a path's actuator through one arbiter in ``dr_dfe``.
      - Taken after the iteration's commit, before the next capture of the
        path. The set becomes the active set and is not judged as newer
 
-``dpd_lock`` rises with the loop's first actuator request of a load and
-falls in the cycle after the response to its commit.
+``dpd_lock`` rises when the loop starts a load, ahead of its first actuator
+request, and falls in the cycle after the response to its commit (see
+`Loads`_).
 
-dr_cap (not built yet)
-----------------------
+dr_cap
+------
 
-``dr_cap`` holds two capture buffers of 8,192 samples, each as two banks of
-4,096 32-bit words (even and odd samples) in single-port macros. A request
-``dr_cap_req_t`` arms a capture of ``2^length_log2`` samples (1,024 to
-8,192) on ``path``, starting ``trigger_offset`` cycles after the ramp-up of
-the next TX window, with the observation start delayed by ``loop_delay``
-samples. The reference is the actuator input of the path. The response
-``dr_cap_rsp_t`` gives the status, the DPD bank that was active during the
-capture and the mean reference power ``sum |u|^2 / N`` in the ``2^-30``
-power code.
+``dr_cap`` records the reference ``u`` (the actuator input of one path) and
+the observation ``y`` side by side in two buffers of 8,192 samples. A
+request arms one capture. The capture waits for the next TX window on its
+path, starts a programmed number of cycles after the ramp-up, writes two
+samples of each buffer per cycle and answers with a status, the actuator
+bank that was active and the mean reference power. Afterwards ``dr_align``
+reads both buffers, one sample of each per cycle, and software can read them
+through the engine's register block.
 
-A capture is rejected, with the status below, when any of these happen
-between its first and last sample:
+It has the parameters ``CFG``, ``req_t`` (``dr_cap_req_t``), ``rsp_t``
+(``dr_cap_rsp_t``), ``rd_req_t`` (``dr_cap_rd_req_t``) and ``rd_rsp_t``
+(``dr_cap_rd_rsp_t``). ``CFG.capture_depth`` must be ``2^DR_CAP_ADDR_W``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 8 18 44
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset
+   * - ``req_valid``, ``req_ready``, ``req``
+     - in, out, in
+     - ``req_t``
+     - Arms one capture
+   * - ``rsp_valid``, ``rsp_ready``, ``rsp``
+     - out, in, out
+     - ``rsp_t``
+     - Status, bank tag and mean reference power
+   * - ``capture_tap``
+     - in
+     - ``dr_pair_t [P]``
+     - Actuator input of every path with its sideband
+   * - ``protect``
+     - in
+     - ``[P]``
+     - Latched PA protection of every path
+   * - ``gain_change``
+     - in
+     - ``[P]``
+     - One-cycle pulse when a new ``TX_GAIN`` of the path becomes active
+   * - ``dpd_status``
+     - in
+     - ``dr_dpd_status_t [P]``
+     - Actuator bank state, ``active_bank`` is the bank tag
+   * - ``obs_data``, ``obs_valid``, ``obs_overrange``
+     - in
+     - ``[2][32]``, 1, 1
+     - Observation receiver, lane 0 is the earlier sample
+   * - ``rd_valid``, ``rd_req``, ``rd_rsp``
+     - in, in, out
+     - ``rd_req_t``, ``rd_rsp_t``
+     - Reads of ``dr_align``, one sample of each buffer
+   * - ``sw_valid``, ``sw_ready``, ``sw_addr``
+     - in, out, in
+     - 1, 1, 14
+     - Software read, bit 13 selects the observation buffer, bits 12:0 the
+       sample
+   * - ``sw_rsp_valid``, ``sw_rsp_data``
+     - out, out
+     - 1, 32
+     - One response per software read, no backpressure
+   * - ``busy``
+     - out
+     - 1
+     - A capture is armed or running
+
+Every input is sampled in the same clock, so below "cycle ``c``" means the
+values at the ports of ``dr_cap`` in cycle ``c``. Lane ``l`` of a pair in
+cycle ``c`` is stream sample ``2c + l``. ``P`` is ``CFG.paths``.
+
+Request
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``path``
+     - Path to capture, below ``P``
+   * - ``length_log2``
+     - ``L``, the capture holds ``N = 2^L`` samples of each stream. Values
+       below 10 are taken as 10 and values above 13 as 13
+   * - ``trigger_offset``
+     - Cycles from the end of the ramp-up to the first sample
+   * - ``loop_delay``
+     - ``D``, samples by which the observation starts after the reference.
+       Odd values are allowed
+   * - ``power_floor``
+     - Mean reference power below which the capture is rejected, in the
+       power code
+
+Trigger
+~~~~~~~
+
+Let the request handshake be in cycle ``h``. The sideband below is
+``capture_tap[path].side``.
+
+#. The capture waits for the first *on-edge* ``W >= h + 2``, a cycle in
+   which ``window`` is 1 and, in cycle ``W - 1``, ``window`` was 0 or
+   ``window_seq`` had the other value. A window that opened in ``h + 1`` or
+   earlier is therefore not used.
+#. The end of the ramp-up ``E`` is the first cycle from ``W`` on in which
+   ``ramp`` is not ``DR_RAMP_UP``. With the TDD timer's sideband this is
+   ``W + H``, and ``E = W`` when the window has no ramp.
+#. The first reference sample is in cycle ``S = E + trigger_offset``.
+
+There is no time-out. A capture whose path never opens a window stays
+armed until a reset.
+
+For example, with a request in cycle 1,000, a window whose on-edge reaches
+the tap in cycle 1,300 with ``H = 4`` and ``trigger_offset = 10``, the ramp
+ends at ``E = 1,304`` and the first pair is taken in ``S = 1,314``.
+
+Samples
+~~~~~~~
+
+Reference sample ``n``, for ``n`` from 0 to ``N - 1``, is lane ``n mod 2``
+of ``capture_tap[path]`` in cycle ``S + floor(n / 2)``. It is stored at
+reference buffer address ``n``.
+
+Observation sample ``n`` is stream sample ``2S + D + n`` of ``obs_data``,
+that is lane ``(D + n) mod 2`` in cycle ``S + floor((D + n) / 2)``. It is
+stored at observation buffer address ``n``. With ``D = 0`` the two samples
+at one address arrived in the same cycle and lane. With ``D = 5``,
+observation sample 0 is lane 1 of cycle ``S + 2`` and sample 1 is lane 0 of
+cycle ``S + 3``.
+
+The last sample of either buffer is in cycle
+``C = S + ceil(D / 2) + N / 2 - 1``. For ``N = 8,192`` and ``D = 5`` that is
+``S + 4,098``.
+
+Reject causes
+~~~~~~~~~~~~~
+
+Each cause is checked in every cycle of its range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
 
    * - Status
+     - Cycles checked
      - Cause
    * - ``DR_CAP_OVERRANGE``
-     - ``obs_overrange`` is asserted or an observation sample is at full
-       scale
+     - ``S + floor(D / 2)`` to ``C``
+     - ``obs_valid`` is 1 and either ``obs_overrange`` is 1 or a lane that
+       carries an observation sample has I or Q at -32768 or 32767
    * - ``DR_CAP_OBS_INVALID``
-     - ``obs_valid`` drops
+     - ``S + floor(D / 2)`` to ``C``
+     - ``obs_valid`` is 0
    * - ``DR_CAP_WINDOW_END``
-     - The window would end, or the ramp-down would start, before the last
-       sample
+     - ``W`` to ``S + N / 2 - 1``
+     - ``window`` is 0, ``window_seq`` differs from its value in ``W``, or
+       ``ramp`` is ``DR_RAMP_DOWN``
    * - ``DR_CAP_PROTECT``
-     - PA protection of the path trips
-   * - ``DR_CAP_LOW_POWER``
-     - The mean reference power is below ``CAP_POWER_FLOOR``
+     - ``S`` to ``C``
+     - ``protect[path]`` is 1
    * - ``DR_CAP_GAIN_CHANGE``
-     - A ``TX_GAIN`` commit of the path falls inside the capture
+     - ``S`` to ``C``
+     - ``gain_change[path]`` is 1
    * - ``DR_CAP_BANK_CHANGE``
-     - The active actuator bank of the path changes inside the capture
+     - ``S + 1`` to ``C``
+     - ``dpd_status[path].active_bank`` differs from its value in ``S``
+   * - ``DR_CAP_LOW_POWER``
+     - after ``C``
+     - No other cause was found and the mean reference power is below
+       ``power_floor``
 
-A rejected capture is never used. It does not judge a set, does not fix the
-reference gain and does not start a solve. Software can read both buffers
-when the loop is idle. A read during a capture returns the buffer as it is
-at that moment.
+The capture is rejected in the first cycle ``c`` in which any cause holds.
+When several hold in that cycle, the lowest status code wins, which is the
+order of the table. The low-power rule is judged only when the capture has
+run to ``C`` without another cause. Full scale counts only for samples that
+belong to the capture. With an odd ``D``, lane 0 of cycle
+``S + floor(D / 2)`` and lane 1 of cycle ``C`` are not looked at, while
+``obs_valid`` and ``obs_overrange`` still count in both cycles.
+
+A reject stops the capture at once. Samples of cycle ``c`` and later are not
+written, and the samples of earlier cycles stay in the buffers. A rejected
+capture is never used. It does not judge a set, does not fix the reference
+gain and does not start a solve.
 
 The low-power rule covers an empty symbol. Suppose a good set is active and
 the capture falls in a symbol with no allocated resource blocks. Then ``u``
@@ -424,6 +573,69 @@ is near zero, the measured NMSE is dominated by receiver noise, and without
 the rule the loop would call the good set diverged and roll it back, or fix
 the reference gain from noise. With the floor, the capture is rejected and
 retried.
+
+Response
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``status``
+     - ``DR_CAP_OK`` or the reject cause
+   * - ``bank``
+     - ``dpd_status[path].active_bank`` in cycle ``S``, or 0 when the
+       capture was rejected before ``S``
+   * - ``reference_power``
+     - For ``DR_CAP_OK`` and ``DR_CAP_LOW_POWER``,
+       ``floor(sum (I^2 + Q^2) / N)`` over the ``N`` reference samples, in
+       the power code (units of ``2^-30``). Zero for every other status
+
+The mean is truncated. It is at most ``2^31``, reached when every sample is
+(-32768, -32768).
+
+``rsp_valid`` rises in cycle ``c + 2`` after a reject in cycle ``c``, and in
+cycle ``C + 6`` after a capture that ran to ``C``. It holds with its value
+until ``rsp_ready``. ``busy`` is high from cycle ``h + 1`` until the cycle
+before ``rsp_valid`` rises. ``req_ready`` is high only when no capture is
+armed or running and no response is waiting, so there is exactly one
+response per request. ``req_ready`` is low during reset and in the first
+cycle after ``rst_n`` rises.
+
+Buffer reads
+~~~~~~~~~~~~
+
+A read of ``dr_align`` in cycle ``t`` (``rd_valid`` high) returns reference
+sample ``rd_req.reference`` and observation sample ``rd_req.observation`` on
+``rd_rsp`` in cycle ``t + 2``. Reads are taken in every cycle and never
+stalled. ``rd_rsp`` is undefined in a cycle without a read two cycles
+before. ``dr_align`` must not read while ``busy`` is high.
+
+A software read is taken with the ``sw_valid`` and ``sw_ready`` handshake.
+``sw_ready`` is low during reset, in the first cycle after it, and while an
+earlier software read waits. A read taken in cycle ``u`` is issued in the
+first cycle ``v > u`` in which ``rd_valid`` is low and no capture write of
+its buffer is issued. ``sw_rsp_valid`` is high for one cycle in ``v + 2``
+with the sample on ``sw_rsp_data``. The read returns the word as every write
+issued before ``v`` left it.
+
+The capture writes the pair of cycle ``x`` in cycle ``x + 1``. Writes of the
+reference buffer are therefore issued in cycles ``S + 1`` to
+``S + N / 2``, and writes of the observation buffer in
+``S + ceil(D / 2) + 1`` to ``C + 1``, both ending early at a reject. A
+software read during a capture thus returns the previous content while the
+capture waits for its window, and the new content once it has waited for the
+writes of its buffer to end. A software read waits without limit while
+``dr_align`` reads in every cycle.
+
+Reset
+~~~~~
+
+A reset abandons an armed or running capture with no response, and drops a
+software read that waits or is in flight, with no response. The buffers keep
+what was written before the reset.
 
 dr_align
 --------
@@ -572,7 +784,10 @@ for even ``E`` and ``s * 2^7`` for odd ``E``, and ``Y`` the largest integer
 with ``Y^2 * p <= 2^76``, it is
 ``Y * 2^((158 - E - (E mod 2)) / 2 - 38)``.
 
-The response reports ``gain = g`` and ``magnitude = |g|``.
+The response reports ``gain = g`` and ``magnitude = |g|``. ``ref_gain`` is
+the path's ``G_ref`` from ``dr_loop``. Using it in place of ``|g|`` keeps
+the measured phase but stops the predistorter gain from creeping up, which
+a gain re-estimated at every capture would do.
 
 Fixed-point gain and pairs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -741,34 +956,230 @@ reset and in the first cycle after it. A reset in the middle of a
 correlation abandons it, with no beat and no response, and a pass in
 progress ends without its remaining pairs being taken.
 
-dr_loop (not built yet)
------------------------
+dr_loop
+-------
 
-The loop holds, per path, the active set, the last good set with its
-recorded NMSE, and the reference gain ``G_ref``. The NMSE of a capture is
-``sum |e|^2 / sum |u|^2``. It judges the set that was active during the
-capture (the bank tag of the capture tells which one):
+``dr_loop`` sequences the engine and owns the coefficient sets. It has the
+parameters ``CFG``, ``dpd_req_t`` (``dr_dpd_req_t``) and ``dpd_rsp_t``
+(``dr_dpd_rsp_t``). Its ports are the hand-overs listed in `Engine ports and
+hand-overs`_, plus ``cfg`` and ``cmd`` from the register block, ``status``
+towards it, and ``gain_change`` and ``gain_prev``, which ``dr_adapt`` forms
+by registering ``path_cfg[p].txout.gain``.
 
-* If it is the last good set, its recorded NMSE is refreshed and the update
-  goes ahead. A drifting PA therefore never locks the loop into repeated
-  rollbacks.
-* If it is newer and its NMSE is at most the last good NMSE times
-  ``NMSE_MARGIN`` and below ``NMSE_CEILING``, it becomes the last good set
-  and the update goes ahead.
-* If it is newer and worse, the loop rolls back once: it regenerates and
-  commits the last good set, counts a divergence and raises the divergence
-  interrupt. No update is made from this capture.
-* If the last good set is itself above ``NMSE_CEILING``, the loop loads the
-  identity set and raises the identity interrupt.
+Per-path state
+~~~~~~~~~~~~~~
 
-A path whose NMSE stays below ``NMSE_TARGET`` for ``CONVERGE_COUNT``
-iterations in a row is marked converged, and is then visited only every
-``TRACK_INTERVAL`` cycles. Enabling DPD on a path first loads and commits
-the identity set, which also becomes the last good set. A software
-coefficient load, a structure change or a capture length change is taken
-between iterations. A structure change remaps the sets by branch and power,
-with new terms at zero, and regenerates every enabled branch into the idle
-bank. Loop commits always swap at the next cycle boundary.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - State
+     - Reset value
+     - Meaning
+   * - Active set
+     - none
+     - The set the loop last loaded, or is about to load, on the path
+   * - Last good set, good NMSE
+     - none, largest float
+     - The set the loop rolls back to, and its recorded NMSE
+   * - ``newer``
+     - 0
+     - The active set is newer than the last good set
+   * - ``G_ref``
+     - 0
+     - Reference gain magnitude, 0 until fixed
+   * - Structure
+     - all branches off
+     - The basis of both sets, taken from ``cfg.basis[p]``
+   * - Committed bank
+     - 0
+     - The bank of the loop's last commit on the path
+   * - Run, ``converged``
+     - 0, 0
+     - Judged captures in a row below ``NMSE_TARGET``, and the converged flag
+   * - Identity flag
+     - 0
+     - The active set is the identity set as the loop loaded it
+
+A set holds ``K`` complex coefficients in the solver float format, numbered
+as in `Model and basis`_. ``K`` is the sum of the orders of the enabled
+branches, and a slot past 32 is dropped as in ``dr_corr``. Branches at or
+above ``CFG.branches`` count as disabled, and the delays and order of a
+disabled branch are ignored. Software writes coefficients into a third,
+software set per path with ``COEFF_LOAD`` bit 0.
+
+Visiting the paths
+~~~~~~~~~~~~~~~~~~
+
+Path ``p`` is adapting when ``path_cfg[p].enable``,
+``path_cfg[p].dpd_enable`` and ``ADAPT_CTRL`` bit ``8 + p`` are all set. It
+can be visited when it is adapting, the loop enable is set, ``protect[p]``
+is low and neither of its banks is pending. A converged path is visited
+only when at least ``TRACK_INTERVAL`` cycles have passed since its last
+visit ended. The loop picks the next such path in round robin, starting from
+the path after the one it visited last. With no such path the loop stays
+idle, and it lowers ``obs_select_valid`` while the loop enable is clear.
+
+At the idle point between two visits the loop first applies any pending
+``G_ref`` rescale (`Gain changes`_), then any rollback that PA protection
+asked for (`PA protection`_), and only then starts the next visit. Settings,
+commands and structure changes therefore never reach an iteration in
+progress.
+
+A visit runs these steps.
+
+#. **Housekeeping.** If one of the following applies, the loop builds the
+   new set, loads it (see `Loads`_) and checks the list again from the top.
+   If a load is refused, the visit ends.
+
+   a. The path became adapting since its last identity load (this includes
+      the first visit after reset). The structure is taken from
+      ``cfg.basis[p]`` and the identity set is loaded. It becomes both the
+      active and the last good set, with its good NMSE set to the largest
+      float, ``newer`` clear, the run and ``converged`` clear.
+   b. ``cfg.basis[p]`` differs from the structure of the sets. Both sets are
+      remapped: the coefficient of branch ``k`` and power ``p`` keeps its
+      value if that term exists in both structures and is zero otherwise.
+      The new structure is taken and the active set is loaded.
+   c. ``COEFF_LOAD`` bit 1 was written for the path. The software set is
+      copied into the active set, which also becomes the last good set, with
+      the good NMSE set to the largest float and ``newer`` clear.
+   d. The active bank of the path is not the committed bank (software
+      committed the other bank), or an earlier load of the active set was
+      refused. The active set is loaded again.
+
+#. **Settle.** ``obs_select`` becomes ``p`` and ``obs_select_valid`` is set.
+   The settings used by the rest of the visit (step size, ``rho``, pivot
+   floor, the three NMSE limits, ``CONVERGE_COUNT`` and the capture
+   settings) are taken from ``cfg`` here. The loop then waits
+   ``SWITCH_SETTLE`` cycles.
+#. **Capture.** ``dr_cap`` is armed with the path and the capture settings.
+   A rejected capture raises ``cap_rejected`` and updates
+   ``ADAPT_LAST_REJECT``. Up to ``CAP_RETRIES`` rejected captures are
+   re-armed at once. The one after that also raises ``retries_exhausted``
+   and ends the visit.
+#. **Bank tag.** If the capture's bank differs from the committed bank, the
+   active set is marked for reloading (step 1d) and the visit ends with no
+   judgement. Otherwise the cycle count of ``ITER_CYCLES`` starts.
+#. **Alignment.** ``dr_align`` is asked with ``ref_gain = G_ref``. If it
+   fails, the visit ends. If ``G_ref`` is still zero when the response
+   arrives, ``G_ref`` becomes the response's ``magnitude``.
+#. **Correlation.** ``dr_corr`` is asked with the structure of the sets.
+#. **Judgement.** The NMSE of the capture is computed (see
+   `NMSE and judgement`_) and written to ``PATH_NMSE``. The outcome is one of
+   the rows of the judgement table.
+#. **Solve.** Unless the judgement ended the visit, and if ``K`` is above
+   zero, the ``DR_SOLVE_RUN`` beat goes to ``dr_solve`` with ``size = K``,
+   the two block exponents of the ``dr_corr`` response, ``rho`` and
+   ``pivot_floor``. All beats of the response are taken. A beat with
+   ``failed`` or ``overflow`` set raises ``solve_failed`` and ends the visit
+   with no update.
+#. **Update.** If the path can still be visited (see above), the loop forms
+   ``c + mu * dc`` for every slot, loads it and, once the commit is
+   accepted, makes it the active set with ``newer`` set. It raises
+   ``iter_done`` and latches ``ITER_CYCLES``. If the path can no longer be
+   visited, or the load is refused, the update is dropped.
+
+NMSE and judgement
+~~~~~~~~~~~~~~~~~~
+
+The two 48-bit energies of the ``dr_corr`` response are rounded to floats
+(nearest, ties to even), with a reference energy of zero taken as one. The
+NMSE is ``m = E_e * (1 / sqrt(E_u))^2``, computed with the reciprocal square
+root of the solver and two float multiplies, so it is within a few units of
+roundoff of the exact ratio. The comparisons are made on these floats.
+``L = good NMSE * NMSE_MARGIN`` is also a float product.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - ``newer`` set, and ``m > L`` or ``m >= NMSE_CEILING``
+     - Rollback. The last good set becomes the active set and is loaded,
+       ``newer`` clears, run and ``converged`` clear. ``diverged`` and
+       ``rolled_back`` are raised. No solve.
+   * - ``newer`` clear, ``m >= NMSE_CEILING`` and the identity flag clear
+     - Identity reload. The good NMSE becomes ``m``, the identity set is
+       loaded as in step 1a and ``identity_reload`` is raised. No solve.
+   * - Any other
+     - Accept. The active set becomes the last good set with good NMSE
+       ``m``, and ``newer`` clears. The solve goes ahead.
+
+An accepted capture also updates convergence. If ``m < NMSE_TARGET`` the run
+grows by one (saturating at 255), otherwise the run and ``converged``
+clear. When the run reaches ``CONVERGE_COUNT`` (or 1, if it is zero) and the
+path is not converged yet, ``converged`` sets and ``converged`` is raised.
+The identity set is never reloaded over itself, so a PA whose identity NMSE
+is above the ceiling still adapts.
+
+Loads
+~~~~~
+
+A load puts a set into the idle bank of the path and commits it. Every
+enabled branch ``k`` is evaluated at the bin centres
+``r_b = (2 b + 1) / 256`` by Horner's rule in the float format,
+``v = c(k, P_k - 1)``, then ``v = c(k, p) + v * r_b`` for ``p`` from
+``P_k - 2`` down to 0, each step rounded as one complex multiply-add of the
+solver MAC. A branch of order zero gives zero. Each part of ``v`` is then
+converted to the Q2.14 LUT code: ``|v| * 2^14`` is rounded to the nearest
+integer with halves away from zero, the sign is applied, and the result is
+saturated to -32,768 and 32,767. For example, 1.0 gives ``0x4000``,
+-0.5 gives ``0xE000``, 2.5 gives 32,767 and -3.0 gives -32,768.
+
+The actuator requests are one ``DR_DPD_OP_LUT`` per bin and enabled branch
+(branches in ascending order, bins in ascending order within a branch), one
+``DR_DPD_OP_STRUCT`` with the structure of the set, and one
+``DR_DPD_OP_COMMIT`` with ``at_strobe`` low, all to the same bank. Only one
+request is outstanding at a time: the next request is offered after the
+response to the previous one. The bank is the one that is not active when
+the first request is offered. If a bank of the path is pending at that
+moment, or any response is refused, the load is abandoned with no further
+request and no commit.
+
+``dpd_lock[p]`` rises in the cycle after the load is started, before its
+first request, and falls in the cycle after the response to the commit. An
+abandoned load lowers it after the evaluation of the set has drained (at
+most about 4,700 cycles). Because the lock is up before the bank is chosen,
+a software request that reached the actuator just before the load cannot
+make the chosen bank active.
+
+Commands
+~~~~~~~~
+
+``cmd_ready`` is low while a set is being built or a ``G_ref`` rescale is
+computed, and high otherwise. A command for a path at or above
+``CFG.paths`` is taken and ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - ``op``
+     - Effect
+   * - ``DR_LOOP_CMD_COEFF``
+     - Writes ``value`` to slot ``index`` of the software set of ``path``
+       at once
+   * - ``DR_LOOP_CMD_APPLY``
+     - Marks the software set of ``path`` for step 1c of the next visit
+   * - ``DR_LOOP_CMD_REF_GAIN``
+     - ``G_ref`` of ``path`` becomes ``value.re`` at once, and a pending
+       rescale of that path is dropped
+
+Events and status
+~~~~~~~~~~~~~~~~~
+
+Events are one-cycle pulses on ``status.event_pulse`` with the path on
+``status.event_path``, one cycle after the decision that raises them.
+``diverged`` and ``rolled_back`` come together.
+
+``status.phase`` is 0 while idle, 1 in housekeeping and settling, 2 while
+arming and waiting for the capture, 3 for alignment, 4 for correlation,
+5 from the ``DR_SOLVE_RUN`` beat to the last solve beat, and 6 while judging,
+building and loading. ``status.busy`` is set whenever the phase is not idle.
+``ITER_CYCLES`` counts from the cycle after the capture response was taken
+to the cycle after the response to the update's commit.
 
 Gain changes
 ~~~~~~~~~~~~
@@ -781,6 +1192,15 @@ the command. Therefore, when a new ``TX_GAIN`` of a path commits, the loop
 multiplies that path's ``G_ref`` by the old gain over the new gain. A
 capture that spans the commit is rejected with ``DR_CAP_GAIN_CHANGE``.
 
+A ``gain_change`` pulse marks the path and keeps ``gain_prev`` of that
+pulse. Further pulses before the rescale keep the first ``gain_prev``, so
+the rescale spans all of them. The rescale is made at the next idle point
+of the loop, using the ``TX_GAIN`` active at that moment as the new gain:
+``G_ref`` becomes ``G_ref * (1 / sqrt(new))^2 * old`` in the float format,
+or zero if either gain is zero (it is then measured again from the next
+accepted capture). Until then ``PATH_REF_GAIN`` shows the old value. For
+example, a cut from ``0x4000`` to ``0x2000`` doubles ``G_ref``.
+
 PA protection
 ~~~~~~~~~~~~~
 
@@ -790,6 +1210,14 @@ on a path while its active set is newer than its last good set, the loop
 counts a divergence and commits the last good set (the output is at the
 backoff gain meanwhile), and then skips the path until protection is
 cleared.
+
+The loop notes a rising edge of ``protect[p]`` while ``newer`` is set. At
+its next idle point, if the path is still adapting, the loop is enabled,
+no bank of the path is pending and ``newer`` is still set, it raises
+``diverged`` and ``rolled_back`` for the path, makes the last good set
+active and loads it, although the path is protected. An update of the
+same path that is still in progress when protection trips is dropped at
+its update step.
 
 Registers (not built yet)
 -------------------------
