@@ -1,2 +1,5 @@
+rtl/adapt/dr_loop_ratio.sv
+rtl/adapt/dr_loop_paths.sv
 rtl/adapt/dr_loop_regen.sv
+rtl/adapt/dr_loop_sets.sv
 rtl/adapt/dr_loop.sv

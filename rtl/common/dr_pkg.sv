@@ -375,6 +375,14 @@ package dr_pkg;
     DR_LOOP_BUILD_IDENTITY = 2'd2
   } dr_loop_build_e;
 
+  typedef enum logic [2:0] {
+    DR_LOOP_SET_HOUSE    = 3'd0,
+    DR_LOOP_SET_ACCEPT   = 3'd1,
+    DR_LOOP_SET_ROLLBACK = 3'd2,
+    DR_LOOP_SET_IDENTITY = 3'd3,
+    DR_LOOP_SET_UPDATE   = 3'd4
+  } dr_loop_set_op_e;
+
   typedef struct packed {
     logic                      load;
     dr_loop_build_e            mode;

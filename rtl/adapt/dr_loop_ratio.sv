@@ -1,0 +1,238 @@
+// Float ratio x = numerator / denominator of two integers for dr_loop, as
+// numerator * (1 / sqrt(denominator))^2, followed by one more product: the
+// NMSE limit (scale * factor) or the rescaled reference gain (x * scale).
+// The products run on the MAC of dr_loop_regen through its scalar port.
+module dr_loop_ratio
+  import dr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                        start,
+    input  logic                        scale_ratio,
+    input  logic      [DR_ENERGY_W-1:0] numerator,
+    input  logic      [DR_ENERGY_W-1:0] denominator,
+    input  dr_float_t                   scale,
+    input  dr_float_t                   factor,
+    output logic                        busy,
+    output logic                        done,
+    output dr_float_t                   ratio,
+    output dr_float_t                   product,
+
+    output logic       scalar_valid,
+    output dr_cfloat_t scalar_a,
+    output dr_cfloat_t scalar_b,
+    input  logic       scalar_done,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dr_cfloat_t scalar_result
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned WIDE_W = DR_ENERGY_W;
+  localparam int unsigned LZ_W = $clog2(WIDE_W + 1);
+  localparam int unsigned SIG_W = DR_FLOAT_FRAC_W + 1;
+
+  typedef enum logic [2:0] {
+    R_IDLE,
+    R_DENOMINATOR,
+    R_NUMERATOR,
+    R_ROOT,
+    R_SQUARE,
+    R_RATIO,
+    R_PRODUCT
+  } ratio_e;
+
+  ratio_e state;
+  logic waiting;
+  logic mode_scale;
+  logic [WIDE_W-1:0] numerator_q;
+  dr_float_t scale_q;
+  dr_float_t factor_q;
+  dr_float_t numerator_float;
+
+  assign busy = (state != R_IDLE);
+
+  // Integer to float, two stages, round to nearest even
+  logic convert_start;
+  logic [WIDE_W-1:0] convert_in;
+  logic convert_valid;
+  logic convert_done;
+  logic [WIDE_W-1:0] convert_norm;
+  logic [LZ_W-1:0] convert_lz;
+  logic convert_zero;
+  dr_float_t convert_out;
+  logic [LZ_W-1:0] zeros;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SIG_W:0] rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic round_bit;
+  logic sticky;
+
+  always_comb begin
+    zeros = LZ_W'(WIDE_W);
+    for (int i = 0; i < WIDE_W; i++) begin
+      if (convert_in[i]) begin
+        zeros = LZ_W'(WIDE_W - 1 - i);
+      end
+    end
+    round_bit = convert_norm[WIDE_W-SIG_W-1];
+    sticky = |convert_norm[WIDE_W-SIG_W-2:0];
+    rounded = {1'b0, convert_norm[WIDE_W-1-:SIG_W]}
+        + (SIG_W + 1)'(round_bit && (sticky || convert_norm[WIDE_W-SIG_W]));
+  end
+
+  always_ff @(posedge clk) begin
+    convert_lz <= zeros;
+    convert_zero <= (convert_in == '0);
+    convert_norm <= convert_in << zeros;
+    convert_out.sign <= 1'b0;
+    convert_out.exponent <= DR_FLOAT_EXP_W'(DR_FLOAT_BIAS + WIDE_W - 1) - DR_FLOAT_EXP_W'(convert_lz)
+        + DR_FLOAT_EXP_W'(rounded[SIG_W]);
+    convert_out.fraction <= rounded[SIG_W] ? '0 : rounded[DR_FLOAT_FRAC_W-1:0];
+    if (convert_zero) begin
+      convert_out <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      convert_valid <= 1'b0;
+      convert_done  <= 1'b0;
+    end else begin
+      convert_valid <= convert_start;
+      convert_done  <= convert_valid;
+    end
+  end
+
+  // Reciprocal square root of a positive float
+  logic root_start;
+  dr_float_t root_in;
+  logic root_done;
+  dr_float_t root_out;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  dr_solve_pivot u_root (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .check         (root_start),
+      .pivot         (root_in),
+      .floor_absolute('0),
+      .fail          (),
+      .out_valid     (root_done),
+      .inverse       (root_out)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= R_IDLE;
+      waiting <= 1'b0;
+      mode_scale <= 1'b0;
+      numerator_q <= '0;
+      scale_q <= '0;
+      factor_q <= '0;
+      numerator_float <= '0;
+      ratio <= '0;
+      product <= '0;
+      done <= 1'b0;
+      convert_start <= 1'b0;
+      convert_in <= '0;
+      root_start <= 1'b0;
+      root_in <= '0;
+      scalar_valid <= 1'b0;
+      scalar_a <= '0;
+      scalar_b <= '0;
+    end else begin
+      done <= 1'b0;
+      convert_start <= 1'b0;
+      root_start <= 1'b0;
+      scalar_valid <= 1'b0;
+
+      unique case (state)
+        R_IDLE: begin
+          if (start) begin
+            mode_scale <= scale_ratio;
+            numerator_q <= numerator;
+            scale_q <= scale;
+            factor_q <= factor;
+            convert_start <= 1'b1;
+            convert_in <= (denominator == '0) ? WIDE_W'(1) : denominator;
+            state <= R_DENOMINATOR;
+          end
+        end
+
+        R_DENOMINATOR: begin
+          if (convert_done) begin
+            root_in <= convert_out;
+            convert_start <= 1'b1;
+            convert_in <= numerator_q;
+            state <= R_NUMERATOR;
+          end
+        end
+
+        R_NUMERATOR: begin
+          if (convert_done) begin
+            numerator_float <= convert_out;
+            root_start <= 1'b1;
+            state <= R_ROOT;
+          end
+        end
+
+        R_ROOT: begin
+          if (root_done) begin
+            scalar_valid <= 1'b1;
+            scalar_a <= '0;
+            scalar_b <= '0;
+            scalar_a.re <= root_out;
+            scalar_b.re <= root_out;
+            state <= R_SQUARE;
+          end
+        end
+
+        R_SQUARE, R_RATIO, R_PRODUCT: begin
+          if (!waiting) begin
+            waiting <= 1'b1;
+          end else if (scalar_done) begin
+            waiting <= 1'b0;
+            unique case (state)
+              R_SQUARE: begin
+                scalar_valid <= 1'b1;
+                scalar_a.re <= scalar_result.re;
+                scalar_b.re <= numerator_float;
+                state <= R_RATIO;
+              end
+              R_RATIO: begin
+                ratio <= scalar_result.re;
+                scalar_valid <= 1'b1;
+                scalar_a.re <= mode_scale ? scalar_result.re : scale_q;
+                scalar_b.re <= mode_scale ? scale_q : factor_q;
+                state <= R_PRODUCT;
+              end
+              default: begin
+                product <= scalar_result.re;
+                done <= 1'b1;
+                state <= R_IDLE;
+              end
+            endcase
+          end
+        end
+
+        default: state <= R_IDLE;
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  a_one_scalar :
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_valid |=> !scalar_valid);
+
+  a_positive_root :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      root_start |-> root_in.exponent != '0 && !root_in.sign);
+`endif
+
+endmodule

@@ -1,0 +1,407 @@
+// Coefficient-set bookkeeping of dr_loop. For each path it keeps which of
+// three slots holds the active and the last good set, their structure and the
+// bank of the last commit. A request (housekeeping, accept, rollback,
+// identity or update) is turned into builds and a load on dr_loop_regen, and
+// the pointers move only when the RAM holds what they name.
+module dr_loop_sets
+  import dr_pkg::*;
+#(
+    parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
+    parameter type dpd_req_t = dr_dpd_req_t,
+    parameter type dpd_rsp_t = dr_dpd_rsp_t,
+    localparam int unsigned P = CFG.paths
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  dr_corr_req_t [DR_MAX_PATHS-1:0] cfg_basis,
+    input  logic         [           P-1:0] visit_allowed,
+    input  logic         [           P-1:0] need_identity,
+    input  logic         [           P-1:0] apply_pending,
+    output logic                            identity_taken,
+    output logic                            apply_taken,
+
+    input  logic                            request_valid,
+    output logic                            request_ready,
+    input  dr_loop_set_op_e                 request_op,
+    input  logic            [DR_PATH_W-1:0] request_path,
+    input  dr_float_t                       request_step,
+    output logic                            done,
+    output logic                            refused,
+    output logic                            fresh,
+
+    output logic         [P-1:0] newer,
+    output logic         [P-1:0] identity_set,
+    output logic         [P-1:0] good_valid,
+    output logic         [P-1:0] committed_bank,
+    output dr_corr_req_t [P-1:0] basis,
+
+    input logic                        coeff_write,
+    input logic       [ DR_PATH_W-1:0] coeff_path,
+    input logic       [DR_COEFF_W-1:0] coeff_index,
+    input dr_cfloat_t                  coeff_value,
+    input logic                        dc_write,
+    input logic       [DR_COEFF_W-1:0] dc_index,
+    input dr_cfloat_t                  dc_value,
+
+    input  logic       scalar_valid,
+    input  dr_cfloat_t scalar_a,
+    input  dr_cfloat_t scalar_b,
+    output logic       scalar_done,
+    output dr_cfloat_t scalar_result,
+
+    input  dr_dpd_status_t [P-1:0] dpd_status,
+    output logic           [P-1:0] dpd_req_valid,
+    input  logic           [P-1:0] dpd_req_ready,
+    output dpd_req_t               dpd_req,
+    input  logic           [P-1:0] dpd_rsp_valid,
+    input  dpd_rsp_t       [P-1:0] dpd_rsp,
+    output logic           [P-1:0] dpd_lock,
+    output logic                   busy
+);
+
+  localparam int unsigned SOFT_SLOT = DR_LOOP_SLOTS - 1;
+
+  typedef logic [DR_LOOP_SLOT_W-1:0] slot_t;
+  typedef logic [DR_PATH_W-1:0] path_t;
+
+  // What the running job is for, which decides the step after it
+  typedef enum logic [2:0] {
+    J_IDENTITY,
+    J_REMAP,
+    J_REMAP_GOOD,
+    J_APPLY,
+    J_UPDATE,
+    J_LOAD,
+    J_LOAD_UPDATE
+  } job_kind_e;
+
+  typedef enum logic [1:0] {
+    T_IDLE,
+    T_HOUSE,
+    T_JOB
+  } state_e;
+
+  // Branches past CFG.branches and the fields of disabled branches are cleared,
+  // so that only a change that matters to the actuator counts as a new structure
+  function automatic dr_corr_req_t clean_basis(dr_corr_req_t value);
+    clean_basis = value;
+    for (int k = 0; k < DR_MAX_BRANCHES; k++) begin
+      if (k >= CFG.branches || !value.structure.enable[k]) begin
+        clean_basis.structure.enable[k] = 1'b0;
+        clean_basis.structure.sample_delay[k] = '0;
+        clean_basis.structure.bin_delay[k] = '0;
+        clean_basis.order[k] = '0;
+      end
+    end
+  endfunction
+
+  function automatic slot_t spare_slot(slot_t active, slot_t good);
+    spare_slot = 2'd2;
+    for (int s = 2; s >= 0; s--) begin
+      if (slot_t'(s) != active && slot_t'(s) != good) begin
+        spare_slot = slot_t'(s);
+      end
+    end
+  endfunction
+
+  state_e state;
+  path_t current;
+  job_kind_e job_kind;
+  logic house_return;
+  slot_t active_slot[P];
+  slot_t good_slot[P];
+  logic [P-1:0] stale;
+  logic [P-1:0] structure_changed;
+  logic [P-1:0] bank_lost;
+  slot_t spare;
+
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      structure_changed[p] = clean_basis(cfg_basis[p]) != basis[p];
+      bank_lost[p] = dpd_status[p].active_bank != committed_bank[p];
+    end
+    spare = spare_slot(active_slot[current], good_slot[current]);
+    identity_taken = (state == T_HOUSE) && visit_allowed[current] && need_identity[current];
+    apply_taken = (state == T_HOUSE) && visit_allowed[current] && !need_identity[current]
+        && !structure_changed[current] && apply_pending[current];
+  end
+
+  assign request_ready = (state == T_IDLE);
+  assign busy = (state != T_IDLE);
+
+  // Regeneration and actuator writes
+  dr_loop_job_t job;
+  logic job_valid;
+  logic job_ready;
+  logic job_done;
+  logic job_refused;
+  logic job_bank;
+
+  dr_loop_regen #(
+      .CFG      (CFG),
+      .job_t    (dr_loop_job_t),
+      .dpd_req_t(dpd_req_t),
+      .dpd_rsp_t(dpd_rsp_t)
+  ) u_regen (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job          (job),
+      .job_done     (job_done),
+      .job_refused  (job_refused),
+      .job_bank     (job_bank),
+      .coeff_write  (coeff_write),
+      .coeff_path   (coeff_path),
+      .coeff_index  (coeff_index),
+      .coeff_value  (coeff_value),
+      .dc_write     (dc_write),
+      .dc_index     (dc_index),
+      .dc_value     (dc_value),
+      .scalar_valid (scalar_valid),
+      .scalar_a     (scalar_a),
+      .scalar_b     (scalar_b),
+      .scalar_c     ('0),
+      .scalar_done  (scalar_done),
+      .scalar_result(scalar_result),
+      .dpd_status   (dpd_status),
+      .dpd_req_valid(dpd_req_valid),
+      .dpd_req_ready(dpd_req_ready),
+      .dpd_req      (dpd_req),
+      .dpd_rsp_valid(dpd_rsp_valid),
+      .dpd_rsp      (dpd_rsp),
+      .dpd_lock     (dpd_lock)
+  );
+
+  // Requests, housekeeping and job chaining
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= T_IDLE;
+      current <= '0;
+      job_kind <= J_LOAD;
+      house_return <= 1'b0;
+      job <= '0;
+      job_valid <= 1'b0;
+      done <= 1'b0;
+      refused <= 1'b0;
+      fresh <= 1'b0;
+      newer <= '0;
+      identity_set <= '0;
+      good_valid <= '0;
+      basis <= '0;
+      stale <= '0;
+      committed_bank <= '0;
+      for (int p = 0; p < P; p++) begin
+        active_slot[p] <= '0;
+        good_slot[p]   <= '0;
+      end
+    end else begin
+      done  <= 1'b0;
+      fresh <= 1'b0;
+      if (job_valid && job_ready) begin
+        job_valid <= 1'b0;
+      end
+
+      unique case (state)
+        T_IDLE: begin
+          current <= request_path;
+          job <= '0;
+          job.path <= request_path;
+          job.basis <= basis[request_path];
+          job.source_basis <= basis[request_path];
+          job.step <= request_step;
+          job.target <= spare_slot(active_slot[request_path], good_slot[request_path]);
+          house_return <= 1'b0;
+          if (request_valid) begin
+            unique case (request_op)
+              DR_LOOP_SET_HOUSE: begin
+                state <= T_HOUSE;
+              end
+              DR_LOOP_SET_ACCEPT: begin
+                good_slot[request_path] <= active_slot[request_path];
+                good_valid[request_path] <= 1'b1;
+                newer[request_path] <= 1'b0;
+                done <= 1'b1;
+                refused <= 1'b0;
+              end
+              DR_LOOP_SET_ROLLBACK: begin
+                newer[request_path] <= 1'b0;
+                active_slot[request_path] <= good_slot[request_path];
+                stale[request_path] <= 1'b1;
+                job.load <= 1'b1;
+                job.source <= good_slot[request_path];
+                job_kind <= J_LOAD;
+                job_valid <= 1'b1;
+                state <= T_JOB;
+              end
+              DR_LOOP_SET_IDENTITY: begin
+                job.mode <= DR_LOOP_BUILD_IDENTITY;
+                job_kind <= J_IDENTITY;
+                job_valid <= 1'b1;
+                state <= T_JOB;
+              end
+              default: begin
+                job.mode <= DR_LOOP_BUILD_UPDATE;
+                job.source <= active_slot[request_path];
+                job_kind <= J_UPDATE;
+                job_valid <= 1'b1;
+                state <= T_JOB;
+              end
+            endcase
+          end
+        end
+
+        // Each housekeeping load comes back here until nothing is left
+        T_HOUSE: begin
+          job <= '0;
+          job.path <= current;
+          job.target <= spare;
+          house_return <= 1'b1;
+          if (!visit_allowed[current]) begin
+            done <= 1'b1;
+            refused <= 1'b1;
+            state <= T_IDLE;
+          end else if (need_identity[current]) begin
+            job.mode <= DR_LOOP_BUILD_IDENTITY;
+            job.basis <= clean_basis(cfg_basis[current]);
+            job.source_basis <= clean_basis(cfg_basis[current]);
+            job_kind <= J_IDENTITY;
+            job_valid <= 1'b1;
+            state <= T_JOB;
+          end else if (structure_changed[current]) begin
+            job.mode <= DR_LOOP_BUILD_COPY;
+            job.source <= active_slot[current];
+            job.basis <= clean_basis(cfg_basis[current]);
+            job.source_basis <= basis[current];
+            job_kind <= J_REMAP;
+            job_valid <= 1'b1;
+            state <= T_JOB;
+          end else if (apply_pending[current]) begin
+            job.mode <= DR_LOOP_BUILD_COPY;
+            job.source <= slot_t'(SOFT_SLOT);
+            job.basis <= basis[current];
+            job.source_basis <= basis[current];
+            job_kind <= J_APPLY;
+            job_valid <= 1'b1;
+            state <= T_JOB;
+          end else if (stale[current] || bank_lost[current]) begin
+            job.load <= 1'b1;
+            job.source <= active_slot[current];
+            job.basis <= basis[current];
+            job_kind <= J_LOAD;
+            job_valid <= 1'b1;
+            state <= T_JOB;
+          end else begin
+            done <= 1'b1;
+            refused <= 1'b0;
+            state <= T_IDLE;
+          end
+        end
+
+        // Builds chain into the load that makes them active
+        T_JOB: begin
+          if (job_done) begin
+            job.load   <= 1'b1;
+            job.source <= job.target;
+            job_valid  <= 1'b1;
+            job_kind   <= J_LOAD;
+            unique case (job_kind)
+              J_IDENTITY: begin
+                active_slot[current] <= job.target;
+                good_slot[current] <= job.target;
+                good_valid[current] <= 1'b1;
+                newer[current] <= 1'b0;
+                identity_set[current] <= 1'b1;
+                stale[current] <= 1'b1;
+                basis[current] <= job.basis;
+                fresh <= 1'b1;
+              end
+              J_APPLY: begin
+                active_slot[current] <= job.target;
+                good_slot[current] <= job.target;
+                good_valid[current] <= 1'b1;
+                newer[current] <= 1'b0;
+                identity_set[current] <= 1'b0;
+                stale[current] <= 1'b1;
+                fresh <= 1'b1;
+              end
+              J_REMAP: begin
+                active_slot[current] <= job.target;
+                if (good_slot[current] != active_slot[current]) begin
+                  job.load <= 1'b0;
+                  job.source <= good_slot[current];
+                  job.target <= active_slot[current];
+                  job.source_basis <= basis[current];
+                  good_slot[current] <= active_slot[current];
+                  job_kind <= J_REMAP_GOOD;
+                end else begin
+                  good_slot[current] <= job.target;
+                  basis[current] <= job.basis;
+                  stale[current] <= 1'b1;
+                end
+              end
+              J_REMAP_GOOD: begin
+                job.source <= active_slot[current];
+                basis[current] <= job.basis;
+                stale[current] <= 1'b1;
+              end
+              J_UPDATE: begin
+                job_kind <= J_LOAD_UPDATE;
+              end
+              J_LOAD_UPDATE: begin
+                job_valid <= 1'b0;
+                if (!job_refused) begin
+                  active_slot[current] <= job.source;
+                  newer[current] <= 1'b1;
+                  identity_set[current] <= 1'b0;
+                  committed_bank[current] <= job_bank;
+                end
+                done <= 1'b1;
+                refused <= job_refused;
+                state <= T_IDLE;
+              end
+              default: begin
+                job_valid <= 1'b0;
+                if (!job_refused) begin
+                  stale[current] <= 1'b0;
+                  committed_bank[current] <= job_bank;
+                end
+                if (house_return && !job_refused) begin
+                  state <= T_HOUSE;
+                end else begin
+                  done <= 1'b1;
+                  refused <= job_refused;
+                  state <= T_IDLE;
+                end
+              end
+            endcase
+          end
+        end
+
+        default: state <= T_IDLE;
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) request_valid |-> request_ready);
+
+  a_build_spare_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job.load |-> job.target != active_slot[current]
+      && (job.target != good_slot[current] || job_kind == J_REMAP_GOOD));
+
+  a_build_not_soft :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job.load |-> job.target != slot_t'(SOFT_SLOT));
+
+  for (genvar p = 0; p < P; p++) begin : g_path_checks
+    a_slot_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active_slot[p] != slot_t'(SOFT_SLOT) && good_slot[p] != slot_t'(SOFT_SLOT));
+  end
+`endif
+
+endmodule
