@@ -280,6 +280,8 @@ package dr_pkg;
   // Alignment
   localparam int unsigned DR_LAG_W = 8;
   localparam int unsigned DR_FRAC_LAG_W = 6;
+  localparam int unsigned DR_ALIGN_TAPS = 12;
+  localparam int unsigned DR_ALIGN_TAP_W = 20;
 
   typedef struct packed {
     logic [DR_CAP_LEN_W-1:0] length_log2;
@@ -374,6 +376,14 @@ package dr_pkg;
     DR_LOOP_BUILD_COPY     = 2'd1,
     DR_LOOP_BUILD_IDENTITY = 2'd2
   } dr_loop_build_e;
+
+  typedef enum logic [2:0] {
+    DR_LOOP_SET_HOUSE    = 3'd0,
+    DR_LOOP_SET_ACCEPT   = 3'd1,
+    DR_LOOP_SET_ROLLBACK = 3'd2,
+    DR_LOOP_SET_IDENTITY = 3'd3,
+    DR_LOOP_SET_UPDATE   = 3'd4
+  } dr_loop_set_op_e;
 
   typedef struct packed {
     logic                      load;
