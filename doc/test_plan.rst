@@ -214,16 +214,28 @@ NumPy, in every cycle.
      - ``dr_solve`` against ``numpy.linalg.solve`` and ``lstsq``,
        near-singular and failing cases, the top of the exponent range, and
        the floating-point MAC bit-exact
+   * - ``align_numpy``
+     - ``dr_align`` bit-exact against NumPy (response and every pair of
+       every pass), the delay within 1/64 sample of the truth, the gain
+       against a float computation, both cycle budgets, backpressure, a
+       silent observation and a reset in the middle of the lag passes
    * - ``corr_numpy``, ``corr_solve_lstsq``
      - ``dr_corr`` bit-exact against NumPy, and the coefficients of
        ``dr_corr`` and ``dr_solve`` together within 0.5 dB NMSE of
        ``lstsq``
+   * - ``loop_unit``
+     - ``dr_loop`` against models of the other engine units and the
+       actuator banks: identity load, updates, rollback, convergence,
+       solve failure, gain change, capture retries, software set, identity
+       reload and a structure change with remap, the LUTs of the active
+       bank within one LSB of a real-arithmetic model, and the 30,000-cycle
+       update budget
 
 Planned tests
 =============
 
-These cases need ``dr_cap``, ``dr_align`` and ``dr_loop``, which are not
-built yet. Their rules are in the interface specification, section
+These cases need the engine top ``dr_adapt``, which is not built yet. Their
+rules are in the interface specification, section
 "Adaptation engine".
 
 .. list-table::
@@ -239,6 +251,17 @@ built yet. Their rules are in the interface specification, section
    * - Capture readback
      - Both buffers read over AXI4-Lite after a capture match the
        testbench's own record
+   * - Capture trigger and alignment
+     - The first sample follows the ramp-up by the trigger offset, and both
+       buffers hold the samples that the specification names, for even and
+       odd loop delays and every length
+   * - Capture reject rules
+     - Each cause rejects in the first cycle of its range and not one cycle
+       outside it, two causes in one cycle give the lower status code, and
+       the response comes at the specified cycle
+   * - Capture and reset
+     - A reset during a capture gives no response, and a request offered in
+       the first cycle after the reset is taken in the next one
    * - Observation saturation
      - Overrange in mid-capture rejects the capture and the loop retries
    * - Near-singular Gram matrix at low drive
