@@ -380,7 +380,8 @@ per pass request.
      - 12-tap complex interpolator with 16-bit taps, four stages
    * - ``dr_align_gain``
      - Integer to float conversion, then ``g``, ``|g|`` and ``g_hat`` on
-       one ``dr_fp_mul``, one ``dr_fp_add`` and one ``dr_solve_pivot``
+       one ``dr_fp_mul`` and one ``dr_fp_add``, with Newton reciprocal
+       square roots seeded from ``dr_rsqrt_seed``
    * - ``dr_align_scale``
      - ``G * y'`` on ``dr_cmul3``, rounding and saturation, five stages
 
@@ -435,9 +436,12 @@ Gain
 
 ``C`` and ``P`` come from lanes 0 and 1 of the MACs in one more pass
 through the interpolator. The float steps run one after another, each
-waiting for its result. This is slow but happens once per alignment, and
-it reuses the solver's float units and its reciprocal square root instead
-of adding a divider.
+waiting for its result. This is slow but happens once per alignment. We
+first used ``dr_solve_pivot`` for the two reciprocal square roots, but a
+``dr_rsqrt`` is about 28,000 cells, far too much for two results per
+alignment. Two Newton steps from its seed table on the multiplier and
+adder that the gain needs anyway cost 16 more float operations and a
+192-entry table.
 
 Cycle counts
 ~~~~~~~~~~~~
@@ -451,22 +455,22 @@ Cycle counts
      - Budget
    * - 8,192
      - 73,855
-     - 5,251
+     - 5,292
      - 75,000 and 25,000
    * - 4,096
      - 36,991
-     - 3,203
+     - 3,244
      -
    * - 1,024
      - 9,343
-     - 1,591
+     - 1,708
      -
 
 The integer lag is counted from the request handshake to the last lag
 read, and the rest up to ``rsp_valid``. The lag passes are 18 x 4,103
 reads, so the margin to the budget is about 1,100 cycles. Of the
 fractional part, 4,107 cycles are the reads of the gain pass, and the
-search and the float steps take the remaining 1,150.
+search and the float steps take the remaining 1,185.
 
 A stream pass offers its first pair 25 cycles after the pass handshake (26
 when the handshake meets a FIFO pop), and then one pair per cycle. With

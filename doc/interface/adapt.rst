@@ -778,11 +778,21 @@ that section says:
    ``t = fl(ref_gain * v)`` and ``g_hat = (fl(Re g * t), fl(Im g * t))``.
    With ``ref_gain`` zero, ``g_hat = g``.
 
-``rsqrt(d)`` of a positive float with exponent ``E`` and significand
-``s`` (hidden one included) is exact and truncated: with ``p = s * 2^8``
-for even ``E`` and ``s * 2^7`` for odd ``E``, and ``Y`` the largest integer
-with ``Y^2 * p <= 2^76``, it is
-``Y * 2^((158 - E - (E mod 2)) / 2 - 38)``.
+``rsqrt(d)`` of a float ``d`` with exponent ``E`` and 24-bit significand
+``s`` (hidden one included) is two Newton steps from a table seed. The
+float is first read as ``p * 2^(E - 158)`` for even ``E``, with
+``p = s * 2^8``, or as ``p * 2^(E - 157)`` for odd ``E``, with
+``p = s * 2^7``, so that ``p`` lies in ``[2^30, 2^32)``. The seed table
+index is ``i = floor(p / 2^24)`` (64 to 255), the table value is
+``T(i) = round(2^15 / sqrt(i + 1/2))`` (the table of ``dr_rsqrt``), and the
+seed is the exact float
+``y_0 = T(i) * 2^((158 - E - (E mod 2)) / 2 - 27)``. Each step computes
+
+``y_(k+1) = fl(y_k * fl(3/2 - fl(d * fl(y_k * y_k)) / 2))``
+
+where the halving is exact (a result with exponent field 1 or less halves
+to zero), and ``rsqrt(d) = y_2``. A zero or negative ``d`` has no root and
+fails the alignment.
 
 The response reports ``gain = g`` and ``magnitude = |g|``. ``ref_gain`` is
 the path's ``G_ref`` from ``dr_loop``. Using it in place of ``|g|`` keeps

@@ -186,12 +186,26 @@ module dr_align_peak
 
   // |R|^2 = power * 4^shift, written as a bit length and a left-aligned power
   logic [LENGTH_W-1:0] length_e5;
-  logic [EXP_W-1:0] exponent_e5;
-  logic [POWER_W-1:0] aligned_e5;
+  logic e6_valid;
+  element_t e6;
+  logic [EXP_W-1:0] exponent_e6;
+  logic [POWER_W-1:0] aligned_e6;
 
-  assign length_e5   = bit_length(power_e5);
-  assign exponent_e5 = EXP_W'({shift_e5, 1'b0}) + EXP_W'(length_e5);
-  assign aligned_e5  = power_e5 << (LENGTH_W'(POWER_W) - length_e5);
+  assign length_e5 = bit_length(power_e5);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e6_valid <= 1'b0;
+    end else begin
+      e6_valid <= e5_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    e6 <= e5;
+    exponent_e6 <= EXP_W'({shift_e5, 1'b0}) + EXP_W'(length_e5);
+    aligned_e6 <= power_e5 << (LENGTH_W'(POWER_W) - length_e5);
+  end
 
   // Best lag, history and window
   logic have_best;
@@ -203,16 +217,16 @@ module dr_align_peak
   acc_t history_im[WINDOW];
   acc_t next_re[WINDOW];
   acc_t next_im[WINDOW];
-  assign better = e5.in_range && (!have_best
-      || {exponent_e5, aligned_e5} > {best_exponent, best_aligned});
+  assign better = e6.in_range && (!have_best
+      || {exponent_e6, aligned_e6} > {best_exponent, best_aligned});
 
   always_comb begin
     for (int i = 0; i < WINDOW - 1; i++) begin
       next_re[i] = history_re[i+1];
       next_im[i] = history_im[i+1];
     end
-    next_re[WINDOW-1] = held_re[e5.lane];
-    next_im[WINDOW-1] = held_im[e5.lane];
+    next_re[WINDOW-1] = held_re[e6.lane];
+    next_im[WINDOW-1] = held_im[e6.lane];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,8 +239,8 @@ module dr_align_peak
       pending   <= '0;
       done      <= 1'b0;
     end else begin
-      done <= e5_valid && e5.last;
-      if (e5_valid) begin
+      done <= e6_valid && e6.last;
+      if (e6_valid) begin
         if (better) begin
           have_best <= 1'b1;
           pending   <= COUNT_W'(SIDE);
@@ -243,15 +257,15 @@ module dr_align_peak
         history_re[i] <= '0;
         history_im[i] <= '0;
       end
-    end else if (e5_valid) begin
+    end else if (e6_valid) begin
       for (int i = 0; i < WINDOW; i++) begin
         history_re[i] <= next_re[i];
         history_im[i] <= next_im[i];
       end
       if (better) begin
-        best_exponent <= exponent_e5;
-        best_aligned  <= aligned_e5;
-        best_lag      <= e5.lag;
+        best_exponent <= exponent_e6;
+        best_aligned  <= aligned_e6;
+        best_lag      <= e6.lag;
       end
       if (!better && pending == COUNT_W'(1)) begin
         for (int i = 0; i < WINDOW; i++) begin
@@ -266,7 +280,7 @@ module dr_align_peak
   // The last pass reaches far enough past LAG_MAX to close any window
   assert property (@(posedge clk) disable iff (!rst_n) done |-> pending == '0);
   // Sums of a pass are walked before the next pass arrives
-  assert property (@(posedge clk) disable iff (!rst_n) dump_valid |-> !walking && !e5_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) dump_valid |-> !walking && !e6_valid);
 `endif
 
 endmodule

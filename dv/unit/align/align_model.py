@@ -91,16 +91,13 @@ def round_float(value):
     return Float(sign, biased, whole - (1 << 23)), False
 
 
-def reciprocal_root(value):
-    """1/sqrt of a positive float as the pivot unit returns it, or None."""
-    if value.exponent == 0 or value.sign:
-        return None
-    significand = (1 << 23) + value.fraction
-    power = significand << (7 if value.exponent & 1 else 8)
-    root = math.isqrt((1 << 76) // power)
-    half_exponent = (158 - value.exponent - (value.exponent & 1)) // 2 - 38
-    result, _ = round_float(Fraction(root) * Fraction(2) ** half_exponent)
-    return result
+def seed_table(index):
+    """The dr_rsqrt seed: 1/sqrt at the middle of the index interval, at 2^-15."""
+    return min((1 << 12) - 1, round(2**15 / math.sqrt(index + 0.5)))
+
+
+THREE_HALVES = Float(0, 127, 1 << 22)
+NEWTON_STEPS = 2
 
 
 def saturate(values):
@@ -174,6 +171,27 @@ def model(reference, observation, length_log2, ref_gain_bits):
         overflow |= flag
         return result
 
+    def add(a, b):
+        nonlocal overflow
+        result, flag = round_float(a.value() + b.value())
+        overflow |= flag
+        return result
+
+    def reciprocal_root(value):
+        if value.exponent == 0 or value.sign:
+            return None
+        odd = value.exponent & 1
+        index = (value.fraction >> 17) | 0x40 if odd else (value.fraction >> 16) | 0x80
+        exponent = 111 + (158 - value.exponent - odd) // 2
+        root = Float(0, exponent, (seed_table(index) & 0x7FF) << 12)
+        for _ in range(NEWTON_STEPS):
+            scaled = multiply(value, multiply(root, root))
+            half = Float(1 - scaled.sign, scaled.exponent - 1, scaled.fraction)
+            if scaled.exponent <= 1:
+                half = Float()
+            root = multiply(root, add(THREE_HALVES, half))
+        return root
+
     gain = (Float(), Float())
     magnitude = Float()
     target = (Float(), Float())
@@ -184,9 +202,7 @@ def model(reference, observation, length_log2, ref_gain_bits):
         reciprocal = multiply(inverse_root, inverse_root)
         gain = (multiply(round_float(corr[0])[0], reciprocal),
                 multiply(round_float(corr[1])[0], reciprocal))
-        square_sum, flag = round_float(multiply(gain[0], gain[0]).value()
-                                       + multiply(gain[1], gain[1]).value())
-        overflow |= flag
+        square_sum = add(multiply(gain[0], gain[0]), multiply(gain[1], gain[1]))
         inverse_magnitude = reciprocal_root(square_sum)
         if inverse_magnitude is None:
             failed = True
