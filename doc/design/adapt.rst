@@ -447,11 +447,16 @@ cycle budget.
 dr_loop
 -------
 
-The loop is two modules. ``dr_loop`` is the sequencer. It keeps the per-path
-state in flops, picks paths, talks to the other engine units and judges each
-capture. ``dr_loop_regen`` holds the coefficient sets and does all the
-vector work: it builds new sets and regenerates LUTs, and it is the only
-block that talks to the actuators.
+The loop is five modules. ``dr_loop`` is the sequencer: it visits paths,
+talks to ``dr_cap``, ``dr_align``, ``dr_corr`` and ``dr_solve``, judges each
+capture and raises the events. ``dr_loop_paths`` keeps the per-path request
+flags (identity, software set, protection trip, gain rescale), the visit
+timers and the round-robin pick. ``dr_loop_sets`` keeps the slot pointers,
+structure and committed bank of every path, and turns a request
+(housekeeping, accept, rollback, identity, update) into builds and a load.
+``dr_loop_regen`` holds the coefficient RAM and does all the vector work,
+and it is the only block that talks to the actuators. ``dr_loop_ratio``
+computes the NMSE and the ``G_ref`` rescale.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -470,10 +475,11 @@ block that talks to the actuators.
      - One ``dr_fp_cmac``, shared by set builds, Horner steps and the scalar
        products of the NMSE and the ``G_ref`` rescale
    * - Reciprocal square root
-     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside), for ``1 / E_u`` and
-       ``1 / gain``
+     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside) in ``dr_loop_ratio``,
+       for ``1 / E_u`` and ``1 / gain``
    * - Integer to float
-     - Two stages: leading-zero count and shift, then rounding
+     - Two stages in ``dr_loop_ratio``: leading-zero count and shift, then
+       rounding
    * - LUT converter
      - Two stages: shift to Q2.14 with a rounding bit, then round,
        negate and saturate
@@ -484,8 +490,8 @@ block that talks to the actuators.
 Slots
 ~~~~~
 
-Each path has three loop slots. The sequencer keeps two 2-bit pointers per
-path, active and last good, which may be equal. A new set is always built
+Each path has three loop slots. ``dr_loop_sets`` keeps two 2-bit pointers
+per path, active and last good, which may be equal. A new set is always built
 into the slot that neither pointer names, so the active set is never
 overwritten while it is live, and a refused load leaves both sets intact.
 A rollback only moves the active pointer. A structure change with two
@@ -558,8 +564,10 @@ with a model in real arithmetic, within one LSB. The test covers the
 identity load, the first update with ``G_ref`` fixed from ``|g|``, a
 rollback, convergence, a failed solve, a gain change, rejected captures with
 retries, a software set with ``COEFF_LOAD``, an identity reload from the
-ceiling, and a structure change from 6 to 32 terms that remaps both sets.
-The assertions in both modules check the handshakes, that only the idle
+ceiling, a structure change from 6 to 32 terms that remaps both sets, a
+protection trip on a converged path with a newer set, a pending bank that
+keeps the path out, and a software bank swap that makes the loop reload its
+set. The assertions in both modules check the handshakes, that only the idle
 bank is written and that at most one actuator request is outstanding.
 
 Correlation and solve together

@@ -859,7 +859,8 @@ A visit runs these steps.
       The new structure is taken and the active set is loaded.
    c. ``COEFF_LOAD`` bit 1 was written for the path. The software set is
       copied into the active set, which also becomes the last good set, with
-      the good NMSE set to the largest float and ``newer`` clear.
+      the good NMSE set to the largest float, ``newer`` clear, and the run
+      and ``converged`` clear.
    d. The active bank of the path is not the committed bank (software
       committed the other bank), or an earlier load of the active set was
       refused. The active set is loaded again.

@@ -151,7 +151,6 @@ module tb_loop;
   dr_iq_t act_lut[P][2][DR_MAX_BRANCHES][BINS];
   dr_dpd_struct_t act_struct[P][2];
   int act_requests[P];
-  int outstanding;
 
   assign dpd_req_ready = {P{rst_n}};
 
@@ -170,7 +169,6 @@ module tb_loop;
       act_pending <= '0;
       dpd_rsp_valid <= '0;
       dpd_rsp <= '0;
-      outstanding <= 0;
       for (int p = 0; p < P; p++) act_requests[p] <= 0;
     end else begin
       dpd_rsp_valid <= '0;
@@ -495,6 +493,7 @@ module tb_loop;
 
   dr_corr_req_t basis0;
   dr_corr_req_t basis32;
+  int captures_before;
 
   initial begin
     cfg = '0;
@@ -660,7 +659,45 @@ module tb_loop;
              commit_cycle - last_beat_cycle, UPDATE_BUDGET);
     $display("ITER_CYCLES of that iteration: %0d", status.iter_cycles);
 
-    if (outstanding != 0) fail("actuator responses missing");
+    // Converge, then trip protection while the newer set is active
+    step(0.0005);
+    add_update(DR_COEFF_MAX);
+    events_seen = '0;
+    nmse_script.push_back(0.0004);
+    while (!events_seen.iter_done) @(posedge clk);
+    add_update(DR_COEFF_MAX);
+    while (status.busy) @(posedge clk);
+    if (!status.converged[0] || !status.newer[0]) fail("expected a converged path with a newer set");
+    check_luts(0, basis32, "converged update");
+    events_seen = '0;
+    protect[0] = 1'b1;
+    wait_cycles(5);
+    while (status.busy || dpd_lock[0]) @(posedge clk);
+    if (!events_seen.diverged || !events_seen.rolled_back) fail("no rollback on protection");
+    for (int t = 0; t < DR_COEFF_MAX; t++) begin
+      set_re[t] = good_re[t];
+      set_im[t] = good_im[t];
+    end
+    check_luts(0, basis32, "rollback on protection");
+    begin
+      captures_before = captures;
+      wait_cycles(8000);
+      if (captures != captures_before) fail("a protected path was captured");
+    end
+
+    // A pending bank keeps the path out, a software swap makes the loop reload
+    protect[0] = 1'b0;
+    act_pending[0][~act_active[0]] = 1'b1;
+    begin
+      captures_before = captures;
+      wait_cycles(8000);
+      if (captures != captures_before) fail("a path with a pending bank was captured");
+    end
+    act_pending[0] = '0;
+    act_active[0] = ~act_active[0];
+    checkpoint();
+    check_luts(0, basis32, "reload after a software swap");
+
     if (errors == 0) $display("PASS");
     else begin
       $display("FAIL");
