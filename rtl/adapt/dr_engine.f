@@ -3,3 +3,4 @@
 -f rtl/adapt/dr_corr.f
 -f rtl/adapt/dr_loop.f
 -f rtl/adapt/dr_cap.f
+-f rtl/adapt/dr_align.f
