@@ -105,8 +105,9 @@ customer's figures.
 | Fractional delay and gain, 8,192-sample capture | 5,251 cycles | 25,000 budget | `make test-align_numpy` |
 | Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
-| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the loop is not built |
-| End of capture to commit | not measured | 600,000 cycles | none, the loop is not built |
+| Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
+| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the engine top is not built |
+| End of capture to commit | not measured | 600,000 cycles | none, the engine top is not built |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
