@@ -9,8 +9,8 @@ engine". ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and
 dr_cap
 ------
 
-``dr_cap`` is a sequencer that looks at one port cycle per clock, a pair of
-buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
+``dr_cap`` is made of a sequencer that looks at one port cycle per clock,
+two buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
 decides in one cycle, for the pair that arrived one cycle earlier, whether
 the capture has started, which buffers take the pair and whether any reject
 cause holds. A reject and a write are decided in the same cycle, so the
@@ -75,10 +75,6 @@ even observation sample is the late lane of the previous cycle, so we keep
 that lane in one extra register and write the pair (late lane of
 ``k - 1``, early lane of ``k``). The reference write address is ``k``
 itself and the observation has its own address counter.
-
-The window check uses the sequence bit seen at the on-edge rather than only
-the ``window`` level. Two windows that touch without a gap then still end
-the capture, because ``window_seq`` toggles between them.
 
 Buffers
 ~~~~~~~
@@ -145,16 +141,16 @@ For timing we mapped the same design to the ASAP7 slow-corner RVT cells
 (``dfflibmap``, then ABC with ``map -D 2713``, fanout buffering and gate
 sizing) and ran OpenSTA at 2,713 ps with an ideal clock and no wire load.
 That gives 12,768 cells and 1,139 um2 without the macros, and the worst
-register-to-register path has 473 ps of slack. The sequencer
-decision that drives every buffer write enable is about 950 ps deep before
-its fanout. None of this replaces a run of the real flow, which has not
+register-to-register path has 473 ps of slack. The sequencer decision that
+drives every buffer write enable is about 950 ps deep before its fanout. None of this replaces a run of the real flow, which has not
 been made for ``dr_cap``.
 
 Verification
 ~~~~~~~~~~~~
 
-``dr_cap`` has no testbench of its own in the repository. It is tested at
-the top level, from the interface specification, by the engine tests.
+``dr_cap`` has no testbench of its own in the repository. It is to be
+tested at the top level from the interface specification, and the test plan
+lists those tests. None of them exists yet.
 
 dr_solve
 --------
