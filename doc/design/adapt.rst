@@ -9,8 +9,8 @@ engine". ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and
 dr_cap
 ------
 
-``dr_cap`` is a sequencer that looks at one port cycle per clock, a pair of
-buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
+``dr_cap`` is made of a sequencer that looks at one port cycle per clock,
+two buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
 decides in one cycle, for the pair that arrived one cycle earlier, whether
 the capture has started, which buffers take the pair and whether any reject
 cause holds. A reject and a write are decided in the same cycle, so the
@@ -53,11 +53,12 @@ cycle.
      - Waits for
    * - ``S_WAIT``
      - An on-edge of the window (``window`` rising, or ``window_seq``
-       toggling with ``window`` held)
+       toggling with ``window`` held), for at most ``2^22`` cycles
    * - ``S_RAMP``
      - The first cycle without ``DR_RAMP_UP``
    * - ``S_OFFSET``
-     - A down-counter loaded with ``trigger_offset - 1`` to reach zero
+     - A down-counter loaded with ``trigger_offset - 1`` to reach zero. The
+       same counter times out ``S_WAIT``
    * - ``S_RUN``
      - The run counter to reach the last cycle ``C``
    * - ``S_DRAIN``
@@ -74,10 +75,6 @@ even observation sample is the late lane of the previous cycle, so we keep
 that lane in one extra register and write the pair (late lane of
 ``k - 1``, early lane of ``k``). The reference write address is ``k``
 itself and the observation has its own address counter.
-
-The window check uses the sequence bit seen at the on-edge rather than only
-the ``window`` level. Two windows that touch without a gap then still end
-the capture, because ``window_seq`` toggles between them.
 
 Buffers
 ~~~~~~~
@@ -128,7 +125,7 @@ other but are not ASAP7 cell counts.
    * - Item
      - Count
    * - Cells, macros included
-     - 9,375
+     - 9,420
    * - Flops
      - 825
    * - ``fakeram7_2048x39`` macros
@@ -143,17 +140,17 @@ cheaper estimate of the power.
 For timing we mapped the same design to the ASAP7 slow-corner RVT cells
 (``dfflibmap``, then ABC with ``map -D 2713``, fanout buffering and gate
 sizing) and ran OpenSTA at 2,713 ps with an ideal clock and no wire load.
-That gives 12,776 cells and 1,138 um2 without the macros, and the worst
-register-to-register path, in a squarer, has 418 ps of slack. The sequencer
-decision that drives every buffer write enable is about 950 ps deep before
-its fanout. None of this replaces a run of the real flow, which has not
+That gives 12,768 cells and 1,139 um2 without the macros, and the worst
+register-to-register path has 473 ps of slack. The sequencer decision that
+drives every buffer write enable is about 950 ps deep before its fanout. None of this replaces a run of the real flow, which has not
 been made for ``dr_cap``.
 
 Verification
 ~~~~~~~~~~~~
 
-``dr_cap`` has no testbench of its own in the repository. It is tested at
-the top level, from the interface specification, by the engine tests.
+``dr_cap`` has no testbench of its own in the repository. It is to be
+tested at the top level from the interface specification, and the test plan
+lists those tests. None of them exists yet.
 
 dr_solve
 --------
@@ -617,11 +614,16 @@ cycle budget.
 dr_loop
 -------
 
-The loop is two modules. ``dr_loop`` is the sequencer. It keeps the per-path
-state in flops, picks paths, talks to the other engine units and judges each
-capture. ``dr_loop_regen`` holds the coefficient sets and does all the
-vector work: it builds new sets and regenerates LUTs, and it is the only
-block that talks to the actuators.
+The loop is five modules. ``dr_loop`` is the sequencer: it visits paths,
+talks to ``dr_cap``, ``dr_align``, ``dr_corr`` and ``dr_solve``, judges each
+capture and raises the events. ``dr_loop_paths`` keeps the per-path request
+flags (identity, software set, protection trip, gain rescale), the visit
+timers and the round-robin pick. ``dr_loop_sets`` keeps the slot pointers,
+structure and committed bank of every path, and turns a request
+(housekeeping, accept, rollback, identity, update) into builds and a load.
+``dr_loop_regen`` holds the coefficient RAM and does all the vector work,
+and it is the only block that talks to the actuators. ``dr_loop_ratio``
+computes the NMSE and the ``G_ref`` rescale.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -640,10 +642,11 @@ block that talks to the actuators.
      - One ``dr_fp_cmac``, shared by set builds, Horner steps and the scalar
        products of the NMSE and the ``G_ref`` rescale
    * - Reciprocal square root
-     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside), for ``1 / E_u`` and
-       ``1 / gain``
+     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside) in ``dr_loop_ratio``,
+       for ``1 / E_u`` and ``1 / gain``
    * - Integer to float
-     - Two stages: leading-zero count and shift, then rounding
+     - Two stages in ``dr_loop_ratio``: leading-zero count and shift, then
+       rounding
    * - LUT converter
      - Two stages: shift to Q2.14 with a rounding bit, then round,
        negate and saturate
@@ -654,8 +657,8 @@ block that talks to the actuators.
 Slots
 ~~~~~
 
-Each path has three loop slots. The sequencer keeps two 2-bit pointers per
-path, active and last good, which may be equal. A new set is always built
+Each path has three loop slots. ``dr_loop_sets`` keeps two 2-bit pointers
+per path, active and last good, which may be equal. A new set is always built
 into the slot that neither pointer names, so the active set is never
 overwritten while it is live, and a refused load leaves both sets intact.
 A rollback only moves the active pointer. A structure change with two
@@ -728,8 +731,10 @@ with a model in real arithmetic, within one LSB. The test covers the
 identity load, the first update with ``G_ref`` fixed from ``|g|``, a
 rollback, convergence, a failed solve, a gain change, rejected captures with
 retries, a software set with ``COEFF_LOAD``, an identity reload from the
-ceiling, and a structure change from 6 to 32 terms that remaps both sets.
-The assertions in both modules check the handshakes, that only the idle
+ceiling, a structure change from 6 to 32 terms that remaps both sets, a
+protection trip on a converged path with a newer set, a pending bank that
+keeps the path out, and a software bank swap that makes the loop reload its
+set. The assertions in both modules check the handshakes, that only the idle
 bank is written and that at most one actuator request is outstanding.
 
 Correlation and solve together

@@ -492,8 +492,10 @@ Let the request handshake be in cycle ``h``. The sideband below is
    ``W + H``, and ``E = W`` when the window has no ramp.
 #. The first reference sample is in cycle ``S = E + trigger_offset``.
 
-There is no time-out. A capture whose path never opens a window stays
-armed until a reset.
+A capture that sees no on-edge in the ``2^22`` cycles ``h + 2`` to
+``h + 2^22 + 1`` is rejected with ``DR_CAP_WINDOW_END`` in cycle
+``h + 2^22 + 1``. That is a little more than a 10 ms frame, so a path
+without windows cannot hold the loop.
 
 For example, with a request in cycle 1,000, a window whose on-edge reaches
 the tap in cycle 1,300 with ``H = 4`` and ``trigger_offset = 10``, the ramp
@@ -539,7 +541,7 @@ Each cause is checked in every cycle of its range.
    * - ``DR_CAP_WINDOW_END``
      - ``W`` to ``S + N / 2 - 1``
      - ``window`` is 0, ``window_seq`` differs from its value in ``W``, or
-       ``ramp`` is ``DR_RAMP_DOWN``
+       ``ramp`` is ``DR_RAMP_DOWN``. Also the time-out above
    * - ``DR_CAP_PROTECT``
      - ``S`` to ``C``
      - ``protect[path]`` is 1
@@ -563,7 +565,9 @@ belong to the capture. With an odd ``D``, lane 0 of cycle
 ``obs_valid`` and ``obs_overrange`` still count in both cycles.
 
 A reject stops the capture at once. Samples of cycle ``c`` and later are not
-written, and the samples of earlier cycles stay in the buffers. A rejected
+written, and the samples of earlier cycles stay in the buffers. The one
+exception is lane 1 of cycle ``c - 1`` with an odd ``D``, which is written
+together with lane 0 of cycle ``c`` and so is lost as well. A rejected
 capture is never used. It does not judge a set, does not fix the reference
 gain and does not start a solve.
 
@@ -614,10 +618,10 @@ stalled. ``rd_rsp`` is undefined in a cycle without a read two cycles
 before. ``dr_align`` must not read while ``busy`` is high.
 
 A software read is taken with the ``sw_valid`` and ``sw_ready`` handshake.
-``sw_ready`` is low during reset, in the first cycle after it, and while an
-earlier software read waits. A read taken in cycle ``u`` is issued in the
-first cycle ``v > u`` in which ``rd_valid`` is low and no capture write of
-its buffer is issued. ``sw_rsp_valid`` is high for one cycle in ``v + 2``
+A read taken in cycle ``u`` is issued in the first cycle ``v > u`` in which
+``rd_valid`` is low and no capture write of its buffer is issued.
+``sw_ready`` is low in cycles ``u + 1`` to ``v``, during reset and in the
+first cycle after it. ``sw_rsp_valid`` is high for one cycle in ``v + 2``
 with the sample on ``sw_rsp_data``. The read returns the word as every write
 issued before ``v`` left it.
 
@@ -625,10 +629,11 @@ The capture writes the pair of cycle ``x`` in cycle ``x + 1``. Writes of the
 reference buffer are therefore issued in cycles ``S + 1`` to
 ``S + N / 2``, and writes of the observation buffer in
 ``S + ceil(D / 2) + 1`` to ``C + 1``, both ending early at a reject. A
-software read during a capture thus returns the previous content while the
-capture waits for its window, and the new content once it has waited for the
-writes of its buffer to end. A software read waits without limit while
-``dr_align`` reads in every cycle.
+software read during a capture thus returns the previous content of a buffer
+that the capture has not yet started to write. A read of a buffer that is
+being written waits for the last of those writes and returns the new
+content. A software read waits without limit while ``dr_align`` reads in
+every cycle.
 
 Reset
 ~~~~~
@@ -1053,7 +1058,8 @@ A visit runs these steps.
       The new structure is taken and the active set is loaded.
    c. ``COEFF_LOAD`` bit 1 was written for the path. The software set is
       copied into the active set, which also becomes the last good set, with
-      the good NMSE set to the largest float and ``newer`` clear.
+      the good NMSE set to the largest float, ``newer`` clear, and the run
+      and ``converged`` clear.
    d. The active bank of the path is not the committed bank (software
       committed the other bank), or an earlier load of the active set was
       refused. The active set is loaded again.

@@ -105,8 +105,9 @@ customer's figures.
 | Fractional delay and gain, 8,192-sample capture | 5,292 cycles | 25,000 budget | `make test-align_numpy` |
 | Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
-| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the loop is not built |
-| End of capture to commit | not measured | 600,000 cycles | none, the loop is not built |
+| Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
+| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the engine top is not built |
+| End of capture to commit | not measured | 600,000 cycles | none, the engine top is not built |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -148,6 +149,5 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | `dr_fp_add` and `dr_fp_mul` repeat their rounding code | Not yet folded into a shared function |
 | `regs_strobes` fails (known failure) | `dr_regs` ignores `wstrb`, while the register section says a partial write answers `SLVERR` and changes nothing |
 | `dr_cap` has no test in the repository | It is to be tested at the top level from the interface specification once the engine is wired |
-| An armed capture whose path never opens a TX window waits until a reset, because `dr_cap` has no time-out and `dr_loop` cannot cancel a request | Not designed in. The loop stalls on that path |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
