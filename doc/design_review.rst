@@ -148,7 +148,8 @@ Second review
      - At a committed gain change the path's reference gain magnitude is
        scaled by old over new gain, and a capture that spans the change is
        rejected.
-     - Specified for ``dr_align`` and ``dr_loop``, not built yet.
+     - The scaling is specified for ``dr_loop``. ``dr_align`` applies the
+       ``G_ref`` it is given (``align_numpy``).
    * - S4
      - A diverged set that trips PA protection is never judged, because the
        loop skips protected paths, so the bad set stays active.

@@ -294,6 +294,8 @@ def generate(path, seed):
         make_case(rng, 4, 12, float(rng.integers(-30, 30)), 0.8 * phase(), 0.0, 1, 0, 0),
         make_case(rng, 5, 12, -64.3, 1.1 * phase(), 0.0, 1, 0, 0),
         make_case(rng, 6, 10, 5.5, 1.0, 0.0, 1, 0, 0, silent=True),
+        make_case(rng, 7, 13, 63.6, 0.7 * phase(), 0.9, 0, 0, 0),
+        make_case(rng, 8, 12, rng.uniform(-64, 64), 1.3 * phase(), 0.0, 2, 1, 0),
     ]
     with open(path, "w") as out:
         for case in cases:
