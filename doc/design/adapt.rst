@@ -9,8 +9,8 @@ engine". ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and
 dr_cap
 ------
 
-``dr_cap`` is a sequencer that looks at one port cycle per clock, a pair of
-buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
+``dr_cap`` is made of a sequencer that looks at one port cycle per clock,
+two buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
 decides in one cycle, for the pair that arrived one cycle earlier, whether
 the capture has started, which buffers take the pair and whether any reject
 cause holds. A reject and a write are decided in the same cycle, so the
@@ -75,10 +75,6 @@ even observation sample is the late lane of the previous cycle, so we keep
 that lane in one extra register and write the pair (late lane of
 ``k - 1``, early lane of ``k``). The reference write address is ``k``
 itself and the observation has its own address counter.
-
-The window check uses the sequence bit seen at the on-edge rather than only
-the ``window`` level. Two windows that touch without a gap then still end
-the capture, because ``window_seq`` toggles between them.
 
 Buffers
 ~~~~~~~
@@ -145,16 +141,16 @@ For timing we mapped the same design to the ASAP7 slow-corner RVT cells
 (``dfflibmap``, then ABC with ``map -D 2713``, fanout buffering and gate
 sizing) and ran OpenSTA at 2,713 ps with an ideal clock and no wire load.
 That gives 12,768 cells and 1,139 um2 without the macros, and the worst
-register-to-register path has 473 ps of slack. The sequencer
-decision that drives every buffer write enable is about 950 ps deep before
-its fanout. None of this replaces a run of the real flow, which has not
+register-to-register path has 473 ps of slack. The sequencer decision that
+drives every buffer write enable is about 950 ps deep before its fanout. None of this replaces a run of the real flow, which has not
 been made for ``dr_cap``.
 
 Verification
 ~~~~~~~~~~~~
 
-``dr_cap`` has no testbench of its own in the repository. It is tested at
-the top level, from the interface specification, by the engine tests.
+``dr_cap`` has no testbench of its own in the repository. It is to be
+tested at the top level from the interface specification, and the test plan
+lists those tests. None of them exists yet.
 
 dr_solve
 --------
@@ -381,7 +377,8 @@ per pass request.
      - 12-tap complex interpolator with 16-bit taps, four stages
    * - ``dr_align_gain``
      - Integer to float conversion, then ``g``, ``|g|`` and ``g_hat`` on
-       one ``dr_fp_mul``, one ``dr_fp_add`` and one ``dr_solve_pivot``
+       one ``dr_fp_mul`` and one ``dr_fp_add``, with Newton reciprocal
+       square roots seeded from ``dr_rsqrt_seed``
    * - ``dr_align_scale``
      - ``G * y'`` on ``dr_cmul3``, rounding and saturation, five stages
 
@@ -436,9 +433,12 @@ Gain
 
 ``C`` and ``P`` come from lanes 0 and 1 of the MACs in one more pass
 through the interpolator. The float steps run one after another, each
-waiting for its result. This is slow but happens once per alignment, and
-it reuses the solver's float units and its reciprocal square root instead
-of adding a divider.
+waiting for its result. This is slow but happens once per alignment. We
+first used ``dr_solve_pivot`` for the two reciprocal square roots, but a
+``dr_rsqrt`` is about 28,000 cells, far too much for two results per
+alignment. Two Newton steps from its seed table on the multiplier and
+adder that the gain needs anyway cost 16 more float operations and a
+192-entry table.
 
 Cycle counts
 ~~~~~~~~~~~~
@@ -452,22 +452,22 @@ Cycle counts
      - Budget
    * - 8,192
      - 73,855
-     - 5,251
+     - 5,292
      - 75,000 and 25,000
    * - 4,096
      - 36,991
-     - 3,203
+     - 3,244
      -
    * - 1,024
      - 9,343
-     - 1,591
+     - 1,708
      -
 
 The integer lag is counted from the request handshake to the last lag
 read, and the rest up to ``rsp_valid``. The lag passes are 18 x 4,103
 reads, so the margin to the budget is about 1,100 cycles. Of the
 fractional part, 4,107 cycles are the reads of the gain pass, and the
-search and the float steps take the remaining 1,150.
+search and the float steps take the remaining 1,185.
 
 A stream pass offers its first pair 25 cycles after the pass handshake (26
 when the handshake meets a FIFO pop), and then one pair per cycle. With
@@ -506,9 +506,10 @@ its own copy of the buffers with a latency of two cycles and plays
   handshake, and no gap while ``pair_ready`` is high,
 * both cycle budgets.
 
-The seven cases cover ``N`` of 1,024 to 8,192, delays near both ends of
-the lag range (61.3 and -64.3), an integer delay, a reference gain in the
-request, backpressure on every other pass, a silent observation that must
+The nine cases cover ``N`` of 1,024 to 8,192, delays near both ends of
+the lag range (61.3, 63.6 and -64.3), an integer delay, a reference gain in
+the request, backpressure on every other pass, a request that follows the
+previous response with no pass in between, a silent observation that must
 fail, and a reset in the middle of the lag passes with the request offered
 again in the first cycle after reset.
 
@@ -614,11 +615,16 @@ cycle budget.
 dr_loop
 -------
 
-The loop is two modules. ``dr_loop`` is the sequencer. It keeps the per-path
-state in flops, picks paths, talks to the other engine units and judges each
-capture. ``dr_loop_regen`` holds the coefficient sets and does all the
-vector work: it builds new sets and regenerates LUTs, and it is the only
-block that talks to the actuators.
+The loop is five modules. ``dr_loop`` is the sequencer: it visits paths,
+talks to ``dr_cap``, ``dr_align``, ``dr_corr`` and ``dr_solve``, judges each
+capture and raises the events. ``dr_loop_paths`` keeps the per-path request
+flags (identity, software set, protection trip, gain rescale), the visit
+timers and the round-robin pick. ``dr_loop_sets`` keeps the slot pointers,
+structure and committed bank of every path, and turns a request
+(housekeeping, accept, rollback, identity, update) into builds and a load.
+``dr_loop_regen`` holds the coefficient RAM and does all the vector work,
+and it is the only block that talks to the actuators. ``dr_loop_ratio``
+computes the NMSE and the ``G_ref`` rescale.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -637,10 +643,11 @@ block that talks to the actuators.
      - One ``dr_fp_cmac``, shared by set builds, Horner steps and the scalar
        products of the NMSE and the ``G_ref`` rescale
    * - Reciprocal square root
-     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside), for ``1 / E_u`` and
-       ``1 / gain``
+     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside) in ``dr_loop_ratio``,
+       for ``1 / E_u`` and ``1 / gain``
    * - Integer to float
-     - Two stages: leading-zero count and shift, then rounding
+     - Two stages in ``dr_loop_ratio``: leading-zero count and shift, then
+       rounding
    * - LUT converter
      - Two stages: shift to Q2.14 with a rounding bit, then round,
        negate and saturate
@@ -651,8 +658,8 @@ block that talks to the actuators.
 Slots
 ~~~~~
 
-Each path has three loop slots. The sequencer keeps two 2-bit pointers per
-path, active and last good, which may be equal. A new set is always built
+Each path has three loop slots. ``dr_loop_sets`` keeps two 2-bit pointers
+per path, active and last good, which may be equal. A new set is always built
 into the slot that neither pointer names, so the active set is never
 overwritten while it is live, and a refused load leaves both sets intact.
 A rollback only moves the active pointer. A structure change with two
@@ -725,8 +732,10 @@ with a model in real arithmetic, within one LSB. The test covers the
 identity load, the first update with ``G_ref`` fixed from ``|g|``, a
 rollback, convergence, a failed solve, a gain change, rejected captures with
 retries, a software set with ``COEFF_LOAD``, an identity reload from the
-ceiling, and a structure change from 6 to 32 terms that remaps both sets.
-The assertions in both modules check the handshakes, that only the idle
+ceiling, a structure change from 6 to 32 terms that remaps both sets, a
+protection trip on a converged path with a newer set, a pending bank that
+keeps the path out, and a software bank swap that makes the loop reload its
+set. The assertions in both modules check the handshakes, that only the idle
 bank is written and that at most one actuator request is outstanding.
 
 Correlation and solve together
