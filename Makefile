@@ -18,9 +18,9 @@ PRODUCT_TOP := dr_dfe
 PRODUCT_F := rtl/dr_dfe.f
 PATH_TOP := dr_path
 SIM_F := rtl/sim/sim.f
-# The adaptation engine units that dr_dfe does not instance yet
+# The adaptation engine units, also linted and elaborated on their own
 ENGINE_F := rtl/adapt/dr_engine.f
-ENGINE_TOPS := dr_solve dr_corr dr_loop dr_cap dr_align dr_adapt_regs
+ENGINE_TOPS := dr_solve dr_corr dr_loop dr_cap dr_align dr_adapt_regs dr_adapt
 
 export TMPDIR ?= /tmp
 

@@ -41,3 +41,28 @@ rtl/tdd/dr_tdd.sv
 rtl/top/dr_path.sv
 rtl/top/dr_dpd_arb.sv
 rtl/top/dr_dfe.sv
+rtl/adapt/dr_fp_mul.sv
+rtl/adapt/dr_fp_add.sv
+rtl/adapt/dr_fp_cmac.sv
+rtl/adapt/dr_solve_intake.sv
+rtl/adapt/dr_solve_pivot.sv
+rtl/adapt/dr_solve.sv
+rtl/adapt/dr_corr_basis.sv
+rtl/adapt/dr_corr.sv
+rtl/adapt/dr_loop_ratio.sv
+rtl/adapt/dr_loop_paths.sv
+rtl/adapt/dr_loop_regen.sv
+rtl/adapt/dr_loop_sets.sv
+rtl/adapt/dr_loop.sv
+rtl/adapt/dr_cap_buffer.sv
+rtl/adapt/dr_cap.sv
+rtl/adapt/dr_align_taps.sv
+rtl/adapt/dr_align_mac.sv
+rtl/adapt/dr_align_peak.sv
+rtl/adapt/dr_align_frac.sv
+rtl/adapt/dr_align_interp.sv
+rtl/adapt/dr_align_scale.sv
+rtl/adapt/dr_align_gain.sv
+rtl/adapt/dr_align.sv
+rtl/adapt/dr_adapt_regs.sv
+rtl/adapt/dr_adapt.sv

@@ -3,8 +3,52 @@ Adaptation engine design
 
 This page describes how the adaptation engine is built. The behaviour seen
 at its ports is specified in the interface document, section "Adaptation
-engine". ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and
-``dr_loop`` exist so far.
+engine".
+
+Engine top
+----------
+
+``dr_adapt`` connects the units as the hand-over table of the interface
+specification lists them and adds only flops and one multiplexer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Handling in ``dr_adapt``
+   * - ``capture_tap``, ``obs_data``, ``obs_valid``, ``obs_overrange``,
+       and ``dpd_status`` and ``protect`` for ``dr_cap``
+     - One register for all of them, so the reference, the observation and
+       the status that tags and rejects a capture keep their relative
+       timing. The taps come from eight paths and the observation from the
+       pins, so every long wire ends in a flop.
+   * - ``path_cfg``
+     - Registered once, then the TX_GAIN of every path is registered again.
+       ``gain_change`` is a registered compare of the two, and ``gain_prev``
+       holds the older value in the same cycle. A commit whose apply cycle
+       is ``X`` (the cycle in which the path copies change) gives the pulse
+       in ``X + 1``.
+   * - ``dpd_status`` and ``protect`` for ``dr_loop``
+     - Not registered. The loop reads the bank state in the cycle of an
+       actuator answer, where the actuator promises it is already updated.
+   * - ``dr_loop`` status
+     - Registered once. ``dr_adapt_regs`` counts from this copy and
+       ``event_pulse`` leaves from it, so the interrupt bit in ``dr_regs``
+       and the counters change at the same edge.
+   * - Solver requests
+     - ``dr_corr``'s entries and ``dr_loop``'s ``DR_SOLVE_RUN`` beat share
+       ``dr_solve``'s request port through a multiplexer that gives
+       ``dr_corr`` the port whenever it is valid. The loop sends the run
+       beat only after ``dr_corr`` has answered, so the two never meet, and
+       an assertion checks that.
+   * - ``obs_select``, ``obs_select_valid``
+     - Registered, because they leave the chip. The settle time of the
+       switch covers the extra cycle.
+
+The loop's actuator port goes straight out to the arbiters in ``dr_dfe``.
+We put no register slice on it, because the loop relies on the answer
+coming exactly one cycle after acceptance.
 
 dr_cap
 ------

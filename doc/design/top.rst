@@ -2,10 +2,11 @@ Top level, registers and TDD timer
 ==================================
 
 ``dr_dfe`` is a thin shell. It synchronizes the reset, holds one register
-file (``dr_regs``), one TDD timer (``dr_tdd``) and one ``dr_path`` per
-transmit path, and routes the NCO phases between paths for NCO
-synchronization. Everything runs on ``clk``, and every block below the reset
-synchronizer is reset by its output.
+file (``dr_regs``), one TDD timer (``dr_tdd``), one ``dr_path`` and one
+actuator arbiter per transmit path and the adaptation engine ``dr_adapt``,
+and routes the NCO phases between paths for NCO synchronization. Everything
+runs on ``clk``, and every block below the reset synchronizer is reset by
+its output.
 
 .. code-block:: text
 
@@ -225,14 +226,16 @@ remembers whether the accepted request was the software one is enough to
 route the answer. We did not put a register slice between the arbiter and
 the actuator, because the loop counts on that one-cycle answer.
 
-Not built yet
--------------
+Adaptation engine
+-----------------
 
-The adaptation engine is not part of this build. ``obs_select`` and
-``obs_select_valid`` are tied to zero, the observation inputs and the
-capture taps are unused, and the loop side of every arbiter is idle. A
-two-line responder in ``dr_dfe`` answers every forwarded access with
-``SLVERR``.
+``dr_dfe`` holds one ``dr_adapt``. It gets the capture tap, ``dpd_status``
+and ``protect`` of every path straight from ``dr_path``, the active
+``path_cfg`` from ``dr_regs`` and the observation ports from the pins. It
+drives ``obs_select`` and ``obs_select_valid`` from its own flops, the loop
+side of every ``dr_dpd_arb`` with ``dpd_lock``, and the engine interrupt
+bits of ``dr_regs`` with ``event_pulse``. How the engine registers its
+inputs is described in the adaptation engine design.
 
 Verification
 ------------

@@ -10,10 +10,8 @@ the gain, ``dr_corr`` builds the normal equations of the least-squares fit,
 the path's look-up tables in the idle bank and commits them. The units hand
 over through valid/ready request and response structs from ``dr_pkg``.
 
-``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and ``dr_loop`` are
-built. The sections on the other units are requirements, marked *not built
-yet*, and are written so that those units and their tests can be built from
-them.
+The engine is one module, ``dr_adapt``, instanced once in ``dr_dfe``, and
+every unit below is built.
 
 Flow of one iteration
 ---------------------
@@ -1235,12 +1233,11 @@ active and loads it, although the path is protected. An update of the
 same path that is still in progress when protection trips is dropped at
 its update step.
 
-Registers (not built yet)
--------------------------
+Registers
+---------
 
-The adaptation engine registers are at ``0x09000`` to ``0x09FFF``. Until
-the engine is built they answer ``SLVERR``. Float fields use
-``dr_float_t``. Interrupt bits 16 to 23 of ``IRQ_STATUS`` are the engine's, in the order
+The adaptation engine registers are at ``0x09000`` to ``0x09FFF``. Float
+fields use ``dr_float_t``. Interrupt bits 16 to 23 of ``IRQ_STATUS`` are the engine's, in the order
 of ``dr_adapt_event_t``: 16 divergence, 17 identity reload, 18 solve
 failed, 19 capture retries exhausted, 20 path converged, 21 iteration done
 (a commit of a loop update), 22 capture rejected, 23 rolled back to the last
@@ -1399,3 +1396,32 @@ also counts in its ``CNT_EVENT`` counter.
      - W1P
      - 0 writes the coefficient into the path's pending software set and
        increments the index, 1 applies that set between iterations
+
+The engine registers follow the access rules and the forwarded timing of
+the register section, with these additions:
+
+* The settings are not shadowed. ``dr_loop`` takes them when it arms a
+  capture, so a write counts from the next capture armed after its
+  response.
+* A ``COEFF_LOAD`` write with either bit set, and every ``PATH_REF_GAIN``
+  write, becomes a command to ``dr_loop`` and is answered once the loop has
+  taken it. A ``COEFF_LOAD`` with both bits writes the coefficient first and
+  then applies the set. The index in ``COEFF_ADDR`` steps after the
+  coefficient has been taken and wraps from 31 to 0.
+* ``PATH_REF_GAIN`` reads return the ``G_ref`` that the loop holds, not the
+  value last written.
+* An engine event sets its ``IRQ_STATUS`` bit, counts in ``CNT_EVENT[e]``
+  and, for the four events with a per-path counter, counts in the counter of
+  the event's path, all at the same clock edge. The counters saturate and
+  read-clear like the path counters.
+* The registers of a path that the build does not have answer ``SLVERR``.
+
+Capture-buffer window
+~~~~~~~~~~~~~~~~~~~~~
+
+A read of ``0x10000 + 4n`` returns reference sample ``n`` and a read of
+``0x18000 + 4n`` observation sample ``n``, with I in bits 15:0 and Q in bits
+31:16. The read reaches ``dr_cap`` as a software read and returns the word
+described in the ``dr_cap`` section, so it waits while ``dr_align`` reads
+in every cycle. A sample at or above the capture depth of the build answers
+``SLVERR``, and so does every write to the window.

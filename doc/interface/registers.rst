@@ -72,8 +72,8 @@ Address map
      - Observation capture buffer, sample ``n`` at ``0x18000 + 4n``
 
 A path block of a path that the build does not have answers ``SLVERR``. The
-adaptation engine and the capture buffers are not built yet, so their ranges
-answer ``SLVERR`` for now.
+adaptation engine range and the capture buffers are described in the
+adaptation engine section.
 
 Global registers
 ----------------

@@ -6,3 +6,4 @@
 -f rtl/adapt/dr_align.f
 rtl/regs/dr_regs_counter.sv
 rtl/adapt/dr_adapt_regs.sv
+rtl/adapt/dr_adapt.sv

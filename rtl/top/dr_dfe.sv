@@ -292,29 +292,38 @@ module dr_dfe
     );
   end
 
-  // The engine is not part of this build yet. Its window answers SLVERR, the
-  // switch is parked and the loop side of every arbiter is idle.
-  assign engine_req_ready = 1'b1;
-  assign engine_rsp = '{error: 1'b1, rdata: '0};
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      engine_rsp_valid <= 1'b0;
-    end else begin
-      engine_rsp_valid <= engine_req_valid;
-    end
-  end
-
-  assign event_pulse = '0;
-  assign dpd_lock = '0;
-  assign loop_req_valid = '0;
-  assign loop_req = '0;
-  assign obs_select = '0;
-  assign obs_select_valid = 1'b0;
-
-  logic unused;
-  assign unused = ^{capture_tap, obs_data, obs_valid, obs_overrange, engine_req, loop_req_ready, loop_rsp_valid,
-                    loop_rsp};
+  // Adaptation engine
+  dr_adapt #(
+      .CFG      (CFG),
+      .reg_req_t(dr_reg_req_t),
+      .reg_rsp_t(dr_reg_rsp_t),
+      .dpd_req_t(dr_dpd_req_t),
+      .dpd_rsp_t(dr_dpd_rsp_t)
+  ) u_adapt (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .reg_req_valid   (engine_req_valid),
+      .reg_req_ready   (engine_req_ready),
+      .reg_req         (engine_req),
+      .reg_rsp_valid   (engine_rsp_valid),
+      .reg_rsp         (engine_rsp),
+      .capture_tap     (capture_tap),
+      .path_cfg        (path_cfg),
+      .dpd_status      (dpd_status),
+      .protect         (protect),
+      .dpd_req_valid   (loop_req_valid),
+      .dpd_req_ready   (loop_req_ready),
+      .dpd_req         (loop_req),
+      .dpd_rsp_valid   (loop_rsp_valid),
+      .dpd_rsp         (loop_rsp),
+      .dpd_lock        (dpd_lock),
+      .obs_select      (obs_select),
+      .obs_select_valid(obs_select_valid),
+      .obs_data        (obs_data),
+      .obs_valid       (obs_valid),
+      .obs_overrange   (obs_overrange),
+      .event_pulse     (event_pulse)
+  );
 
 `ifndef SYNTHESIS
   // No port takes or answers a transfer while the block is in reset. The
