@@ -8,9 +8,9 @@ class dr_regs_model;
   int unsigned        paths;
   bit          [31:0] build_value;
 
-  // The adaptation engine and the capture buffers are not built yet
-  bit                 adapt_built            = 0;
-  bit                 capture_built          = 0;
+  // The adaptation engine and the capture buffers answer
+  bit                 adapt_built            = 1;
+  bit                 capture_built          = 1;
 
   bit          [31:0] shadow[bit    [17:0]];
 
@@ -59,13 +59,18 @@ class dr_regs_model;
     return 0;
   endfunction
 
-  function bit [1:0] response(bit [17:0] addr);
+  // Buffer reads answer, buffer writes do not. Engine registers of a path
+  // that the build does not have answer SLVERR.
+  function bit [1:0] response(bit [17:0] addr, bit write = 0);
     dr_reg_def_t def;
     int path;
     int element;
-    if (addr >= dr_reg_map::REF_BUFFER_BASE) return capture_built ? 2'b00 : 2'b10;
-    if (addr >= dr_reg_map::ADAPT_BASE && addr < dr_reg_map::ADAPT_BASE + 18'h1000)
-      return adapt_built ? 2'b00 : 2'b10;
+    if (addr >= dr_reg_map::REF_BUFFER_BASE)
+      return capture_built && !write && addr[1:0] == 0 ? 2'b00 : 2'b10;
+    if (addr >= dr_reg_map::ADAPT_BASE && addr < dr_reg_map::ADAPT_BASE + 18'h1000) begin
+      if (!adapt_built || !decode(addr, def, path, element)) return 2'b10;
+      return def.stride == 18'h40 && element >= paths ? 2'b10 : 2'b00;
+    end
     return decode(addr, def, path, element) ? 2'b00 : 2'b10;
   endfunction
 
@@ -73,6 +78,7 @@ class dr_regs_model;
   // bits of paths that the build has.
   function bit [31:0] field_mask(dr_reg_def_t def);
     if (def.name == "PATH_ENABLE") return def.fields & ((32'h1 << paths) - 1);
+    if (def.name == "ADAPT_CTRL") return def.fields & (32'h1 | (((32'h1 << paths) - 1) << 8));
     return def.fields;
   endfunction
 
@@ -113,6 +119,8 @@ class dr_regs_model;
     if (!decode(addr, def, path, element)) return;
     case (def.access)
       DR_ACCESS_RW: begin
+        // PATH_REF_GAIN reads the loop's reference gain, not the last write
+        if (def.name == "PATH_REF_GAIN") return;
         expected = shadow[addr];
         mask = field_mask(def);
       end

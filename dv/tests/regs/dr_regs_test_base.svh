@@ -26,7 +26,7 @@ virtual class dr_regs_test_base extends dr_test_base;
   endtask
 
   function void check_write(bit [17:0] addr, bit [31:0] data, bit [1:0] resp);
-    bit [1:0] expected = model.response(addr);
+    bit [1:0] expected = model.response(addr, 1);
     if (resp != expected)
       dr_report::error(
           $sformatf(
