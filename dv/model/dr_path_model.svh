@@ -8,6 +8,9 @@ class dr_path_model;
   dr_dpd_model   dpd;
   dr_txout_model txout;
 
+  // Actuator input of the last step, the capture reference
+  dr_pair_t      actuator_input;
+
   function new(int unsigned path_index, dr_cfg_t cfg);
     index = path_index;
     duc = new(cfg.carriers);
@@ -38,6 +41,7 @@ class dr_path_model;
     pair = duc.step(t, cfg.duc, commit, frame_strobe, beat_valid, beat_data, sync_phase, side);
     foreach (stage[s]) pair = stage[s].step(pair, cfg.cfr);
     pair = clipper.step(pair, cfg.cfr);
+    actuator_input = pair;
     pair = dpd.step(pair, !cfg.dpd_enable);
     return txout.step(pair, cfg.txout, protect_clear);
   endfunction

@@ -40,6 +40,10 @@ class dr_tx_model;
   logic [31:0]            sample_delay[DR_MAX_PATHS];
   logic [31:0]            bin_delay[DR_MAX_PATHS];
   dr_dpd_req_t            dpd_requests[DR_MAX_PATHS][$];
+
+  // Set when a port monitor feeds every actuator request with request(),
+  // so register writes only keep the LUT address
+  bit                     actuator_from_port = 0;
   bit                     protect_clear[DR_MAX_PATHS];
 
   // Time
@@ -192,6 +196,7 @@ class dr_tx_model;
         req.bin = lut_bin[p];
         req.value = data;
         lut_bin[p] = lut_bin[p] + 1;
+        if (actuator_from_port) return 2'b00;
         return path[p].dpd.request(req) ? 2'b10 : 2'b00;
       end
       12'h098: sample_delay[p] = data;
@@ -204,6 +209,7 @@ class dr_tx_model;
         req.structure.enable = data[7:0];
         req.structure.sample_delay = sample_delay[p];
         req.structure.bin_delay = bin_delay[p];
+        if (actuator_from_port) return 2'b00;
         return path[p].dpd.request(req) ? 2'b10 : 2'b00;
       end
       12'h0A4: begin
@@ -212,6 +218,7 @@ class dr_tx_model;
         req.op = DR_DPD_OP_COMMIT;
         req.bank = data[0];
         req.at_strobe = data[1];
+        if (actuator_from_port) return 2'b00;
         return path[p].dpd.request(req) ? 2'b10 : 2'b00;
       end
       default: ;

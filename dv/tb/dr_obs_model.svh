@@ -18,6 +18,7 @@ class dr_obs_model;
   int unsigned       overranges;
 
   local dr_complex_t line           [$];
+  local int          dump_file      [$];
 
   function new(virtual dr_obs_if vif);
     this.vif = vif;
@@ -28,6 +29,19 @@ class dr_obs_model;
     dr_pa_model amplifier = new(dac_vifs.size());
     dac_vifs.push_back(dac_vif);
     amplifiers.push_back(amplifier);
+    dump_file.push_back(0);
+  endfunction
+
+  // Amplifier input and output of one path, one line per cycle with I and Q
+  // of both input lanes, then of both output lanes
+  function bit dump_open(int path, string file_name);
+    dump_file[path] = $fopen(file_name, "w");
+    return dump_file[path] != 0;
+  endfunction
+
+  function void dump_close(int path);
+    if (dump_file[path] != 0) $fclose(dump_file[path]);
+    dump_file[path] = 0;
   endfunction
 
   function void reset();
@@ -107,15 +121,21 @@ class dr_obs_model;
 
     foreach (amplifiers[p]) begin
       dr_complex_t pair[2];
+      dr_complex_t drive[2];
       for (int lane = 0; lane < 2; lane++) begin
         dr_complex_t x = dac_vifs[p].valid === 1'b1 ? dr_from_word(
             dac_vifs[p].data[lane]
         ) : dr_complex(
             0.0
         );
-        pair[lane] = amplifiers[p].step(x);
+        drive[lane] = x;
+        pair[lane]  = amplifiers[p].step(x);
       end
       outputs.push_back(pair);
+      if (dump_file[p] != 0)
+        $fdisplay(dump_file[p], "%.9g %.9g %.9g %.9g %.9g %.9g %.9g %.9g", drive[0].re,
+                  drive[0].im, drive[1].re, drive[1].im, pair[0].re, pair[0].im, pair[1].re,
+                  pair[1].im);
     end
     for (int lane = 0; lane < 2; lane++)
     words[lane] = receive(valid ? outputs[selected][lane] : dr_complex(0.0), over[lane]);

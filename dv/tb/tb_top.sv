@@ -128,6 +128,9 @@ module tb_top #(
 `ifdef DR_TESTS_TX
     dr_tx_tests_pkg::register_tests();
 `endif
+`ifdef DR_TESTS_ADAPT
+    dr_adapt_tests_pkg::register_tests();
+`endif
 
     if (!$value$plusargs("TEST=%s", name)) begin
       $display("no +TEST=<name> given, tests in this build:");

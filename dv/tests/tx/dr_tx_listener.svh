@@ -62,6 +62,10 @@ class dr_tx_listener extends dr_listener;
            (offset == 12'h094 || offset == 12'h0A0 || offset == 12'h0A4);
   endfunction
 
+  // Called after the model has stepped edge n, before its writes apply
+  virtual function void after_step(longint n);
+  endfunction
+
   // Runs the model over every edge before the current one
   function void advance(longint current);
     if (next_cycle < 0) next_cycle = current;
@@ -78,6 +82,7 @@ class dr_tx_listener extends dr_listener;
         dr_pair_t out[DR_MAX_PATHS];
         b = beats.exists(n) ? beats[n] : '{default: '0};
         model.step(n, strobes.exists(n), b.valid, b.data, out);
+        after_step(n);
         for (int p = 0; p < paths; p++) begin
           if (!scored[p] || n < score_from || !dac[p].exists(n)) continue;
           if (model.dac_expected_valid(n)) begin
@@ -93,7 +98,7 @@ class dr_tx_listener extends dr_listener;
         foreach (writes[n][i]) begin
           bit [1:0] expected_resp;
           expected_resp = model.write(writes[n][i].addr, writes[n][i].data, n);
-          if (is_actuator_write(writes[n][i].addr)) begin
+          if (is_actuator_write(writes[n][i].addr) && !model.actuator_from_port) begin
             checked_responses++;
             if (expected_resp != writes[n][i].resp) begin
               response_errors++;

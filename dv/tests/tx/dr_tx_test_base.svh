@@ -22,7 +22,7 @@ virtual class dr_tx_test_base extends dr_test_base;
     if ($value$plusargs("DUC_VERBOSE=%d", verbose_path)) model.path[verbose_path].duc.verbose = 1;
     scoreboard = new("tx scoreboard");
     void'($value$plusargs("REPORT_LIMIT=%d", scoreboard.report_limit));
-    listener = new(model, scoreboard, env.paths);
+    listener = make_listener();
     env.add_listener(listener);
     fork
       forever begin
@@ -38,6 +38,11 @@ virtual class dr_tx_test_base extends dr_test_base;
     env.sys.rst_n = 0;
     super.startup();
   endtask
+
+  virtual function dr_tx_listener make_listener();
+    dr_tx_listener made = new(model, scoreboard, env.paths);
+    return made;
+  endfunction
 
   virtual function void final_check();
     listener.advance(env.sys.cycle);

@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+"""Closed-loop predistortion figures: ACLR by Welch PSD, NMSE, iteration cycles."""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+from scipy import signal
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import cfr  # noqa: E402
+
+TARGET_ACLR_GAIN_DB = 15.0
+TARGET_NMSE_DB = -35.0
+TARGET_ITER_CYCLES = 600_000
+ITERATIONS = 4
+FULL_SCALE = 32768
+SEGMENT = 8192
+MAX_LAG = 512
+FRACTIONS = 64
+
+
+def load_amplifier(path):
+    table = np.loadtxt(path, ndmin=2)
+    if table.shape[0] < 2 * SEGMENT // 2 or table.shape[1] != 8:
+        raise ValueError(f"{path}: expected lines of eight values, at least {SEGMENT} of them")
+    drive = (table[:, 0:4:2] + 1j * table[:, 1:4:2]).reshape(-1)
+    output = (table[:, 4:8:2] + 1j * table[:, 5:8:2]).reshape(-1)
+    return drive, output
+
+
+def load_reference(path):
+    table = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    if table.shape[0] < SEGMENT // 2 or table.shape[1] != 6:
+        raise ValueError(f"{path}: expected lines of cycle, window and four sample codes")
+    if not np.all(table[:, 1] == 1):
+        raise ValueError(f"{path}: the dump leaves the TX window")
+    codes = table[:, 2:]
+    return (codes[:, 0::2] + 1j * codes[:, 1::2]).reshape(-1) / FULL_SCALE
+
+
+def aclr_db(x):
+    """Worse of the two outer carriers against the band 20 MHz outside them."""
+    frequencies, density = signal.welch(x, cfr.COMPOSITE_RATE, window="blackmanharris",
+                                        nperseg=SEGMENT, return_onesided=False,
+                                        scaling="density")
+    first, last = cfr.CARRIER_FREQUENCIES[0], cfr.CARRIER_FREQUENCIES[-1]
+    width = cfr.MEASURE_BANDWIDTH
+
+    def band(center):
+        return cfr.band_power(frequencies, density, center, width)
+
+    lower = band(first) / band(first - cfr.CHANNEL_BANDWIDTH)
+    upper = band(last) / band(last + cfr.CHANNEL_BANDWIDTH)
+    return 10 * np.log10(min(lower, upper))
+
+
+def delayed(x, delay):
+    """x delayed by a real number of samples, through the FFT."""
+    count = len(x)
+    frequency = np.fft.fftfreq(count)
+    return np.fft.ifft(np.fft.fft(x) * np.exp(-2j * np.pi * frequency * delay))
+
+
+def nmse_db(reference, observation):
+    """NMSE of the reference against the observation after alignment and a
+    least-squares complex gain. The lag is found by correlation and refined
+    to 1/64 sample."""
+    count = min(len(reference), len(observation))
+    reference, observation = reference[:count], observation[:count]
+    size = 1 << int(np.ceil(np.log2(2 * count)))
+    correlation = np.fft.ifft(np.fft.fft(observation, size) * np.conj(np.fft.fft(reference, size)))
+    lags = np.concatenate([np.arange(0, MAX_LAG + 1), np.arange(-MAX_LAG, 0)])
+    lag = lags[np.argmax(np.abs(correlation[lags]))]
+    margin = MAX_LAG + 8
+    inner = slice(margin, count - margin)
+    best = np.inf
+    for step in range(-FRACTIONS, FRACTIONS + 1):
+        shifted = delayed(observation, -(lag + step / FRACTIONS))[inner]
+        wanted = reference[inner]
+        gain = np.vdot(shifted, wanted) / np.vdot(shifted, shifted)
+        error = np.sum(np.abs(wanted - gain * shifted) ** 2) / np.sum(np.abs(wanted) ** 2)
+        best = min(best, error)
+    return 10 * np.log10(best)
+
+
+def read_loop(path):
+    values = {}
+    for line in path.read_text().splitlines():
+        parts = line.split()
+        if len(parts) == 2:
+            values[parts[0]] = float(parts[1])
+        elif len(parts) == 3:
+            values.setdefault(parts[0], {})[int(parts[1])] = float(parts[2])
+    return values
+
+
+def measure(folder):
+    loop = read_loop(folder / "loop.txt")
+    rows = []
+    for k in range(ITERATIONS + 1):
+        pa_file, ref_file = folder / f"pa_set{k}.txt", folder / f"ref_set{k}.txt"
+        if not pa_file.exists() or not ref_file.exists():
+            raise ValueError(f"set {k} was not dumped ({pa_file.name}, {ref_file.name})")
+        _, output = load_amplifier(pa_file)
+        reference = load_reference(ref_file)
+        rows.append((k, aclr_db(output), nmse_db(reference, output)))
+    cycles = loop.get("iter_cycles", {})
+    if len(cycles) < ITERATIONS:
+        raise ValueError(f"loop.txt holds {len(cycles)} iteration cycle counts")
+    print(f"closed loop, {int(loop.get('coefficients', 0))} coefficients, "
+          f"{int(loop.get('capture_samples', 0))}-sample captures")
+    print(f"  {'set':<12}{'ACLR dBc':>10}{'NMSE dB':>10}{'NMSE reg':>10}{'cycles':>10}")
+    for k, aclr, nmse in rows:
+        register = loop.get("path_nmse_db", {}).get(k)
+        name = "no DPD" if k == 0 else f"iteration {k}"
+        print(f"  {name:<12}{aclr:>10.2f}{nmse:>10.2f}"
+              f"{register if register is not None else float('nan'):>10.2f}"
+              f"{int(cycles.get(k, 0)):>10}")
+    gain = rows[ITERATIONS][1] - rows[0][1]
+    nmse = rows[ITERATIONS][2]
+    worst = max(cycles[k] for k in range(1, ITERATIONS + 1))
+    figures = [
+        (f"ACLR gain after {ITERATIONS} iterations", gain, TARGET_ACLR_GAIN_DB, "dB", "min"),
+        (f"NMSE after {ITERATIONS} iterations", nmse, TARGET_NMSE_DB, "dB", "max"),
+        ("end of capture to commit", worst, TARGET_ITER_CYCLES, "cycles", "max"),
+    ]
+    met = True
+    print(f"  {'figure':<34}{'measured':>12}{'target':>12}")
+    for name, value, target, unit, kind in figures:
+        ok = value >= target if kind == "min" else value <= target
+        met &= bool(ok)
+        bound = ">=" if kind == "min" else "<="
+        print(f"  {name:<34}{value:>12.2f} {unit:<6} {bound} {target:<8} "
+              f"{'met' if ok else 'missed'}")
+    return met
+
+
+def self_check():
+    """The measurement must read back a known NMSE and see compression in the ACLR."""
+    rng = np.random.default_rng(5)
+    clean = cfr.ideal_composite()[20000:60000]
+    clean = clean / np.sqrt(np.mean(np.abs(clean) ** 2)) * 0.2
+    noise = (rng.standard_normal(len(clean)) + 1j * rng.standard_normal(len(clean))) / np.sqrt(2)
+    observed = 0.7 * np.exp(0.3j) * (delayed(clean, 37.3) + 0.2 * 10 ** (-40 / 20) * noise)
+    measured = nmse_db(clean, observed)
+    compressed = clean * (1 - 0.8 * np.abs(clean) ** 2)
+    clean_aclr, compressed_aclr = aclr_db(clean), aclr_db(compressed)
+    print(f"self-check: NMSE {measured:.2f} dB for -40 dB, ACLR {clean_aclr:.1f} dBc clean and "
+          f"{compressed_aclr:.1f} dBc compressed")
+    good = abs(measured + 40) < 1.0 and clean_aclr > 60 and compressed_aclr < 50
+    print("measurement self-check", "passed" if good else "FAILED")
+    return good
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mode", choices=["measure", "selfcheck"])
+    parser.add_argument("folder", type=Path, nargs="?", default=Path("build/adapt_metrics"))
+    parser.add_argument("--strict", action="store_true", help="fail when a target is missed")
+    args = parser.parse_args()
+    if args.mode == "selfcheck":
+        return 0 if self_check() else 1
+    try:
+        if not self_check():
+            raise ValueError("the measurement failed its own check")
+        met = measure(args.folder)
+    except (OSError, ValueError, KeyError) as error:
+        print(f"adapt metrics could not be computed: {error}")
+        print("FAIL")
+        return 2
+    print("all targets met" if met else "targets missed")
+    if args.strict:
+        print("PASS" if met else "FAIL")
+    return 0 if met or not args.strict else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,51 @@
+# Adaptation engine tests at the top level, on a two-path build
+#
+# Make reads this fragment before top.mk, so the binary rule is written out
+# here instead of calling dr_tb_binary, whose sources are not known yet.
+
+DR_ADAPT_BIN = $(BUILD)/tb/adapt_p2/Vtb_top
+DR_ADAPT_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.sv dv/tb/*.svh \
+  dv/model/*.sv dv/model/*.svh dv/tests/tx/*.sv dv/tests/tx/*.svh dv/tests/adapt/*.sv \
+  dv/tests/adapt/*.svh)
+DR_ADAPT_FLAGS = +define+DR_TESTS_ADAPT -Idv/model -Idv/tests/tx -Idv/tests/adapt \
+  dv/model/dr_model_pkg.sv dv/tests/tx/dr_tx_tests_pkg.sv dv/tests/adapt/dr_dpd_port_monitor.sv \
+  dv/tests/adapt/dr_adapt_tests_pkg.sv
+DR_ADAPT_PLUSARGS = +CFR_PROTO=$(abspath doc/interface/cfr_proto.rst) +ADAPT_DIR=.
+
+$(DR_ADAPT_BIN): $(DR_ADAPT_SOURCES)
+	@mkdir -p $(BUILD)/tb/adapt_p2
+	$(VERILATOR) $(VL_TEST_FLAGS) $(DR_TB_FLAGS) -GPATHS=2 $(DR_ADAPT_FLAGS) \
+	  -Mdir $(BUILD)/tb/adapt_p2 -o Vtb_top dv/tb/tb_top.sv >$(BUILD)/tb/adapt_p2/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/tb/adapt_p2/build.log; exit 1; }
+
+# $(call dr_adapt_run,FOLDER,TEST) builds under the lock, writes the carrier
+# stimulus into the folder and runs the test there
+define dr_adapt_run
+	@mkdir -p $(1) $(BUILD)/tb
+	flock $(BUILD)/tb/adapt_p2.lock $(MAKE) --no-print-directory $(DR_ADAPT_BIN)
+	$(PYTHON) dv/py/cfr.py generate $(1)
+	cd $(1) && $(abspath $(DR_ADAPT_BIN)) +TEST=$(2) $(VL_RUN_FLAGS) $(DR_ADAPT_PLUSARGS)
+endef
+
+define dr_adapt_test
+.PHONY: test-$(1)
+test-$(1):
+	$$(call dr_adapt_run,$(BUILD)/$(1),$(1))
+endef
+
+DR_ADAPT_TESTS := adapt_port_loads
+TESTS += $(DR_ADAPT_TESTS)
+$(foreach name,$(DR_ADAPT_TESTS),$(eval $(call dr_adapt_test,$(name))))
+
+# Closed loop on path 0. adapt-metrics prints every figure against its
+# target and fails only when one cannot be computed, and the test
+# adapt_targets also fails when a target is missed.
+.PHONY: test-adapt_closed_loop adapt-metrics test-adapt_targets
+test-adapt_closed_loop:
+	$(call dr_adapt_run,$(BUILD)/adapt_closed_loop,adapt_closed_loop)
+	$(PYTHON) dv/py/adapt.py measure $(BUILD)/adapt_closed_loop
+
+adapt-metrics test-adapt_targets:
+	$(call dr_adapt_run,$(BUILD)/adapt_metrics,adapt_closed_loop)
+	$(PYTHON) dv/py/adapt.py measure $(BUILD)/adapt_metrics $(if $(filter test-adapt_targets,$@),--strict)
+TESTS += adapt_closed_loop adapt_targets
