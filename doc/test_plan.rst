@@ -161,6 +161,54 @@ build unless named otherwise.
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 
+Adaptation tests
+================
+
+These run on a two-path build (``adapt_p2``) from ``dv/tests/adapt``. Path 0
+carries the four OFDM carriers that ``dv/py/cfr.py`` writes, with both CFR
+stages on, and the loop adapts it against its own ``dr_pa_model`` through
+the receiver model. The scoreboard keeps comparing every DAC sample of both
+paths with the reference model while the loop writes LUTs and commits.
+
+The model learns every set from the actuator port of each path. A monitor
+is bound into every ``dr_path`` instance and logs each request that the
+port accepts (``req_valid`` and ``req_ready`` high) with its cycle, and each
+response. The listener applies an accepted request to that path's actuator
+model right after the model has stepped the request's cycle, because the
+actuator section puts its effect in the next cycle, and it expects the
+response one cycle later with the refusal that the model predicts. Loop and
+software requests take the same route, so the model learns every LUT
+entry, structure and commit whoever sends it, and a software write that the
+lock refuses never reaches it. Register writes then only move the model's
+LUT address. Each accepted commit also keeps a copy of the committed bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_port_loads``
+     - Software loads and immediate commits in the middle of windows on
+       both paths, a strobe commit and writes refused while it is pending,
+       all scored through the port monitor alone
+   * - ``adapt_closed_loop``
+     - The loop on path 0 with 32 coefficients (branches 0 to 5 with
+       orders 8, 6, 6, 4, 4 and 4, delays up to 3) and 8,192-sample
+       captures, four iterations, no divergence, the iteration interrupt,
+       every DAC sample bit-exact. It dumps the amplifier input and output
+       and the actuator input of one window before the loop starts and one
+       after each iteration, and ``dv/py/adapt.py`` prints the figures
+   * - ``adapt_targets``, ``make adapt-metrics``
+     - The same run, then ACLR of the amplifier output by Welch PSD (the
+       bands of the CFR measurement), NMSE between the actuator input and
+       the amplifier output after alignment to 1/64 sample and a
+       least-squares gain, and ``ITER_CYCLES``. The targets are an ACLR
+       gain of at least 15 dB and an NMSE below -35 dB after the fourth
+       iteration, and at most 600,000 cycles per iteration.
+       ``adapt_targets`` fails on a miss, ``make adapt-metrics`` only when
+       a figure cannot be computed
+
 Measurements and model checks
 =============================
 

@@ -127,7 +127,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Issue | Reason |
 |---|---|
 | `dr_cap`, `dr_align` and `dr_loop` are not built. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
-| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | They need the capture, alignment and loop units |
+| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured. The tests `adapt_closed_loop` and `adapt_targets` fail | They need the capture, alignment and loop units |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
 | Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path, the CFR pulse tables are 32 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
