@@ -208,6 +208,61 @@ LUT address. Each accepted commit also keeps a copy of the committed bank.
        iteration, and at most 600,000 cycles per iteration.
        ``adapt_targets`` fails on a miss, ``make adapt-metrics`` only when
        a figure cannot be computed
+   * - ``adapt_lstsq``
+     - The loop is stopped right after its second update, both capture
+       buffers are read over AXI4-Lite and found, word for word, in the
+       testbench's record of the actuator input and of the observation
+       port, with the observation starting ``CAP_LOOP_DELAY`` samples after
+       the reference and the reference inside one window and past its
+       ramp. ``dv/py/adapt.py lstsq`` then aligns the capture itself, forms
+       the error with the programmed ``PATH_REF_GAIN`` and solves the basis
+       fit with ``numpy.linalg.lstsq``. The hardware's update is the
+       difference of the two committed LUT sets divided by the step. Its
+       residual NMSE must be within 0.5 dB of that of ``lstsq``
+   * - ``adapt_overrange``
+     - ``obs_overrange`` for 64 cycles in the middle of a capture. The
+       capture is rejected (``ADAPT_LAST_REJECT`` reads overrange on path
+       0, ``CNT_CAP_REJECT`` and ``CNT_EVENT[6]`` count it, ``IRQ_STATUS``
+       bit 22 is set), the retry succeeds and the iteration completes
+       without the retries being exhausted
+   * - ``adapt_low_drive``
+     - Carriers 36 dB down, so nearly every sample falls in bin 0 and the
+       higher basis powers vanish. Every solve fails on the pivot floor
+       (``CNT_SOLVE_FAIL``, ``IRQ_STATUS`` bit 18), no iteration completes
+       and only the identity set is ever committed
+   * - ``adapt_drift``
+     - After four iterations the amplifier gets more compression, more
+       phase shift and another input filter. Within six more iterations
+       there is at most one divergence and one rollback, no identity
+       reload, and the NMSE of a dumped window is below -35 dB again
+   * - ``adapt_long``
+     - 24 iterations, the last 20 after convergence. After each one the
+       gain from the actuator input to the amplifier output over a window
+       must stay within 0.1 dB of the gain after the fourth
+   * - ``adapt_structure``
+     - After two iterations branch 3 is enabled and branch 1 gets another
+       bin delay. Every later commit carries either the old structure or,
+       from some commit on, exactly the new one, and no divergence occurs
+   * - ``adapt_pending``
+     - A software ``LUT_DATA`` write while the loop loads the path answers
+       ``SLVERR`` and sets ``DPD_REFUSED``. After the next loop commit a
+       software set is committed for the strobe, and 16 strobes are held
+       back. Meanwhile no loop request is accepted and nothing is
+       committed. The strobe then swaps the software set in, and the
+       loop's next commit restores exactly its own last set
+   * - ``adapt_empty_symbol``
+     - After convergence the carriers go silent for 150,000 cycles. The
+       captures are rejected on the power floor (``ADAPT_LAST_REJECT``
+       reads low power), nothing is committed, the active bank stays and
+       no divergence is counted. With the carriers back the loop completes
+       another iteration
+
+The corner cases keep simulation time down with 16 coefficients (branches
+0 to 2 with orders 8, 4 and 4) and 2,048-sample captures. ``adapt_long``
+uses eight coefficients, 1,024-sample captures and 8,192-cycle frames.
+Only ``adapt_closed_loop``, ``adapt_targets`` and ``adapt_lstsq`` use the
+full 32 coefficients and 8,192 samples. Every test adapts path 0 of the
+two-path build, and path 1 is compared with the model throughout.
 
 Measurements and model checks
 =============================
@@ -270,9 +325,8 @@ NumPy, in every cycle.
 Planned tests
 =============
 
-These cases need ``dr_cap``, ``dr_align`` and ``dr_loop``, which are not
-built yet. Their rules are in the interface specification, section
-"Adaptation engine".
+These engine cases have no test yet. Their rules are in the interface
+specification, section "Adaptation engine".
 
 .. list-table::
    :header-rows: 1
@@ -280,28 +334,9 @@ built yet. Their rules are in the interface specification, section
 
    * - Planned test
      - What it will check
-   * - Closed loop on one path
-     - ACLR improves by at least 15 dB and NMSE falls below -35 dB within
-       four iterations, and one iteration takes at most 600,000 cycles from
-       end of capture to commit
-   * - Capture readback
-     - Both buffers read over AXI4-Lite after a capture match the
-       testbench's own record
-   * - Observation saturation
-     - Overrange in mid-capture rejects the capture and the loop retries
-   * - Near-singular Gram matrix at low drive
-     - The solve fails on the pivot floor and no update is made
-   * - Drifting PA after convergence
-     - The loop recovers without repeated rollbacks
-   * - Long run of 20 iterations
-     - Output power holds within 0.1 dB after convergence
-   * - Structure change while the loop runs
-     - The sets are remapped and the next solve matches NumPy
-   * - Software frame-strobe load pending while the loop runs
-     - The path is skipped until the swap, and the swap is hitless
-   * - Empty symbol in a capture
-     - A capture below the reference power floor is rejected before it can
-       judge a set, fix the reference gain or start a solve
+   * - Solve after a structure change
+     - The first update with the new structure matches ``numpy.linalg.lstsq``
+       on its capture, as in ``adapt_lstsq``
    * - Path gain change after convergence
      - The reference gain is rescaled, a capture that spans the change is
        rejected, and the commanded power holds

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Closed-loop predistortion figures: ACLR by Welch PSD, NMSE, iteration cycles."""
+"""Closed-loop predistortion figures (ACLR by Welch PSD, NMSE, iteration
+cycles) and the loop's update against numpy.linalg.lstsq."""
 
 import argparse
 import sys
@@ -137,6 +138,103 @@ def measure(folder):
     return met
 
 
+LSTSQ_MARGIN_DB = 0.5
+ALIGN_LAGS = 64
+ALIGN_WINDOW = 4096
+EDGE = 96
+
+
+def read_lstsq(path):
+    settings, luts, pairs = {}, {}, []
+    for line in path.read_text().splitlines():
+        parts = line.split()
+        if parts[0] == "lut":
+            k, b, *values = (int(v) for v in parts[1:])
+            luts[(k, b)] = values
+        elif parts[0] == "pair":
+            pairs.append([int(v) for v in parts[1:]])
+        else:
+            settings[parts[0]] = [float(v) for v in parts[1:]]
+    if len(luts) != 8 * 128 or len(pairs) < 1024:
+        raise ValueError(f"{path}: expected 1,024 LUT lines and at least 1,024 pairs")
+    pairs = np.array(pairs)
+    reference = (pairs[:, 0] + 1j * pairs[:, 1]) / FULL_SCALE
+    observation = (pairs[:, 2] + 1j * pairs[:, 3]) / FULL_SCALE
+    before = np.zeros((8, 128), complex)
+    after = np.zeros((8, 128), complex)
+    for (k, b), (bi, bq, ai, aq) in luts.items():
+        before[k, b] = (bi + 1j * bq) / 16384
+        after[k, b] = (ai + 1j * aq) / 16384
+    enable, sample_delays, bin_delays, orders = (int(v) for v in settings["structure"])
+    branches = []
+    for k in range(8):
+        if enable >> k & 1:
+            field = 4 * k
+            branches.append((k, sample_delays >> field & 15, bin_delays >> field & 15,
+                             orders >> field & 15))
+    return settings, reference, observation, pairs[:, :2], before, after, branches
+
+
+def actuator_bins(codes):
+    power = codes[:, 0] ** 2 + codes[:, 1] ** 2
+    bins = np.minimum(np.floor(np.sqrt(power / 65536.0)).astype(np.int64), 127)
+    bins -= (bins * bins * 65536 > power)
+    bins += ((bins + 1) ** 2 * 65536 <= power) & (bins < 127)
+    return bins
+
+
+def align(reference, observation):
+    """Integer lag by correlation over plus or minus 64 samples, then the
+    fractional delay to 1/64 sample with the smallest least-squares error."""
+    best = (-1.0, 0)
+    span = slice(ALIGN_LAGS, ALIGN_LAGS + ALIGN_WINDOW)
+    for lag in range(-ALIGN_LAGS, ALIGN_LAGS + 1):
+        value = abs(np.vdot(np.roll(observation, -lag)[span], reference[span]))
+        best = max(best, (value, lag))
+    lag = best[1]
+    inner = slice(EDGE, len(reference) - EDGE)
+    chosen = None
+    for step in range(-FRACTIONS, FRACTIONS + 1):
+        shifted = delayed(observation, -(lag + step / FRACTIONS))
+        gain = np.vdot(shifted[inner], reference[inner]) / np.vdot(shifted[inner], shifted[inner])
+        error = np.sum(np.abs(reference[inner] - gain * shifted[inner]) ** 2)
+        if chosen is None or error < chosen[0]:
+            chosen = (error, shifted, gain, lag + step / FRACTIONS)
+    return chosen[1], chosen[2], chosen[3]
+
+
+def lstsq_check(folder):
+    settings, reference, observation, codes, before, after, branches = read_lstsq(
+        folder / "lstsq.txt")
+    step = settings["step"][0]
+    reference_gain = settings["reference_gain"][0]
+    shifted, gain, delay = align(reference, observation)
+    normalized = reference_gain * gain / abs(gain) * shifted
+    error = reference - normalized
+    bins = actuator_bins(codes)
+    centre = (bins + 0.5) / 128
+    n = np.arange(EDGE, len(reference) - EDGE)
+    columns, update = [], np.zeros(len(n), complex)
+    for k, m, l, order in branches:
+        for p in range(order):
+            columns.append(reference[n - m] * centre[n - l] ** p)
+        update += reference[n - m] * (after[k] - before[k])[bins[n - l]] / step
+    basis = np.array(columns).T
+    solution = np.linalg.lstsq(basis, error[n], rcond=None)[0]
+    energy = np.sum(np.abs(reference[n]) ** 2)
+    error_db = 10 * np.log10(np.sum(np.abs(error[n]) ** 2) / energy)
+    numpy_db = 10 * np.log10(np.sum(np.abs(error[n] - basis @ solution) ** 2) / energy)
+    hardware_db = 10 * np.log10(np.sum(np.abs(error[n] - update) ** 2) / energy)
+    print(f"capture of {len(reference)} samples, {basis.shape[1]} coefficients, "
+          f"delay {delay:.3f} samples, gain {abs(gain):.4f}")
+    print(f"  NMSE of the error before the update  {error_db:8.2f} dB")
+    print(f"  after the update by numpy.linalg.lstsq {numpy_db:8.2f} dB")
+    print(f"  after the hardware's update            {hardware_db:8.2f} dB")
+    met = hardware_db <= numpy_db + LSTSQ_MARGIN_DB
+    print(f"  hardware within {LSTSQ_MARGIN_DB} dB of lstsq: {'met' if met else 'missed'}")
+    return met
+
+
 def self_check():
     """The measurement must read back a known NMSE and see compression in the ACLR."""
     rng = np.random.default_rng(5)
@@ -156,12 +254,32 @@ def self_check():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["measure", "selfcheck"])
+    parser.add_argument("mode", choices=["measure", "lstsq", "nmse", "selfcheck"])
+    parser.add_argument("--tag", default="after", help="dump to check in nmse mode")
     parser.add_argument("folder", type=Path, nargs="?", default=Path("build/adapt_metrics"))
     parser.add_argument("--strict", action="store_true", help="fail when a target is missed")
     args = parser.parse_args()
     if args.mode == "selfcheck":
         return 0 if self_check() else 1
+    if args.mode == "nmse":
+        try:
+            _, output = load_amplifier(args.folder / f"pa_{args.tag}.txt")
+            value = nmse_db(load_reference(args.folder / f"ref_{args.tag}.txt"), output)
+            met = value < TARGET_NMSE_DB
+            print(f"NMSE of dump {args.tag}: {value:.2f} dB, target below {TARGET_NMSE_DB} dB")
+        except (OSError, ValueError) as error:
+            print(f"NMSE could not be computed: {error}")
+            met = False
+        print("PASS" if met else "FAIL")
+        return 0 if met else 1
+    if args.mode == "lstsq":
+        try:
+            met = lstsq_check(args.folder)
+        except (OSError, ValueError, KeyError) as error:
+            print(f"lstsq check could not run: {error}")
+            met = False
+        print("PASS" if met else "FAIL")
+        return 0 if met else 1
     try:
         if not self_check():
             raise ValueError("the measurement failed its own check")

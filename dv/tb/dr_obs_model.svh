@@ -17,6 +17,9 @@ class dr_obs_model;
   int unsigned       samples;
   int unsigned       overranges;
 
+  // Amplifier output energy of every path, summed over every cycle
+  real               output_energy  [$];
+
   local dr_complex_t line           [$];
   local int          dump_file      [$];
 
@@ -30,6 +33,7 @@ class dr_obs_model;
     dac_vifs.push_back(dac_vif);
     amplifiers.push_back(amplifier);
     dump_file.push_back(0);
+    output_energy.push_back(0.0);
   endfunction
 
   // Amplifier input and output of one path, one line per cycle with I and Q
@@ -132,6 +136,8 @@ class dr_obs_model;
         pair[lane]  = amplifiers[p].step(x);
       end
       outputs.push_back(pair);
+      for (int lane = 0; lane < 2; lane++)
+      output_energy[p] += pair[lane].re * pair[lane].re + pair[lane].im * pair[lane].im;
       if (dump_file[p] != 0)
         $fdisplay(dump_file[p], "%.9g %.9g %.9g %.9g %.9g %.9g %.9g %.9g", drive[0].re,
                   drive[0].im, drive[1].re, drive[1].im, pair[0].re, pair[0].im, pair[1].re,

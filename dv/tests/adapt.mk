@@ -33,7 +33,8 @@ test-$(1):
 	$$(call dr_adapt_run,$(BUILD)/$(1),$(1))
 endef
 
-DR_ADAPT_TESTS := adapt_port_loads
+DR_ADAPT_TESTS := adapt_port_loads adapt_overrange adapt_low_drive adapt_long adapt_structure \
+  adapt_pending adapt_empty_symbol
 TESTS += $(DR_ADAPT_TESTS)
 $(foreach name,$(DR_ADAPT_TESTS),$(eval $(call dr_adapt_test,$(name))))
 
@@ -49,3 +50,14 @@ adapt-metrics test-adapt_targets:
 	$(call dr_adapt_run,$(BUILD)/adapt_metrics,adapt_closed_loop)
 	$(PYTHON) dv/py/adapt.py measure $(BUILD)/adapt_metrics $(if $(filter test-adapt_targets,$@),--strict)
 TESTS += adapt_closed_loop adapt_targets
+
+# The loop's update against numpy.linalg.lstsq, and the NMSE after a drift
+.PHONY: test-adapt_lstsq test-adapt_drift
+test-adapt_lstsq:
+	$(call dr_adapt_run,$(BUILD)/adapt_lstsq,adapt_lstsq)
+	$(PYTHON) dv/py/adapt.py lstsq $(BUILD)/adapt_lstsq
+
+test-adapt_drift:
+	$(call dr_adapt_run,$(BUILD)/adapt_drift,adapt_drift)
+	$(PYTHON) dv/py/adapt.py nmse $(BUILD)/adapt_drift --tag after
+TESTS += adapt_lstsq adapt_drift

@@ -3,8 +3,6 @@
 
 virtual class dr_adapt_test_base extends dr_tx_test_base;
 
-  localparam longint FRAME = 16_384;
-  localparam longint WINDOW_STOP = 15_872;
   localparam int unsigned RAMP_LOG2 = 4;
 
   // Loop settle time after a commit before the set is on the DAC, in cycles
@@ -15,8 +13,14 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
   longint           stimulus[string];
   int               path = 0;
 
-  // Transmit drive, TX_GAIN code
+  // One window per frame, open from frame position 0 to window_stop
+  longint           frame = 16_384;
+  longint           window_stop = 15_872;
+
+  // Transmit drive, TX_GAIN code, and the carrier gain relative to the
+  // stimulus setting
   bit        [15:0] drive_gain = 16'h4000;
+  int unsigned      carrier_gain_shift = 0;
 
   // Engine settings
   real              step_size = 1.0;
@@ -56,7 +60,6 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
   int unsigned      obs_limit = 1_500_000;
 
   function new();
-    frame_length = FRAME;
     cycle_limit = 3_000_000;
     foreach (iterations[p]) begin
       iterations[p] = 0;
@@ -138,17 +141,18 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     if (samples.size() == 0) $fatal(1, "%s holds no samples", name);
   endfunction
 
-  // Four carriers and CFR on one path. The path's window is open for
-  // WINDOW_STOP cycles of every frame.
+  // Four carriers and CFR on one path
   task configure_transmit(int p, bit cfr_on = 1);
     read_stimulus();
-    set_tdd(FRAME, FRAME, RAMP_LOG2);
-    set_window(0, 1, 0, WINDOW_STOP);
+    frame_length = frame;
+    set_tdd(frame, frame, RAMP_LOG2);
+    set_window(0, 1, 0, window_stop);
     reg_write("PATH_ENABLE", 32'(1 << p));
     for (int c = 0; c < stimulus["carriers"]; c++) begin
       bit [31:0] samples[$];
       read_carrier(c, samples);
-      reg_write("CAR_CFG", 32'((stimulus["gain"] << 16) | (stimulus["rate"] << 1) | 1), p, c);
+      reg_write("CAR_CFG", 32'(((stimulus["gain"] >> carrier_gain_shift) << 16) |
+                               (stimulus["rate"] << 1) | 1), p, c);
       reg_write("CAR_NCO", 32'(stimulus[$sformatf("nco%0d", c)]), p, c);
       env.sources[p][c].set_samples(samples);
       env.sources[p][c].period = dr_carrier_source::rate_period(stimulus["rate"]);
@@ -170,7 +174,7 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     wait_until(first_strobe + 2);
     for (int c = 0; c < env.carriers; c++)
       if (env.sources[path][c].samples.size() != 0) env.sources[path][c].start();
-    wait_commit_applied(2 * FRAME);
+    wait_commit_applied(2 * frame);
     obs_recording = 1;
   endtask
 
@@ -201,6 +205,15 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     adapt_write(dr_adapt_map::path_reg(dr_adapt_map::ADAPT_ORDER, p), orders);
   endtask
 
+  // 16 coefficients and 2,048-sample captures, for the corner cases
+  function void small_basis();
+    branch_enable = 8'h07;
+    sample_delays = 32'h0000_0010;
+    bin_delays = 32'h0000_0110;
+    orders = 32'h0000_0448;
+    length_log2 = 11;
+  endfunction
+
   function int coefficient_count();
     int count;
     count = 0;
@@ -230,6 +243,10 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     env.axil.read(address, value, resp);
     if (resp != OKAY)
       dr_report::error($sformatf("read 0x%05h: response %s", address, resp_name(resp)));
+  endtask
+
+  task path_write(bit [17:0] offset, int p, bit [31:0] value);
+    adapt_write(dr_adapt_map::path_reg(offset, p), value);
   endtask
 
   task path_read(input bit [17:0] offset, input int p, output bit [31:0] value);
@@ -280,7 +297,7 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
   function longint next_window_start(longint margin = 0);
     longint start;
     start = first_strobe;
-    while (start < longint'(env.sys.cycle) + margin) start += FRAME;
+    while (start < longint'(env.sys.cycle) + margin) start += frame;
     return start;
   endfunction
 
@@ -297,11 +314,133 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
       $fatal(1, "cannot write %s/pa_%s.txt", folder, tag);
     if (!adapt.reference_dump_open($sformatf("%s/ref_%s.txt", folder, tag)))
       $fatal(1, "cannot write %s/ref_%s.txt", folder, tag);
-    wait_until(start + WINDOW_STOP - 4 * SET_TO_DAC);
+    wait_until(start + window_stop - 4 * SET_TO_DAC);
     env.obs.dump_close(path);
     adapt.reference_dump_close();
     check(adapt.commit_count(path) == commits,
           $sformatf("a commit on path %0d fell inside the dump %s", path, tag));
+  endtask
+
+  // Waits for the loop's next commit on the path, checking every few cycles
+  task wait_commit(int p, int count, longint max_cycles);
+    longint deadline;
+    deadline = env.sys.cycle + max_cycles;
+    while (adapt.commit_count(p) < count) begin
+      if (longint'(env.sys.cycle) > deadline) begin
+        dr_report::error($sformatf("path %0d: %0d of %0d commits within %0d cycles", p,
+                                   adapt.commit_count(p), count, max_cycles));
+        return;
+      end
+      run_cycles(8);
+    end
+  endtask
+
+  task wait_idle_loop(longint max_cycles);
+    bit [31:0] status;
+    longint deadline;
+    deadline = env.sys.cycle + max_cycles;
+    do begin
+      run_cycles(500);
+      adapt_read(dr_adapt_map::ADAPT_STATUS, status);
+      if (longint'(env.sys.cycle) > deadline) begin
+        dr_report::error($sformatf("loop still busy after %0d cycles", max_cycles));
+        return;
+      end
+    end while (status[0]);
+  endtask
+
+  // Both capture buffers over AXI4-Lite
+  task read_buffers(int unsigned count, output bit [31:0] reference_words[$],
+                    output bit [31:0] observation_words[$]);
+    dr_axil_item items[$];
+    reference_words.delete();
+    observation_words.delete();
+    for (int n = 0; n < count; n++) begin
+      items.push_back(env.axil.post_read(dr_adapt_map::REF_BUFFER + 18'(4 * n)));
+      items.push_back(env.axil.post_read(dr_adapt_map::OBS_BUFFER + 18'(4 * n)));
+    end
+    env.axil.wait_idle();
+    for (int n = 0; n < count; n++) begin
+      if (items[2*n].resp != OKAY || items[2*n+1].resp != OKAY) begin
+        dr_report::error($sformatf("capture buffer read of sample %0d answered %s and %s", n,
+                                   resp_name(items[2*n].resp), resp_name(items[2*n+1].resp)));
+        return;
+      end
+      reference_words.push_back(items[2*n].data);
+      observation_words.push_back(items[2*n+1].data);
+    end
+  endtask
+
+  // First sample index (2 * cycle + lane) at which words appear in the
+  // actuator input record, or -1
+  function longint find_reference(const ref bit [31:0] words[$]);
+    longint total;
+    total = 2 * longint'(adapt.reference.size());
+    for (longint s = 0; s + words.size() <= total; s++) begin
+      bit found;
+      found = 1;
+      foreach (words[n]) begin
+        dr_pair_t pair;
+        longint index;
+        index = s + n;
+        pair = adapt.reference[index/2];
+        if (32'(pair.lane[index%2]) != words[n]) begin
+          found = 0;
+          break;
+        end
+      end
+      if (found) return 2 * adapt.reference_start + s;
+    end
+    return -1;
+  endfunction
+
+  // The same in the observation port record, valid cycles only
+  function longint find_observation(const ref bit [31:0] words[$]);
+    longint total;
+    total = 2 * longint'(obs_words.size());
+    for (longint s = 0; s + words.size() <= total; s++) begin
+      bit found;
+      found = 1;
+      foreach (words[n]) begin
+        longint index;
+        index = s + n;
+        if (!obs_valid[index/2] || obs_words[index/2][index%2] != words[n]) begin
+          found = 0;
+          break;
+        end
+      end
+      if (found) return 2 * obs_start + s;
+    end
+    return -1;
+  endfunction
+
+  // Reads both buffers and finds them in the records. Returns the sample
+  // index of the first reference sample, or -1.
+  task check_buffers(int unsigned count, output bit [31:0] reference_words[$],
+                     output bit [31:0] observation_words[$], output longint reference_at);
+    longint observation_at;
+    read_buffers(count, reference_words, observation_words);
+    reference_at = -1;
+    if (reference_words.size() != count) return;
+    reference_at = find_reference(reference_words);
+    observation_at = find_observation(observation_words);
+    check(reference_at >= 0, "the reference buffer is not a stretch of the actuator input");
+    check(observation_at >= 0, "the observation buffer is not a stretch of the observation port");
+    if (reference_at < 0 || observation_at < 0) return;
+    info($sformatf("capture: reference from sample %0d, observation from sample %0d", reference_at,
+                   observation_at));
+    check(observation_at - reference_at == longint'(loop_delay),
+          $sformatf("observation starts %0d samples after the reference, CAP_LOOP_DELAY is %0d",
+                    observation_at - reference_at, loop_delay));
+    for (int n = 0; n < count; n++) begin
+      dr_pair_t pair;
+      pair = adapt.reference_at((reference_at + n) / 2);
+      if (!pair.side.window || pair.side.ramp != DR_RAMP_NONE) begin
+        dr_report::error($sformatf("captured reference sample %0d lies outside a window or in a ramp",
+                                   n));
+        break;
+      end
+    end
   endtask
 
   // Interrupt bit of an engine event seen since the start

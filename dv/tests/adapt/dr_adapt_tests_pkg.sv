@@ -10,6 +10,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_test_base.svh"
   `include "dr_adapt_loop_tests.svh"
   `include "dr_adapt_port_tests.svh"
+  `include "dr_adapt_corner_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -20,6 +21,14 @@ package dr_adapt_tests_pkg;
   function void register_tests();
     `DR_ADAPT_TEST("adapt_closed_loop", dr_adapt_closed_loop_test)
     `DR_ADAPT_TEST("adapt_port_loads", dr_adapt_port_loads_test)
+    `DR_ADAPT_TEST("adapt_lstsq", dr_adapt_lstsq_test)
+    `DR_ADAPT_TEST("adapt_overrange", dr_adapt_overrange_test)
+    `DR_ADAPT_TEST("adapt_low_drive", dr_adapt_low_drive_test)
+    `DR_ADAPT_TEST("adapt_drift", dr_adapt_drift_test)
+    `DR_ADAPT_TEST("adapt_long", dr_adapt_long_test)
+    `DR_ADAPT_TEST("adapt_structure", dr_adapt_structure_test)
+    `DR_ADAPT_TEST("adapt_pending", dr_adapt_pending_test)
+    `DR_ADAPT_TEST("adapt_empty_symbol", dr_adapt_empty_symbol_test)
   endfunction
 
   `undef DR_ADAPT_TEST

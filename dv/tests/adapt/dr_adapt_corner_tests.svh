@@ -1,0 +1,408 @@
+// Corner cases of the loop, on 16 coefficients and 2,048-sample captures
+
+// Overrange in the middle of a capture
+class dr_adapt_overrange_test extends dr_adapt_test_base;
+  localparam longint BURST_START = 700;
+  localparam longint BURST_CYCLES = 64;
+
+  function new();
+    super.new();
+    small_basis();
+  endfunction
+
+  task wait_phase(int unsigned phase, longint max_cycles);
+    bit [31:0] status;
+    longint deadline;
+    deadline = env.sys.cycle + max_cycles;
+    do begin
+      run_cycles(100);
+      adapt_read(dr_adapt_map::ADAPT_STATUS, status);
+      if (longint'(env.sys.cycle) > deadline) begin
+        dr_report::error($sformatf("loop never in phase %0d within %0d cycles", phase, max_cycles));
+        return;
+      end
+    end while (status[6:4] != phase);
+  endtask
+
+  virtual task run();
+    bit [31:0] value;
+    longint done;
+
+    configure_transmit(path);
+    configure_engine(path);
+    start_transmit();
+    start_loop(8'(1 << path));
+    wait_commit(path, 1, 400_000);
+
+    // The burst goes into the middle of the first window whose capture can
+    // still be ahead, until a capture has been rejected
+    for (int attempt = 0; attempt < 3 && rejects[path] == 0; attempt++) begin
+      longint start;
+      wait_phase(dr_adapt_map::PHASE_CAPTURE, 1_500_000);
+      start = next_window_start(20 - BURST_START) ;
+      wait_until(start + BURST_START);
+      env.obs.overrange_level = 0.0;
+      run_cycles(BURST_CYCLES);
+      env.obs.overrange_level = 1.0;
+      run_cycles(frame);
+      poll_counters(path);
+    end
+    check(rejects[path] > 0, "no capture was rejected");
+    adapt_read(dr_adapt_map::ADAPT_LAST_REJECT, value);
+    check_equal(value[2:0], DR_CAP_OVERRANGE, "ADAPT_LAST_REJECT status");
+    check_equal(value[6:4], path, "ADAPT_LAST_REJECT path");
+    check(irq_event(dr_adapt_map::EVENT_CAP_REJECTED), "no capture-rejected interrupt");
+    check(events[dr_adapt_map::EVENT_CAP_REJECTED] >= rejects[path],
+          "CNT_EVENT of rejected captures below CNT_CAP_REJECT");
+
+    // The retry succeeds and the iteration completes
+    done = iterations[path];
+    wait_iterations(path, done + 1, 1_200_000);
+    check(!irq_event(dr_adapt_map::EVENT_RETRIES_EXHAUSTED), "retries were exhausted");
+    check(divergences[path] == 0, $sformatf("%0d divergences", divergences[path]));
+  endtask
+endclass
+
+// Carriers at -36 dB put nearly every sample in bin 0, so the basis powers
+// collapse and the Gram matrix is singular to the pivot floor
+class dr_adapt_low_drive_test extends dr_adapt_test_base;
+  function new();
+    super.new();
+    small_basis();
+    carrier_gain_shift = 6;
+    power_floor = 0;
+  endfunction
+
+  virtual task run();
+    configure_transmit(path);
+    configure_engine(path);
+    start_transmit();
+    start_loop(8'(1 << path));
+    wait_commit(path, 1, 400_000);
+    begin
+      longint deadline;
+      deadline = env.sys.cycle + 2_000_000;
+      while (solve_fails[path] < 2 && longint'(env.sys.cycle) < deadline) begin
+        run_cycles(5000);
+        poll_counters(path);
+      end
+    end
+    check(solve_fails[path] >= 2, $sformatf("%0d failed solves", solve_fails[path]));
+    check(irq_event(dr_adapt_map::EVENT_SOLVE_FAILED), "no solve-failed interrupt");
+    check(events[dr_adapt_map::EVENT_SOLVE_FAILED] >= solve_fails[path],
+          "CNT_EVENT of failed solves below CNT_SOLVE_FAIL");
+    check(iterations[path] == 0, $sformatf("%0d iterations completed", iterations[path]));
+    check(adapt.commit_count(path) == 1,
+          $sformatf("%0d commits, only the identity set was expected", adapt.commit_count(path)));
+  endtask
+endclass
+
+// The amplifier drifts after convergence and the loop follows it
+class dr_adapt_drift_test extends dr_adapt_test_base;
+  localparam int unsigned SETTLE_ITERATIONS = 4;
+  localparam int unsigned DRIFT_ITERATIONS = 6;
+
+  function new();
+    super.new();
+    small_basis();
+  endfunction
+
+  virtual task run();
+    longint diverged;
+    longint rolled;
+    dr_pa_model amplifier;
+
+    configure_transmit(path);
+    configure_engine(path);
+    start_transmit();
+    start_loop(8'(1 << path));
+    wait_iterations(path, SETTLE_ITERATIONS, 1_000_000 * SETTLE_ITERATIONS);
+    dump_window("before");
+    poll_counters(path);
+    diverged = divergences[path];
+    rolled = events[dr_adapt_map::EVENT_ROLLED_BACK];
+
+    // More compression and phase shift, and a different input filter
+    amplifier = env.obs.amplifiers[path];
+    amplifier.am_am_beta += 0.2;
+    amplifier.am_pm_alpha += 0.1;
+    amplifier.input_taps[1] = dr_complex(0.14, -0.02);
+    info("amplifier drifted");
+
+    wait_iterations(path, iterations[path] + DRIFT_ITERATIONS, 1_000_000 * DRIFT_ITERATIONS);
+    dump_window("after");
+    poll_counters(path);
+    check(divergences[path] - diverged <= 1,
+          $sformatf("%0d divergences after the drift", divergences[path] - diverged));
+    check(events[dr_adapt_map::EVENT_ROLLED_BACK] - rolled <= 1,
+          $sformatf("%0d rollbacks after the drift", events[dr_adapt_map::EVENT_ROLLED_BACK] - rolled));
+    check(!irq_event(dr_adapt_map::EVENT_IDENTITY), "the identity set was reloaded");
+  endtask
+endclass
+
+// Twenty iterations after convergence on 1,024-sample captures and eight
+// coefficients. The gain from the actuator input to the amplifier output
+// must hold within 0.1 dB.
+class dr_adapt_long_test extends dr_adapt_test_base;
+  localparam int unsigned CONVERGE_ITERATIONS = 4;
+  localparam int unsigned HELD_ITERATIONS = 20;
+  localparam real LIMIT_DB = 0.1;
+
+  function new();
+    super.new();
+    frame = 8192;
+    window_stop = 7680;
+    branch_enable = 8'h07;
+    sample_delays = 32'h0000_0010;
+    bin_delays = 32'h0000_0110;
+    orders = 32'h0000_0224;
+    length_log2 = 10;
+    track_interval = 2000;
+    cycle_limit = 8_000_000;
+  endfunction
+
+  // Amplifier output power over actuator input power in one window interior
+  task window_gain(output real gain_db);
+    longint start;
+    longint stop;
+    real output_before;
+    real input_energy;
+    start = next_window_start(16) + SET_TO_DAC;
+    stop = start + window_stop - 4 * SET_TO_DAC;
+    wait_until(start);
+    output_before = env.obs.output_energy[path];
+    wait_until(stop + 2);
+    input_energy = 0.0;
+    for (longint cycle = start; cycle < stop; cycle++) begin
+      dr_pair_t pair;
+      pair = adapt.reference_at(cycle - DR_LAT_DPD - DR_LAT_TXOUT);
+      for (int lane = 0; lane < DR_LANES; lane++) begin
+        real i;
+        real q;
+        i = real'(pair.lane[lane].i);
+        q = real'(pair.lane[lane].q);
+        input_energy += i * i + q * q;
+      end
+    end
+    input_energy /= 1073741824.0;
+    gain_db = dr_adapt_map::to_db((env.obs.output_energy[path] - output_before) / input_energy);
+  endtask
+
+  virtual task run();
+    real reference_db;
+    real gain_db;
+    real change;
+    real worst;
+    configure_transmit(path);
+    configure_engine(path);
+    start_transmit();
+    adapt.reference_path = path;
+    start_loop(8'(1 << path));
+    wait_iterations(path, CONVERGE_ITERATIONS, 1_000_000 * CONVERGE_ITERATIONS);
+    window_gain(reference_db);
+    info($sformatf("gain after %0d iterations %.3f dB", iterations[path], reference_db));
+    worst = 0.0;
+    for (int k = 1; k <= HELD_ITERATIONS; k++) begin
+      wait_iterations(path, CONVERGE_ITERATIONS + k, 500_000);
+      window_gain(gain_db);
+      info($sformatf("gain after %0d iterations %.3f dB", iterations[path], gain_db));
+      change = gain_db - reference_db;
+      if (change * change > worst * worst) worst = change;
+    end
+    info($sformatf("largest gain change %.3f dB", worst));
+    check(worst <= LIMIT_DB && worst >= -LIMIT_DB,
+          $sformatf("gain moved by %.3f dB after convergence, limit %.1f dB", worst, LIMIT_DB));
+    check(iterations[path] >= CONVERGE_ITERATIONS + HELD_ITERATIONS, "too few iterations");
+    check(divergences[path] == 0, $sformatf("%0d divergences", divergences[path]));
+  endtask
+endclass
+
+// A structure change while the loop runs
+class dr_adapt_structure_test extends dr_adapt_test_base;
+  function new();
+    super.new();
+    small_basis();
+  endfunction
+
+  virtual task run();
+    int commits_before;
+    longint changed_at;
+    dr_dpd_struct_t wanted;
+    bit seen_new;
+
+    configure_transmit(path);
+    configure_engine(path);
+    start_transmit();
+    start_loop(8'(1 << path));
+    wait_iterations(path, 2, 2_000_000);
+
+    // Branch 3 on with u(n - 2) and r(n - 2), branch 1 moved to r(n - 2)
+    branch_enable = 8'h0F;
+    sample_delays = 32'h0000_2010;
+    bin_delays = 32'h0000_2210;
+    orders = 32'h0000_4448;
+    commits_before = adapt.commit_count(path);
+    changed_at = env.sys.cycle;
+    write_basis(path);
+    wanted = '0;
+    wanted.enable = branch_enable;
+    for (int k = 0; k < DR_MAX_BRANCHES; k++) begin
+      wanted.sample_delay[k] = sample_delays[4*k+:4];
+      wanted.bin_delay[k] = bin_delays[4*k+:4];
+    end
+
+    wait_iterations(path, iterations[path] + 3, 3_000_000);
+    seen_new = 0;
+    for (int i = commits_before; i < adapt.commit_count(path); i++) begin
+      dr_dpd_struct_t seen;
+      seen = adapt.commits[path][i].structure;
+      if (seen.enable == wanted.enable) begin
+        seen_new = 1;
+        for (int k = 0; k < DR_MAX_BRANCHES; k++)
+          if (wanted.enable[k]) begin
+            check_equal(seen.sample_delay[k], wanted.sample_delay[k],
+                        $sformatf("sample delay of branch %0d in commit %0d", k, i));
+            check_equal(seen.bin_delay[k], wanted.bin_delay[k],
+                        $sformatf("bin delay of branch %0d in commit %0d", k, i));
+          end
+      end else begin
+        check(!seen_new, $sformatf("commit %0d went back to the old structure", i));
+      end
+    end
+    check(seen_new, "no commit with the new structure");
+    check(divergences[path] == 0, $sformatf("%0d divergences", divergences[path]));
+  endtask
+endclass
+
+// A software set committed for the frame strobe while the loop runs
+class dr_adapt_pending_test extends dr_adapt_test_base;
+  localparam int unsigned HELD_FRAMES = 16;
+
+  function new();
+    super.new();
+    small_basis();
+  endfunction
+
+  virtual task run();
+    bit [1:0] resp;
+    bit [31:0] value;
+    longint requests;
+    longint refusals;
+    int loop_commits;
+    bit bank;
+    dr_adapt_listener::set_t loop_set;
+    dr_adapt_listener::set_t next_set;
+
+    configure_transmit(path);
+    configure_engine(path);
+    start_transmit();
+    start_loop(8'(1 << path));
+    wait_commit(path, 2, 1_500_000);
+
+    // A software write while the loop loads the idle bank is refused
+    requests = adapt.port_requests[path];
+    reg_write("LUT_ADDR", {19'd0, !model.path[path].dpd.active_bank, 12'd0}, path);
+    begin
+      longint deadline;
+      deadline = env.sys.cycle + 1_500_000;
+      while (adapt.port_requests[path] == requests && longint'(env.sys.cycle) < deadline)
+        @(posedge env.sys.clk);
+    end
+    env.axil.write(reg_addr("LUT_DATA", path), 32'h0000_4000, resp);
+    check(resp == SLVERR, $sformatf("LUT_DATA during the loop's load answered %s",
+                                    resp_name(resp)));
+    reg_read("DPD_REFUSED", value, path);
+    check(value[dr_reg_map::REFUSED_LUT], "DPD_REFUSED.LUT not set");
+    reg_write("DPD_REFUSED", value, path);
+
+    // After that commit, a software set waits for a strobe that is held back
+    wait_commit(path, 3, 1_500_000);
+    loop_commits = adapt.commit_count(path);
+    loop_set = adapt.commits[path][loop_commits-1];
+    run_cycles(20);
+    bank = !model.path[path].dpd.active_bank;
+    load_random_set(path, bank, 8'h01, 0, 0);
+    dpd_commit(path, bank, 1);
+    check(model.path[path].dpd.bank_pending[bank], "software commit not pending");
+    requests = adapt.port_requests[path];
+    refusals = adapt.port_refusals[path];
+    for (int f = 0; f < HELD_FRAMES; f++) begin
+      env.strobe.skip_next();
+      wait_until(env.strobe.next_strobe() + 1);
+    end
+    check(adapt.port_requests[path] - requests == adapt.port_refusals[path] - refusals,
+          $sformatf("%0d loop requests accepted while a swap was pending",
+                    (adapt.port_requests[path] - requests) -
+                    (adapt.port_refusals[path] - refusals)));
+    check(adapt.commit_count(path) == loop_commits + 1, "a commit while the swap was pending");
+
+    // The strobe swaps in the software set, then the loop puts its own back
+    env.strobe.wait_strobe();
+    run_cycles(100);
+    check(model.path[path].dpd.active_bank == bank, "software bank not active after the strobe");
+    check_path_status(path);
+    wait_commit(path, loop_commits + 2, 1_500_000);
+    if (adapt.commit_count(path) < loop_commits + 2) return;
+    next_set = adapt.commits[path][loop_commits+1];
+    check(next_set.structure == loop_set.structure, "the loop's set came back with another structure");
+    for (int k = 0; k < DR_MAX_BRANCHES; k++)
+      if (loop_set.structure.enable[k])
+        for (int b = 0; b < 128; b++)
+          if (next_set.lut[k][b] != loop_set.lut[k][b]) begin
+            dr_report::error($sformatf(
+                "branch %0d bin %0d of the restored set is 0x%08h, the loop's set held 0x%08h", k,
+                b, next_set.lut[k][b], loop_set.lut[k][b]));
+            return;
+          end
+  endtask
+endclass
+
+// A near-empty symbol after convergence is rejected by the power floor and
+// the converged set stays
+class dr_adapt_empty_symbol_test extends dr_adapt_test_base;
+  localparam longint SILENT_CYCLES = 150_000;
+
+  function new();
+    super.new();
+    small_basis();
+  endfunction
+
+  virtual task run();
+    bit [31:0] saved[DR_MAX_CARRIERS][$];
+    bit [31:0] silence[$];
+    bit [31:0] value;
+    int commits;
+    bit active;
+    longint diverged;
+
+    configure_transmit(path);
+    configure_engine(path);
+    start_transmit();
+    start_loop(8'(1 << path));
+    wait_iterations(path, 3, 3_000_000);
+    poll_counters(path);
+    diverged = divergences[path];
+
+    for (int c = 0; c < env.carriers; c++) begin
+      saved[c] = env.sources[path][c].samples;
+      silence = saved[c];
+      foreach (silence[n]) silence[n] = 0;
+      env.sources[path][c].set_samples(silence);
+    end
+    run_cycles(2000);
+    commits = adapt.commit_count(path);
+    active = model.path[path].dpd.active_bank;
+    run_cycles(SILENT_CYCLES);
+    poll_counters(path);
+    check(rejects[path] > 0, "no capture rejected while the carriers were silent");
+    adapt_read(dr_adapt_map::ADAPT_LAST_REJECT, value);
+    check_equal(value[2:0], DR_CAP_LOW_POWER, "ADAPT_LAST_REJECT status");
+    check(adapt.commit_count(path) == commits, "a commit while the carriers were silent");
+    check(model.path[path].dpd.active_bank == active, "the active bank changed");
+    check(divergences[path] == diverged, "a divergence while the carriers were silent");
+
+    for (int c = 0; c < env.carriers; c++) env.sources[path][c].set_samples(saved[c]);
+    wait_iterations(path, iterations[path] + 1, 1_500_000);
+    check(divergences[path] == diverged, "a divergence after the carriers came back");
+  endtask
+endclass
