@@ -180,7 +180,15 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
 
   // Engine settings and the basis of one path
   task configure_engine(int p);
-    adapt_write(dr_adapt_map::ADAPT_STEP, dr_adapt_map::to_float(step_size));
+    bit [1:0] resp;
+
+    // Without the engine every later wait would run into its time-out
+    env.axil.write(dr_adapt_map::ADAPT_STEP, dr_adapt_map::to_float(step_size), resp);
+    if (resp != OKAY) begin
+      dr_report::error($sformatf("ADAPT_STEP answers %s, the build has no adaptation engine",
+                                 resp_name(resp)));
+      dr_report::finish();
+    end
     adapt_write(dr_adapt_map::SOLVE_RHO, dr_adapt_map::to_float(rho));
     adapt_write(dr_adapt_map::SOLVE_FLOOR, dr_adapt_map::to_float(pivot_floor));
     adapt_write(dr_adapt_map::CAP_LENGTH, length_log2);
