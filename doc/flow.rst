@@ -46,8 +46,9 @@ Targets
      - The SymbiYosys proofs in ``formal/``, through ``scripts/formal.sh``.
        The peak proof of ``dr_cfr_det`` is by k-induction at depth 4, the
        bank proof of ``dr_cfr_gen`` is bounded at depth 40 with three
-       generators, and the actuator bank proofs are by k-induction at depths
-       8 and 16
+       generators, the actuator bank proofs are by k-induction at depths
+       8 and 16, and the loop's idle-bank proof on ``dr_loop_regen`` is
+       bounded at depth 24 with two paths
      - A proof that fails, is undecided or does not run
    * - ``mults``
      - Counts the multipliers of one actuator (``dr_dpd_act``)

@@ -17,6 +17,7 @@ jobs=(
   "formal/cfr/cfr_bank.sby bank"
   "formal/dpd/dr_dpd.sby bank"
   "formal/dpd/dr_dpd.sby act"
+  "formal/loop/dr_loop.sby bank"
 )
 
 status=0

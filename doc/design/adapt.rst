@@ -715,6 +715,14 @@ load starts. The lock is raised when the load starts, so by the first
 request any software request that was already on its way has taken effect
 and no further one can pass.
 
+The engine sees ``dpd_status`` through registers in ``dr_adapt`` and
+``dr_dfe``, so right after a commit the status can still show the old bank.
+The writer therefore waits four cycles after an accepted commit before it
+reports the load done. Without this wait the next housekeeping check would
+read the stale bank as a software swap and load the set again. The unit
+bench delays the status by two registers and holds back about one actuator
+request in four, as an arbiter would.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -730,8 +738,16 @@ retries, a software set with ``COEFF_LOAD``, an identity reload from the
 ceiling, a structure change from 6 to 32 terms that remaps both sets, a
 protection trip on a converged path with a newer set, a pending bank that
 keeps the path out, and a software bank swap that makes the loop reload its
-set. The assertions in both modules check the handshakes, that only the idle
+set. The assertions in the loop modules check the handshakes, that only the idle
 bank is written and that at most one actuator request is outstanding.
+
+``formal/loop/dr_loop.sby`` proves the idle-bank rule on ``dr_loop_regen``
+with two paths, by bounded model checking to depth 24. The harness models
+the actuator banks as specified and lets software commit a bank, or make
+one pending, on any path whose lock is low, in any cycle. The MAC and RAM
+outputs are cut free, because they do not decide which bank is written.
+With the idle bank replaced by the active one in a copy of the RTL, the
+proof fails at step 6.
 
 Correlation and solve together
 ------------------------------

@@ -571,10 +571,15 @@ module dr_loop_regen
   typedef enum logic [1:0] {
     W_IDLE,
     W_REQUEST,
-    W_RESPONSE
+    W_RESPONSE,
+    W_SETTLE
   } writer_e;
 
+  localparam int unsigned STATUS_SETTLE = 4;
+  localparam int unsigned SETTLE_W = 3;
+
   writer_e writer_state;
+  logic [SETTLE_W-1:0] settle_count;
   logic aborted;
   logic horner_empty;
   logic [P-1:0] path_onehot;
@@ -611,6 +616,7 @@ module dr_loop_regen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writer_state <= W_IDLE;
+      settle_count <= '0;
       request_valid <= 1'b0;
       dpd_req <= '0;
       aborted <= 1'b0;
@@ -690,11 +696,24 @@ module dr_loop_regen
               writer_state <= W_REQUEST;
             end else if (dpd_req.op == DR_DPD_OP_LUT) begin
               writer_state <= W_IDLE;
+            end else if (dpd_req.op == DR_DPD_OP_COMMIT && !response_refused) begin
+              settle_count <= SETTLE_W'(STATUS_SETTLE);
+              writer_state <= W_SETTLE;
             end else begin
               job_done <= 1'b1;
               job_refused <= response_refused;
               writer_state <= W_IDLE;
             end
+          end
+        end
+        // The bank status reaches us through registers, so the job ends only
+        // once it can show this commit, to avoid reading a stale bank as lost
+        W_SETTLE: begin
+          settle_count <= settle_count - SETTLE_W'(1);
+          if (settle_count == '0) begin
+            job_done <= 1'b1;
+            job_refused <= 1'b0;
+            writer_state <= W_IDLE;
           end
         end
         default: writer_state <= W_IDLE;

@@ -152,14 +152,26 @@ module tb_loop;
   dr_dpd_struct_t act_struct[P][2];
   int act_requests[P];
 
-  assign dpd_req_ready = {P{rst_n}};
+  // The engine sees the bank status two registers late, as in the top level,
+  // and the arbiter in front of the actuator sometimes holds a request back
+  dr_dpd_status_t [P-1:0] status_now;
+  dr_dpd_status_t [P-1:0] status_late;
+  logic [P-1:0] arbiter_free;
+
+  assign dpd_req_ready = rst_n ? arbiter_free : '0;
 
   always_comb begin
     for (int p = 0; p < P; p++) begin
-      dpd_status[p].active_bank  = act_active[p];
-      dpd_status[p].bank_valid   = act_valid[p];
-      dpd_status[p].bank_pending = act_pending[p];
+      status_now[p].active_bank  = act_active[p];
+      status_now[p].bank_valid   = act_valid[p];
+      status_now[p].bank_pending = act_pending[p];
     end
+  end
+
+  always @(posedge clk) begin
+    status_late <= status_now;
+    dpd_status  <= status_late;
+    for (int p = 0; p < P; p++) arbiter_free[p] <= ($urandom % 4) != 0;
   end
 
   always @(posedge clk or negedge rst_n) begin
