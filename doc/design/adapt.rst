@@ -377,7 +377,8 @@ per pass request.
      - 12-tap complex interpolator with 16-bit taps, four stages
    * - ``dr_align_gain``
      - Integer to float conversion, then ``g``, ``|g|`` and ``g_hat`` on
-       one ``dr_fp_mul``, one ``dr_fp_add`` and one ``dr_solve_pivot``
+       one ``dr_fp_mul`` and one ``dr_fp_add``, with Newton reciprocal
+       square roots seeded from ``dr_rsqrt_seed``
    * - ``dr_align_scale``
      - ``G * y'`` on ``dr_cmul3``, rounding and saturation, five stages
 
@@ -432,9 +433,12 @@ Gain
 
 ``C`` and ``P`` come from lanes 0 and 1 of the MACs in one more pass
 through the interpolator. The float steps run one after another, each
-waiting for its result. This is slow but happens once per alignment, and
-it reuses the solver's float units and its reciprocal square root instead
-of adding a divider.
+waiting for its result. This is slow but happens once per alignment. We
+first used ``dr_solve_pivot`` for the two reciprocal square roots, but a
+``dr_rsqrt`` is about 28,000 cells, far too much for two results per
+alignment. Two Newton steps from its seed table on the multiplier and
+adder that the gain needs anyway cost 16 more float operations and a
+192-entry table.
 
 Cycle counts
 ~~~~~~~~~~~~
@@ -448,22 +452,22 @@ Cycle counts
      - Budget
    * - 8,192
      - 73,855
-     - 5,251
+     - 5,292
      - 75,000 and 25,000
    * - 4,096
      - 36,991
-     - 3,203
+     - 3,244
      -
    * - 1,024
      - 9,343
-     - 1,591
+     - 1,708
      -
 
 The integer lag is counted from the request handshake to the last lag
 read, and the rest up to ``rsp_valid``. The lag passes are 18 x 4,103
 reads, so the margin to the budget is about 1,100 cycles. Of the
 fractional part, 4,107 cycles are the reads of the gain pass, and the
-search and the float steps take the remaining 1,150.
+search and the float steps take the remaining 1,185.
 
 A stream pass offers its first pair 25 cycles after the pass handshake (26
 when the handshake meets a FIFO pop), and then one pair per cycle. With
@@ -502,9 +506,10 @@ its own copy of the buffers with a latency of two cycles and plays
   handshake, and no gap while ``pair_ready`` is high,
 * both cycle budgets.
 
-The seven cases cover ``N`` of 1,024 to 8,192, delays near both ends of
-the lag range (61.3 and -64.3), an integer delay, a reference gain in the
-request, backpressure on every other pass, a silent observation that must
+The nine cases cover ``N`` of 1,024 to 8,192, delays near both ends of
+the lag range (61.3, 63.6 and -64.3), an integer delay, a reference gain in
+the request, backpressure on every other pass, a request that follows the
+previous response with no pass in between, a silent observation that must
 fail, and a reset in the middle of the lag passes with the request offered
 again in the first cycle after reset.
 
@@ -779,3 +784,55 @@ allows 0.5 dB.
      - 9,863
      - -43.59
      - -43.59
+
+Engine registers
+----------------
+
+``dr_adapt_regs`` takes one forwarded access at a time from ``dr_regs``. It
+decodes the address when it accepts the request into a small select
+(register, path, index) and works in one of three ways:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Handling
+   * - Any register, holes included
+     - The write or the read-data multiplexer runs in the next cycle, and
+       the response is registered, so it comes two cycles after the
+       handshake. Read-clear counters clear in that cycle.
+   * - ``COEFF_LOAD`` (either bit) and ``PATH_REF_GAIN`` writes
+     - The access offers a ``dr_loop_cmd_t`` and answers once ``dr_loop``
+       has taken it. A ``COEFF_LOAD`` with both bits sends the coefficient
+       first and the apply second. ``COEFF_ADDR`` steps after the
+       coefficient command is taken.
+   * - Capture-buffer reads
+     - The access offers the sample address on ``dr_cap``'s software port
+       and answers with its data. Buffer writes answer ``SLVERR`` at once.
+
+The settings are flops that feed ``dr_loop`` directly as ``dr_adapt_cfg_t``.
+``dr_loop`` snapshots them when it arms a capture, so they need no shadow.
+``PATH_REF_GAIN`` is the one register that does not read back what was
+written. A write becomes a command, and a read returns the loop's ``G_ref``
+from the status.
+
+The counters are ``dr_regs_counter`` instances, eight for the events of all
+paths and four per path. They count ``status.event_pulse`` as ``dr_adapt``
+registers it, and ``dr_regs`` sets the ``IRQ_STATUS`` bits from the same
+register, so the bit and the counts move at the same edge. A per-path
+counter counts an event when ``event_path`` names its path.
+
+``dv/unit/adapt_regs`` checks the block against the register table with
+stand-ins for ``dr_loop`` and ``dr_cap``: reset values, read-back of every
+settings field and its place in ``dr_adapt_cfg_t``, status fields, 300
+random events with the all-path and per-path counts and their clearing,
+coefficient and reference-gain commands under a stalling ``cmd_ready``,
+200 buffer reads with a random ``sw_ready``, and ``SLVERR`` for holes,
+buffer writes, unaligned addresses and the paths a build does not have. It
+runs with eight paths (``adapt_regs``) and two (``adapt_regs_p2``). The
+same folder holds ``dpd_arb``, which drives ``dr_dpd_arb`` with a streaming
+loop, a software source that waits for each answer, a toggling lock and an
+actuator that drops ``req_ready`` at random. It checks the refusals under
+the lock, the loop's priority and that every answer reaches its requester
+one cycle after acceptance.

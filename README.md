@@ -102,7 +102,7 @@ customer's figures.
 | Solver cycles for 32 unknowns | 13,902 | 60,000 budget | `make test-solve_numpy` |
 | Gram and vector accumulation, 8,192 pairs, 32 terms | 287,458 cycles | 290,000 budget | `make test-corr_numpy` |
 | Integer lag search, 8,192-sample capture | 73,855 cycles | 75,000 budget | `make test-align_numpy` |
-| Fractional delay and gain, 8,192-sample capture | 5,251 cycles | 25,000 budget | `make test-align_numpy` |
+| Fractional delay and gain, 8,192-sample capture | 5,292 cycles | 25,000 budget | `make test-align_numpy` |
 | Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
@@ -151,4 +151,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | `regs_strobes` fails (known failure) | `dr_regs` ignores `wstrb`, while the register section says a partial write answers `SLVERR` and changes nothing |
 | `dr_cap` has no test in the repository | It is to be tested at the top level from the interface specification once the engine is wired |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
+| `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider or narrow-band signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate |
+| The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
