@@ -1155,7 +1155,10 @@ moment, or any response is refused, the load is abandoned with no further
 request and no commit.
 
 ``dpd_lock[p]`` rises in the cycle after the load is started, before its
-first request, and falls in the cycle after the response to the commit. An
+first request, and falls in the cycle after the response to the commit.
+The load itself ends four cycles later, so that ``dpd_status``, which
+reaches the loop through registers, shows the committed bank before the
+loop looks at it again. An
 abandoned load lowers it after the evaluation of the set has drained (at
 most about 4,700 cycles). Because the lock is up before the bank is chosen,
 a software request that reached the actuator just before the load cannot
@@ -1195,7 +1198,8 @@ arming and waiting for the capture, 3 for alignment, 4 for correlation,
 5 from the ``DR_SOLVE_RUN`` beat to the last solve beat, and 6 while judging,
 building and loading. ``status.busy`` is set whenever the phase is not idle.
 ``ITER_CYCLES`` counts from the cycle after the capture response was taken
-to the cycle after the response to the update's commit.
+to the end of the update's load, which is five cycles after the response to
+its commit. ``iter_done`` is raised at that end.
 
 Gain changes
 ~~~~~~~~~~~~
