@@ -51,22 +51,27 @@ First review
      - Loop commits swap at the next cycle boundary, frame-strobe swaps are
        for software loads only, a pending flag per bank, and the write port
        refuses the active and the pending bank.
-     - ``dpd_act`` (unit), ``tx_lut`` (top level). The loop side waits for
-       ``dr_loop``.
+     - ``dpd_act`` (unit), ``tx_lut`` (top level). ``loop_unit`` keeps a
+       path with a pending bank out of the round robin, and
+       ``formal/loop/dr_loop.sby`` proves that the loop names only the idle
+       bank (bounded, depth 24).
    * - R4
      - Branch enables and delays take effect while a new branch's LUT was
        never written, so unwritten entries reach the DAC.
      - high
      - The branch structure is stored per bank and swaps with the LUTs.
-     - ``dpd_act`` (unit), ``tx_branch`` (top level). The loop remap waits
-       for ``dr_loop``.
+     - ``dpd_act`` (unit), ``tx_branch`` (top level). ``loop_unit`` changes
+       the structure from 6 to 32 terms and checks the remapped set in the
+       new LUTs.
    * - R5
      - A drifting PA makes the last good set measure worse than its record,
        so the loop rolls back to it at every visit and never updates.
      - high
      - Roll back only a set newer than the last good one, once. A judged last
        good set refreshes its record and the update goes ahead.
-     - Specified for ``dr_loop``, not built yet.
+     - ``loop_unit`` rolls back once and then updates from the refreshed
+       last good set. The drifting-PA run at the top level is
+       ``adapt_drift``.
    * - R6
      - A gain re-estimated at every capture lets the predistorter gain creep
        up by about mu times NMSE per iteration.
@@ -74,7 +79,8 @@ First review
      - The update error uses a per-path reference gain magnitude fixed at
        adaptation start. Only the phase is tracked.
      - ``align_numpy`` checks ``g_hat = G_ref * g / |g|`` in the pairs.
-       The long closed-loop run waits for ``dr_loop``.
+       ``loop_unit`` checks that ``G_ref`` is fixed once from ``|g|`` and
+       sent with every later alignment. The long run is ``adapt_long``.
    * - R7
      - Window flags for the first samples of a frame are made a fixed latency
        before the strobe, so a window-table commit at the strobe is too late.
@@ -139,7 +145,9 @@ Second review
      - A capture whose reference power is below a programmed floor is
        rejected before it can judge a set, fix the reference gain or start a
        solve.
-     - Specified for ``dr_cap`` and ``dr_loop``, not built yet.
+     - ``loop_unit`` checks that a ``DR_CAP_LOW_POWER`` capture starts no
+       solve and judges nothing. The top-level case is
+       ``adapt_empty_symbol``.
    * - S3
      - A commanded cut of the path gain lowers the observation, and the loop
        raises the predistorter gain until the old power returns, or reloads
@@ -148,15 +156,17 @@ Second review
      - At a committed gain change the path's reference gain magnitude is
        scaled by old over new gain, and a capture that spans the change is
        rejected.
-     - The scaling is specified for ``dr_loop``. ``dr_align`` applies the
-       ``G_ref`` it is given (``align_numpy``).
+     - ``loop_unit`` halves the gain and checks that ``G_ref`` doubles.
+       ``dr_align`` applies the ``G_ref`` it is given (``align_numpy``).
    * - S4
      - A diverged set that trips PA protection is never judged, because the
        loop skips protected paths, so the bad set stays active.
      - high
      - Protection that trips while the active set is newer than the last
        good one counts a divergence and commits the last good set.
-     - Specified for ``dr_loop``, not built yet.
+     - ``loop_unit`` trips protection on a converged path with a newer set
+       and checks the events, the rolled-back LUTs and that the path is not
+       captured while protected.
    * - S5
      - A commit deferred by an unfinished pulse build still applied its
        window table at the look-ahead boundary, a frame early.
