@@ -508,8 +508,9 @@ its own copy of the buffers with a latency of two cycles and plays
 
 The nine cases cover ``N`` of 1,024 to 8,192, delays near both ends of
 the lag range (61.3, 63.6 and -64.3), an integer delay, a reference gain in
-the request, backpressure on every other pass, a request that follows the
-previous response with no pass in between, a silent observation that must
+the request, backpressure on every other pass, a pass asked for in the
+same cycle as the request (it must wait for the response), a request that
+follows the previous response with no pass in between, a silent observation that must
 fail, and a reset in the middle of the lag passes with the request offered
 again in the first cycle after reset.
 

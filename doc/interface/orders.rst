@@ -75,3 +75,8 @@ the table says so.
      - The ``dr_align`` read goes first and is never stalled. The software
        read waits for a cycle without one.
      - Adaptation engine, dr_cap
+   * - Alignment request and pass request offered to ``dr_align`` in one
+       cycle
+     - The request goes first. ``pass_ready`` stays low while ``req_valid``
+       is high, and the pass waits for the new response.
+     - Adaptation engine, dr_align

@@ -94,6 +94,23 @@ module tb_align;
 
   int result_file;
 
+  // No pass may start while a request waits or before its response is taken
+  logic waiting;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting <= 1'b0;
+    end else begin
+      if (req_valid && req_ready) waiting <= 1'b1;
+      if (rsp_valid && rsp_ready) waiting <= 1'b0;
+      if (pass_valid && pass_ready && (req_valid || waiting)) begin
+        $display("pass taken while a request waits for its response");
+        $display("FAIL");
+        $fatal(1);
+      end
+    end
+  end
+
   task automatic fail(string text);
     $display("%s", text);
     $display("FAIL");
@@ -236,7 +253,10 @@ module tb_align;
         reset_now(fields[0]);
       end
 
-      req_valid = 1'b1;
+      // In the backpressure cases dr_corr asks for a pass in the same cycle as
+      // the request, and must wait for the response
+      pass_valid = (fields[4] != 0) && (fields[3] > 0);
+      req_valid  = 1'b1;
       while (!req_ready) @(negedge clk);
       start_cycle = cycle;
       lag_reads = reads + longint'(LAG_PASSES) * longint'(length / 2 + LAG_FILL);
