@@ -129,6 +129,7 @@ module dr_align
   // Read issue
   assign credit = (outstanding < CREDIT_W'(FIFO_DEPTH));
   assign last_read = (position == end_position);
+
   always_comb begin
     issue = 1'b0;
     case (state)
@@ -277,8 +278,11 @@ module dr_align
   dr_iq_t interp_sample;
   line_tag_t interp_tag;
 
+  // One tap table serves the fractional search and then the stream
+  logic [DR_FRAC_LAG_W-1:0] search_phase;
+
   dr_align_taps u_taps (
-      .phase(fraction),
+      .phase(state == ST_FRAC ? search_phase : fraction),
       .taps (rom_taps)
   );
 
@@ -381,15 +385,17 @@ module dr_align
       .ACC_W (ACC_W),
       .WINDOW(WINDOW)
   ) u_frac (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (state == ST_LAG_DRAIN && peak_done),
-      .peak_lag (peak_lag),
-      .window_re(window_re),
-      .window_im(window_im),
-      .done     (frac_done),
-      .lag      (frac_lag),
-      .fraction (frac_fraction)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (state == ST_LAG_DRAIN && peak_done),
+      .peak_lag  (peak_lag),
+      .window_re (window_re),
+      .window_im (window_im),
+      .done      (frac_done),
+      .lag       (frac_lag),
+      .fraction  (frac_fraction),
+      .phase     (search_phase),
+      .phase_taps(rom_taps)
   );
 
   // Gain

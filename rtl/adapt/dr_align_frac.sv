@@ -2,22 +2,25 @@
 // around the integer peak, which equals correlating against the interpolated
 // observation, so the 64 candidate delays from half a sample before the peak
 // to just under half a sample after it cost 768 multiply steps on two
-// multipliers. The candidate with the largest |R|^2 (the earliest on a tie) wins.
+// multipliers. The candidate with the largest |R|^2 (the earliest on a tie)
+// wins. The tap table is shared with the stream interpolator.
 module dr_align_frac
   import dr_pkg::*;
 #(
     parameter int unsigned ACC_W  = 45,
     parameter int unsigned WINDOW = 13
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       start,
-    input  logic signed [     DR_LAG_W-1:0]            peak_lag,
-    input  logic        [       WINDOW-1:0][ACC_W-1:0] window_re,
-    input  logic        [       WINDOW-1:0][ACC_W-1:0] window_im,
-    output logic                                       done,
-    output logic signed [     DR_LAG_W-1:0]            lag,
-    output logic        [DR_FRAC_LAG_W-1:0]            fraction
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                start,
+    input  logic signed [     DR_LAG_W-1:0]                     peak_lag,
+    input  logic        [       WINDOW-1:0][         ACC_W-1:0] window_re,
+    input  logic        [       WINDOW-1:0][         ACC_W-1:0] window_im,
+    output logic                                                done,
+    output logic signed [     DR_LAG_W-1:0]                     lag,
+    output logic        [DR_FRAC_LAG_W-1:0]                     fraction,
+    output logic        [DR_FRAC_LAG_W-1:0]                     phase,
+    input  logic        [DR_ALIGN_TAPS-1:0][DR_ALIGN_TAP_W-1:0] phase_taps
 );
 
   localparam int unsigned PHASES = 1 << DR_FRAC_LAG_W;
@@ -136,17 +139,11 @@ module dr_align_frac
   end
 
   // Operand fetch: candidate c is the delay peak_lag - 1/2 + c/64
-  logic [DR_ALIGN_TAPS-1:0][DR_ALIGN_TAP_W-1:0] phase_taps;
-  candidate_t phase;
   logic upper;
 
   assign upper = candidate[DR_FRAC_LAG_W-1];
   assign phase = candidate + candidate_t'(HALF);
 
-  dr_align_taps u_taps (
-      .phase(phase),
-      .taps (phase_taps)
-  );
 
   logic f1_valid;
   logic f1_first;
