@@ -122,6 +122,7 @@ concurrent SVA, which the simulations check.
 | Every detected peak is assigned to exactly one generator or counted as dropped | `dr_cfr_det` | k-induction, depth 4 |
 | No two generators read one pulse-table bank in the same cycle | `dr_cfr_gen`, three generators | bounded, depth 40 |
 | Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
+| The loop names only the idle bank in a LUT or structure write, and has at most one actuator request outstanding, with software committing or making banks pending while the lock is low | `dr_loop_regen`, two paths, MAC and RAM outputs cut free | bounded, depth 24 |
 
 `make mutants` applies each of the 29 one-line faults in
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
@@ -135,7 +136,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Issue | Reason |
 |---|---|
 | The engine top `dr_adapt` is not built, so `dr_cap`, `dr_align` and `dr_loop` are not instanced. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
-| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | They need the capture, alignment and loop units |
+| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured. The engine tests in `dv/tests/adapt` fail | They need the engine top `dr_adapt` |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
 | Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path, the CFR pulse tables are 32 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
