@@ -58,7 +58,7 @@ the table says so.
      - A generator finishes its pulse from the bank it latched with its
        peak. New peaks use the bank that is active for their pair.
      - Crest factor reduction, Generators
-   * - Software coefficient load while the loop runs (not built yet)
+   * - Software coefficient load while the loop runs
      - Applied between iterations.
      - Adaptation engine
    * - Capture readback during a capture

@@ -11,9 +11,9 @@ registers committed at the frame strobe.
 The transmit paths are complete. Every unit of the shared adaptation engine
 is built. The alignment unit (`dr_align`), the solver (`dr_solve`), the Gram
 accumulator (`dr_corr`) and the loop (`dr_loop`) are tested on their own, and
-the capture unit (`dr_cap`) has no test yet. The engine top that wires them
-is not built, so the block cannot adapt its predistorter by itself today (see
-Known issues).
+the capture unit (`dr_cap`) has no test of its own. The engine top `dr_adapt`
+wires them into `dr_dfe`, but the closed loop has not yet been measured at
+the top level (see Known issues).
 
 ```
                          AXI4-Lite          frame_strobe
@@ -33,9 +33,9 @@ Known issues).
                 +---------------------------|-------------------------------+
                                             | reference tap (for dr_cap)
                 +---------------------------v-------------------------------+
-                | adaptation engine: dr_cap (built), dr_align (unit-tested) |<-- obs_data
-                |   dr_align -> dr_corr -> dr_solve (built, unit-tested)    |--> obs_select
-                |   dr_loop (built, unit-tested)                            |
+                | dr_adapt: dr_loop sequences one path at a time            |<-- obs_data
+                |   dr_cap -> dr_align -> dr_corr -> dr_solve -> dr_loop    |--> obs_select
+                |   dr_adapt_regs (0x09000, buffers), LUT loads via arbiter |
                 +-----------------------------------------------------------+
 ```
 
@@ -51,10 +51,11 @@ Known issues).
 | Polar hard clipper whose output never exceeds its threshold | built, asserted |
 | LUT predistorter with eight branches of 128 complex entries, sample and bin delays up to 15, two banks with structure per bank, refusal of writes to the active or pending bank | built, 52 multipliers |
 | Output gain, ramps, gate, PA protection to backoff within 16 cycles, average and peak power meters | built |
-| AXI4-Lite register file with shadow commit, interrupts, saturating counters, C header (`rtl/regs/dr_regs.h`) | built |
+| AXI4-Lite register file with shadow commit, interrupts, saturating counters, byte-strobe check, C header (`rtl/regs/dr_regs.h`) | built |
+| Engine registers, event counters and capture-buffer window forwarded from `dr_regs`, one actuator arbiter per path between software and the loop | built, unit level (`adapt_regs`, `dpd_arb`) and top-level register tests |
 | Regularized Cholesky solver for up to 32 complex unknowns in floating point with a 24-bit significand | built, unit level only |
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level only |
-| Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and the mean reference power | built, not yet instanced in `dr_dfe` |
+| Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and the mean reference power | built, in `dr_dfe`, no test of its own |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level only |
 | Direct-learning loop | built, unit level only (`loop_unit`) |
 
@@ -106,8 +107,8 @@ customer's figures.
 | Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the engine top is not built |
-| End of capture to commit | not measured | 600,000 cycles | none, the engine top is not built |
+| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none yet, the engine tests have not passed |
+| End of capture to commit | not measured | 600,000 cycles | none yet, the engine tests have not passed |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -135,8 +136,9 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| The engine top `dr_adapt` is not built, so `dr_cap`, `dr_align` and `dr_loop` are not instanced. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
-| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured. The engine tests in `dv/tests/adapt` fail | They need the engine top `dr_adapt` |
+| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | The engine is wired into `dr_dfe`, and the engine tests in `dv/tests/adapt` that measure them have not passed yet |
+| Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
+| `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
 | Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path, the CFR pulse tables are 32 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
@@ -148,8 +150,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_fp_add` and `dr_fp_mul` repeat their rounding code | Not yet folded into a shared function |
-| `regs_strobes` fails (known failure) | `dr_regs` ignores `wstrb`, while the register section says a partial write answers `SLVERR` and changes nothing |
-| `dr_cap` has no test in the repository | It is to be tested at the top level from the interface specification once the engine is wired |
+| `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider or narrow-band signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
