@@ -124,6 +124,15 @@ pnr:
 	$(ORFS) DR_TOP=$(PNR_TOP) WORK_HOME=$(abspath $(BUILD)/orfs/$(PNR_TOP)) finish
 	@bash syn/check_flow.sh pnr $(abspath $(BUILD)/orfs/$(PNR_TOP)) $(PNR_TOP)
 
+# Cell area and pre-layout setup timing of one unit, outside CI
+
+AREA_TOP ?= dr_cfr
+
+.PHONY: area
+
+area:
+	@bash syn/area.sh $(AREA_TOP) $(BUILD)/area/$(AREA_TOP) $(PRODUCT_F)
+
 # One-line RTL faults, the rows of units marked for CI
 
 .PHONY: mutants

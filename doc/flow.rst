@@ -58,6 +58,12 @@ Targets
    * - ``synth``
      - The OpenROAD flow up to synthesis on the product
      - No netlist, or no cell count and area in the synthesis report
+   * - ``area``
+     - Yosys ``synth``, ``dfflibmap`` and ``abc`` on one unit
+       (``AREA_TOP``, ``dr_cfr`` by default) with the slow-corner RVT
+       libraries, ``stat`` per module, then OpenSTA on the netlist with
+       ``syn/constraint.sdc``, reset pins excluded
+     - No chip area or no worst slack in the reports
    * - ``pnr``
      - The OpenROAD flow to the end on one path
      - A missing report, a router DRC violation, or negative setup or hold
@@ -69,7 +75,7 @@ Targets
 CI runs ``.ci/run``, which checks that the tools are on the path, installs
 NumPy and SciPy into ``build/ci-venv`` and then runs
 ``make lint elab mults formal test mutants`` with one test job per core.
-``synth`` and ``pnr`` are run by hand.
+``synth``, ``area`` and ``pnr`` are run by hand.
 
 Tests
 =====

@@ -23,6 +23,8 @@ rtl/cfr/dr_cfr_det.sv
 rtl/cfr/dr_cfr_gen.sv
 rtl/cfr/dr_cfr_stage.sv
 rtl/cfr/dr_cfr_pulse.sv
+rtl/cfr/dr_clip_seed.sv
+rtl/cfr/dr_clip_rsqrt.sv
 rtl/cfr/dr_clip.sv
 rtl/cfr/dr_cfr.sv
 rtl/dpd/dr_dpd_bin.sv

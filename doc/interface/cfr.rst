@@ -198,28 +198,42 @@ with ``sat16`` applied to I and Q separately. A pair that is not enabled
 stage unchanged, and the sideband always leaves with its samples.
 
 The two stages and the clipper together delay every pair by exactly
-``2 * DR_LAT_CFR_STAGE + DR_LAT_CLIP`` = 264 cycles. The clipper needs a
-whole ``dr_rsqrt`` and takes 26 cycles, so each stage takes 119. Only the
-total can be seen at the ports, because every setting follows the epoch
-rather than the cycle.
+``2 * DR_LAT_CFR_STAGE + DR_LAT_CLIP`` = 264 cycles, of which each stage
+takes 119 and the clipper 26. Only the total can be seen at the ports,
+because every setting follows the epoch rather than the cycle.
 
 Clipper
 -------
 
 The clipper works on each sample alone. With the clip threshold ``C`` of its
 copy and ``P = I^2 + Q^2``, a sample with ``C = 0`` or ``P <= C^2`` passes
-unchanged. Otherwise ``Y`` and ``s`` come from ``dr_rsqrt`` of ``P`` and
+unchanged. Otherwise the clipper takes a short reciprocal square root of
+``P``, which is never larger than ``1/sqrt(P)``. ``P`` is first normalized
+by whole bit pairs, ``P' = P * 4^s`` in ``[2^30, 2^32)``, and its top bits
+give a seed and one Newton step. All values are unsigned integers.
 
 .. code-block:: text
 
-   Yh  = floor(Y / 2^8)
+   k   = floor(P' / 2^25)                     seed index, 32 to 127
+   y0  = largest integer with y0^2 * (2k + 1) <= 2^26
+   u   = floor(P' / 2^17) + 1                 P' rounded up, 2^13 < u <= 2^15
+   v   = ceil(y0^2 / 2^4)
+   f   = 3 * 2^16 - ceil(u * v / 2^13)        Newton factor, 130,075 or more
+   Yh  = floor(y0 * f / 2^12)                 1/sqrt(P') in units of 2^-30
+
    q   = floor(C * Yh * 2^s / 2^14)           C/|x| in units of 2^-16, q < 2^16
    y.i = sign(I) * floor(|I| * q / 2^16)      truncated toward zero
    y.q = sign(Q) * floor(|Q| * q / 2^16)
 
-Because ``Y`` is rounded down and both products are truncated toward zero,
-``q / 2^16 <= C/|x|`` and ``y.i^2 + y.q^2 <= C^2`` always. The clipper keeps
-the sign of each component and never raises a magnitude.
+``y0`` approximates ``2^9 / sqrt(P' / 2^32)`` at the middle of the seed
+interval. The Newton step never overshoots, and every rounding in it makes
+``Yh`` smaller, so ``Yh <= 2^30 / sqrt(P')`` and ``Yh`` falls short of it by
+less than 2e-4 of its value. For example ``P = 2^30`` gives ``s = 0``,
+``k = 32``, ``y0 = 1016``, ``u = 8193``, ``v = 64516``, ``f = 132084`` and
+``Yh = 32763``, against the exact 32,768. Because ``Yh`` is a lower bound
+and both products are truncated toward zero, ``q / 2^16 <= C/|x|`` and
+``y.i^2 + y.q^2 <= C^2`` always. The clipper keeps the sign of each
+component and never raises a magnitude.
 
 Pulse build
 -----------

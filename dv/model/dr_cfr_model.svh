@@ -365,19 +365,40 @@ class dr_clip_model;
     epoch = 0;
   endfunction
 
+  // Short reciprocal square root of the clipper, never above 2^30 / sqrt(P')
+  static function void reciprocal(input longint p, output longint h, output int s);
+    longint normal;
+    longint index;
+    longint seed;
+    longint square;
+    longint product;
+    longint factor;
+    normal = p;
+    s = 0;
+    while (normal < (longint'(1) << 30)) begin
+      normal = normal << 2;
+      s++;
+    end
+    index = normal >> 25;
+    seed = longint'($floor($sqrt(real'(longint'(1) << 26) / real'(2 * index + 1))));
+    while (seed * seed * (2 * index + 1) > (longint'(1) << 26)) seed--;
+    while ((seed + 1) * (seed + 1) * (2 * index + 1) <= (longint'(1) << 26)) seed++;
+    square = (seed * seed + 15) >> 4;
+    product = ((normal >> 17) + 1) * square;
+    factor = 3 * (longint'(1) << 16) - ((product + 8191) >> 13);
+    h = (seed * factor) >> 12;
+  endfunction
+
   static function dr_iq_t clip(dr_iq_t x, longint limit);
     longint p;
-    logic [23:0] y;
-    logic [3:0] s;
-    bit zero;
+    int s;
     longint half;
     longint scale;
     longint magnitude_i;
     longint magnitude_q;
     p = dr_model_math::power(x);
     if (limit == 0 || p <= limit * limit) return x;
-    dr_model_math::rsqrt(32'(p), y, s, zero);
-    half = longint'(y) >> 8;
+    reciprocal(p, half, s);
     scale = (limit * half * (longint'(1) << s)) >> 14;
     magnitude_i = ((x.i < 0 ? -longint'(x.i) : longint'(x.i)) * scale) >> 16;
     magnitude_q = ((x.q < 0 ? -longint'(x.q) : longint'(x.q)) * scale) >> 16;

@@ -9,13 +9,11 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top dr_cfr_det dr_pkg.sv dr_rsqrt_seed.sv dr_rsqrt.sv dr_cfr_tables_pkg.sv dr_cfr_pkg.sv dr_cfr_det.sv
+read_slang -DFORMAL -DSYNTHESIS --top dr_cfr_det dr_pkg.sv dr_cfr_tables_pkg.sv dr_cfr_pkg.sv dr_cfr_det.sv
 prep -top dr_cfr_det
 
 [files]
 ../../rtl/common/dr_pkg.sv
-../../rtl/common/dr_rsqrt_seed.sv
-../../rtl/common/dr_rsqrt.sv
 ../../rtl/cfr/dr_cfr_tables_pkg.sv
 ../../rtl/cfr/dr_cfr_pkg.sv
 ../../rtl/cfr/dr_cfr_det.sv

@@ -1,9 +1,10 @@
 // Crest factor reduction of one path.
 // Two identical peak-cancellation stages run in series and a polar hard
 // clipper follows. The pulse builder writes the same pulse into the idle bank
-// of both stages. The clipper needs a full reciprocal square root and is much
-// longer than DR_LAT_CLIP, so both stages give up part of their delay line to
-// it and only the total 2 * DR_LAT_CFR_STAGE + DR_LAT_CLIP is fixed.
+// of both stages. Both detectors and the builder share one dr_rsqrt. The
+// builder goes first, so a build keeps its fixed timing, and stage 0 owns the
+// even cycles and stage 1 the odd ones. Each stage takes DR_CFR_STAGE_LATENCY
+// and the clipper pads the rest of 2 * DR_LAT_CFR_STAGE + DR_LAT_CLIP.
 module dr_cfr
   import dr_pkg::*;
   import dr_cfr_pkg::*;
@@ -23,19 +24,57 @@ module dr_cfr
 );
 
   localparam int unsigned TOTAL = DR_CFR_STAGES * DR_LAT_CFR_STAGE + DR_LAT_CLIP;
-  localparam int unsigned CLIP_PIPELINE = 6 + DR_CFR_RSQRT_LATENCY;
-  localparam int unsigned STAGE_LATENCY = (TOTAL - CLIP_PIPELINE) / 2;
-  localparam int unsigned CLIP_LATENCY = TOTAL - 2 * STAGE_LATENCY;
+  localparam int unsigned CLIP_LATENCY = TOTAL - DR_CFR_STAGES * DR_CFR_STAGE_LATENCY;
 
-  logic                              bank_clear;
-  logic                              bank_done;
-  logic                              bank_ok;
-  logic          [DR_CFR_STAGES-1:0] bank_ready;
-  logic          [DR_CFR_STAGES-1:0] bank_draining;
-  logic                              write_valid;
-  dr_cfr_write_t                     write;
-  dr_pair_t                          first_out;
-  dr_pair_t                          second_out;
+  logic                                 bank_clear;
+  logic                                 bank_done;
+  logic                                 bank_ok;
+  logic             [DR_CFR_STAGES-1:0] bank_ready;
+  logic             [DR_CFR_STAGES-1:0] bank_draining;
+  logic                                 write_valid;
+  dr_cfr_write_t                        write;
+  dr_pair_t                             first_out;
+  dr_pair_t                             second_out;
+
+  // Shared reciprocal square root
+  logic                                 root_slot_q;
+  logic             [DR_CFR_STAGES-1:0] stage_req_valid;
+  dr_cfr_root_req_t [DR_CFR_STAGES-1:0] stage_req;
+  logic                                 build_req_valid;
+  dr_cfr_root_req_t                     build_req;
+  logic                                 root_in_valid;
+  dr_cfr_root_req_t                     root_in;
+  logic                                 root_rsp_valid;
+  dr_cfr_root_rsp_t                     root_rsp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) root_slot_q <= 1'b0;
+    else root_slot_q <= ~root_slot_q;
+  end
+
+  assign root_in_valid = stage_req_valid != '0 || build_req_valid;
+
+  always_comb begin
+    root_in = build_req;
+    for (int s = 0; s < DR_CFR_STAGES; s++) begin
+      if (stage_req_valid[s]) root_in = stage_req[s];
+    end
+  end
+
+  dr_rsqrt #(
+      .tag_t(dr_cfr_root_tag_t)
+  ) u_rsqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (root_in_valid),
+      .in_power (root_in.power),
+      .in_tag   (root_in.tag),
+      .out_valid(root_rsp_valid),
+      .out_y    (root_rsp.y),
+      .out_shift(root_rsp.shift),
+      .out_zero (root_rsp.zero),
+      .out_tag  (root_rsp.tag)
+  );
 
   dr_cfr_pulse #(
       .CFG(CFG)
@@ -51,49 +90,63 @@ module dr_cfr
       .bank_done      (bank_done),
       .bank_ok        (bank_ok),
       .write_valid    (write_valid),
-      .write          (write)
+      .write          (write),
+      .root_req_valid (build_req_valid),
+      .root_req       (build_req),
+      .root_rsp_valid (root_rsp_valid),
+      .root_rsp       (root_rsp)
   );
 
   dr_cfr_stage #(
       .CFG    (CFG),
       .STAGE  (0),
-      .LATENCY(STAGE_LATENCY)
+      .LATENCY(DR_CFR_STAGE_LATENCY)
   ) u_stage_first (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .in           (in),
-      .out          (first_out),
-      .bank_clear   (bank_clear),
-      .bank_done    (bank_done),
-      .bank_ok      (bank_ok),
-      .bank_ready   (bank_ready[0]),
-      .bank_draining(bank_draining[0]),
-      .write_valid  (write_valid),
-      .write        (write),
-      .pulse_valid  (pulse_valid[0]),
-      .dropped      (dropped[0])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .in            (in),
+      .out           (first_out),
+      .bank_clear    (bank_clear),
+      .bank_done     (bank_done),
+      .bank_ok       (bank_ok),
+      .bank_ready    (bank_ready[0]),
+      .bank_draining (bank_draining[0]),
+      .write_valid   (write_valid),
+      .write         (write),
+      .pulse_valid   (pulse_valid[0]),
+      .dropped       (dropped[0]),
+      .root_free     (root_slot_q == 1'b0 && !build_req_valid),
+      .root_req_valid(stage_req_valid[0]),
+      .root_req      (stage_req[0]),
+      .root_rsp_valid(root_rsp_valid),
+      .root_rsp      (root_rsp)
   );
 
   dr_cfr_stage #(
       .CFG    (CFG),
       .STAGE  (1),
-      .LATENCY(STAGE_LATENCY)
+      .LATENCY(DR_CFR_STAGE_LATENCY)
   ) u_stage_second (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .in           (first_out),
-      .out          (second_out),
-      .bank_clear   (bank_clear),
-      .bank_done    (bank_done),
-      .bank_ok      (bank_ok),
-      .bank_ready   (bank_ready[1]),
-      .bank_draining(bank_draining[1]),
-      .write_valid  (write_valid),
-      .write        (write),
-      .pulse_valid  (pulse_valid[1]),
-      .dropped      (dropped[1])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .in            (first_out),
+      .out           (second_out),
+      .bank_clear    (bank_clear),
+      .bank_done     (bank_done),
+      .bank_ok       (bank_ok),
+      .bank_ready    (bank_ready[1]),
+      .bank_draining (bank_draining[1]),
+      .write_valid   (write_valid),
+      .write         (write),
+      .pulse_valid   (pulse_valid[1]),
+      .dropped       (dropped[1]),
+      .root_free     (root_slot_q == 1'b1 && !build_req_valid),
+      .root_req_valid(stage_req_valid[1]),
+      .root_req      (stage_req[1]),
+      .root_rsp_valid(root_rsp_valid),
+      .root_rsp      (root_rsp)
   );
 
   dr_clip #(
@@ -106,5 +159,11 @@ module dr_cfr
       .in   (second_out),
       .out  (out)
   );
+
+`ifndef SYNTHESIS
+  a_root_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({stage_req_valid, build_req_valid}))
+  else $error("dr_cfr: two users asked for the shared reciprocal in one cycle");
+`endif
 
 endmodule

@@ -1,10 +1,10 @@
 // Peak detector of one CFR stage.
 // We compare every new sample with the 32 before it and keep a candidate flag
 // per sample that later samples within W can kill, so a flag that survives 32
-// samples marks a peak. The weight of the peak comes from dr_rsqrt, and after
-// a fixed delay the peak goes to the lowest free generator or is dropped. The
-// pulse bank pointer and the epoch copy of the settings live here too, because
-// both change at the detector input.
+// samples marks a peak. The weight of the peak comes from the path's shared
+// dr_rsqrt, and after a fixed delay the peak goes to the lowest free generator
+// or is dropped. The pulse bank pointer and the epoch copy of the settings live here
+// too, because both change at the detector input.
 module dr_cfr_det
   import dr_pkg::*;
   import dr_cfr_pkg::*;
@@ -12,7 +12,9 @@ module dr_cfr_det
     parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
     parameter int unsigned STAGE = 0,
     parameter int unsigned ASSIGN_DELAY = 54,
-    parameter int unsigned RSQRT_LATENCY = 8
+    parameter int unsigned RSQRT_LATENCY = 8,
+    parameter type root_req_t = dr_cfr_root_req_t,
+    parameter type root_rsp_t = dr_cfr_root_rsp_t
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -33,13 +35,20 @@ module dr_cfr_det
     input  logic         [CFG.generators-1:0] generator_free,
     output logic         [CFG.generators-1:0] assign_onehot,
     output dr_cfr_peak_t                      assign_peak,
-    output logic                              dropped
+    output logic                              dropped,
+    input  logic                              root_free,
+    output logic                              root_req_valid,
+    output root_req_t                         root_req,
+    input  logic                              root_rsp_valid,
+    input  root_rsp_t                         root_rsp
 );
 
   localparam int unsigned HISTORY = DR_CFR_WINDOW_MAX;
   localparam int unsigned ALIVE = DR_CFR_WINDOW_MAX + 2;
   localparam int unsigned RECORD_DELAY = 18;
-  localparam int unsigned WEIGHT_READY = 23 + RSQRT_LATENCY;
+  localparam int unsigned ROOT_WAIT = 3;
+  localparam int unsigned ROOT_DELAY = RSQRT_LATENCY + ROOT_WAIT;
+  localparam int unsigned WEIGHT_READY = 23 + ROOT_DELAY;
   localparam int unsigned PAD = ASSIGN_DELAY - WEIGHT_READY;
   localparam int unsigned WINDOW_W = 6;
 
@@ -311,31 +320,52 @@ module dr_cfr_det
   end
 
   // Reciprocal magnitude
-  logic             root_valid;
-  // Only the top 16 bits of Y are used, and a peak never has zero power
+  // The shared reciprocal takes this stage's request only in its own slot when
+  // the builder is not asking, so a peak waits up to three cycles. The answer
+  // is picked out by its tag and held until ROOT_DELAY cycles after the peak.
+  logic                       waiting_q;
+  logic      [DR_POWER_W-1:0] waiting_power_q;
+  logic      [ROOT_DELAY-1:0] root_pending_q;
+  peak_tag_t                  root_tag_q      [ROOT_DELAY];
+  logic                       root_mine;
+  logic                       answer_fresh_q;
+  logic                       root_valid;
+  peak_tag_t                  root_tag;
+  // Only the top 16 bits of Y are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [23:0] root_y;
-  logic             root_zero;
+  root_rsp_t                  answer_q;
+  root_rsp_t                  root_answer;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [ 3:0] root_shift;
-  peak_tag_t        root_tag;
 
-  dr_rsqrt #(
-      .tag_t(peak_tag_t)
-  ) u_rsqrt (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (peak_4),
-      .in_power (power_4),
-      .in_tag   (tag_4),
-      .out_valid(root_valid),
-      .out_y    (root_y),
-      .out_shift(root_shift),
-      .out_zero (root_zero),
-      .out_tag  (root_tag)
-  );
+  assign root_req_valid = (peak_4 || waiting_q) && root_free;
+  assign root_req.power = waiting_q ? waiting_power_q : power_4;
+  assign root_req.tag   = '{user: dr_cfr_root_user_e'(STAGE), generation: 1'b0};
+  assign root_mine      = root_rsp_valid && root_rsp.tag.user == dr_cfr_root_user_e'(STAGE);
+  assign root_valid     = root_pending_q[ROOT_DELAY-1];
+  assign root_tag       = root_tag_q[ROOT_DELAY-1];
+  assign root_answer    = root_mine ? root_rsp : answer_q;
 
-  // Weight: g = 1 - T/|x| in units of 2^-15, rounded at the assignment
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q      <= 1'b0;
+      root_pending_q <= '0;
+      answer_fresh_q <= 1'b0;
+    end else begin
+      waiting_q      <= (peak_4 || waiting_q) && !root_free;
+      root_pending_q <= {root_pending_q[ROOT_DELAY-2:0], peak_4};
+      if (root_mine && !root_valid) answer_fresh_q <= 1'b1;
+      else if (root_valid) answer_fresh_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (peak_4) waiting_power_q <= power_4;
+    if (root_mine) answer_q <= root_rsp;
+    root_tag_q[0] <= tag_4;
+    for (int i = 1; i < ROOT_DELAY; i++) root_tag_q[i] <= root_tag_q[i-1];
+  end
+
+  // Weight: g = 1 - T/|x| in units of 2^-15
   logic               ratio_valid;
   logic        [31:0] ratio_product;
   logic        [ 3:0] ratio_shift;
@@ -350,8 +380,8 @@ module dr_cfr_det
   assign ratio = 16'(({15'd0, ratio_product} << ratio_shift) >> 15);
 
   always_ff @(posedge clk) begin
-    ratio_product        <= root_tag.threshold * root_y[23:8];
-    ratio_shift          <= root_shift;
+    ratio_product        <= root_tag.threshold * root_answer.y[23:8];
+    ratio_shift          <= root_answer.shift;
     ratio_tag.i          <= root_tag.i;
     ratio_tag.q          <= root_tag.q;
     ratio_tag.lane       <= root_tag.lane;
@@ -380,19 +410,28 @@ module dr_cfr_det
     end
   end
 
-  // Pad to the fixed assignment delay
-  logic    pending_valid;
-  scaled_t pending;
+  // Round, then pad to the fixed assignment delay
+  logic         weighted_valid;
+  dr_cfr_peak_t weighted;
+  logic         pending_valid;
+  dr_cfr_peak_t pending;
+
+  assign weighted_valid      = scaled_valid;
+  assign weighted.weight.i   = DR_SAMPLE_W'((scaled.i + 33'sd16384) >>> 15);
+  assign weighted.weight.q   = DR_SAMPLE_W'((scaled.q + 33'sd16384) >>> 15);
+  assign weighted.lane       = scaled.lane;
+  assign weighted.window_seq = scaled.window_seq;
+  assign weighted.bank       = scaled.bank;
 
   if (PAD == 0) begin : g_no_pad
-    assign pending_valid = scaled_valid;
-    assign pending       = scaled;
+    assign pending_valid = weighted_valid;
+    assign pending       = weighted;
   end else begin : g_pad
-    logic    [PAD:0] pad_valid;
-    scaled_t [PAD:0] pad_scaled;
+    logic         [PAD:0] pad_valid;
+    dr_cfr_peak_t [PAD:0] pad_peak;
 
-    assign pad_valid[0]  = scaled_valid;
-    assign pad_scaled[0] = scaled;
+    assign pad_valid[0] = weighted_valid;
+    assign pad_peak[0]  = weighted;
 
     for (genvar p = 1; p <= PAD; p++) begin : g_step
       always_ff @(posedge clk or negedge rst_n) begin
@@ -400,11 +439,11 @@ module dr_cfr_det
         else pad_valid[p] <= pad_valid[p-1];
       end
 
-      always_ff @(posedge clk) pad_scaled[p] <= pad_scaled[p-1];
+      always_ff @(posedge clk) pad_peak[p] <= pad_peak[p-1];
     end
 
     assign pending_valid = pad_valid[PAD];
-    assign pending       = pad_scaled[PAD];
+    assign pending       = pad_peak[PAD];
   end
 
   // Lowest free generator
@@ -417,12 +456,8 @@ module dr_cfr_det
     end
   end
 
-  assign assign_onehot          = pending_valid ? lowest_free : '0;
-  assign assign_peak.weight.i   = DR_SAMPLE_W'((pending.i + 33'sd16384) >>> 15);
-  assign assign_peak.weight.q   = DR_SAMPLE_W'((pending.q + 33'sd16384) >>> 15);
-  assign assign_peak.lane       = pending.lane;
-  assign assign_peak.window_seq = pending.window_seq;
-  assign assign_peak.bank       = pending.bank;
+  assign assign_onehot = pending_valid ? lowest_free : '0;
+  assign assign_peak   = pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) dropped <= 1'b0;
@@ -451,12 +486,24 @@ module dr_cfr_det
                    !(alive_next[ALIVE-2] && alive_next[ALIVE-1]))
   else $error("dr_cfr_det: two peaks in one cycle");
 
-  a_root_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) peak_4 |-> ##RSQRT_LATENCY root_valid)
-  else $error("dr_cfr_det: reciprocal latency differs from RSQRT_LATENCY");
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !(peak_4 && waiting_q))
+  else $error("dr_cfr_det: a peak arrived while the previous one waited for the reciprocal");
+
+  a_root_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !(waiting_q && $past(
+      waiting_q
+  ) && $past(
+      waiting_q, 2
+  ) && !root_free))
+  else $error("dr_cfr_det: peak waited more than three cycles for the reciprocal");
+
+  a_root_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) root_valid |-> root_mine || answer_fresh_q)
+  else $error("dr_cfr_det: shared reciprocal answer missing");
 
   a_power_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) root_valid |-> !root_zero)
+  assert property (@(posedge clk) disable iff (!rst_n) root_valid |-> !root_answer.zero)
   else $error("dr_cfr_det: zero power at a peak");
 `endif
 

@@ -15,6 +15,15 @@ package dr_cfr_pkg;
   // Latency of dr_rsqrt, checked against the instance in simulation
   localparam int unsigned DR_CFR_RSQRT_LATENCY = 20;
 
+  // Stage latency inside dr_cfr. It fixes the detector's assignment delay,
+  // which the peak-to-dropped latencies expose, so it stays at 119 although
+  // the clipper no longer needs the cycles.
+  localparam int unsigned DR_CFR_STAGE_LATENCY = 119;
+
+  // The clipper's own short reciprocal square root
+  localparam int unsigned DR_CLIP_RSQRT_LATENCY = 7;
+  localparam int unsigned DR_CLIP_RECIPROCAL_W = 16;
+
   // Cycles from a generator assignment to the stage output of the first pair
   // it corrects, and from that pair's entry to the peak pair's entry
   localparam int unsigned DR_CFR_GEN_TAIL = 8;
@@ -27,6 +36,30 @@ package dr_cfr_pkg;
     logic   window_seq;
     logic   bank;
   } dr_cfr_peak_t;
+
+  // Users of the path's shared dr_rsqrt
+  typedef enum logic [1:0] {
+    DR_CFR_ROOT_FIRST  = 2'd0,
+    DR_CFR_ROOT_SECOND = 2'd1,
+    DR_CFR_ROOT_BUILD  = 2'd2
+  } dr_cfr_root_user_e;
+
+  typedef struct packed {
+    dr_cfr_root_user_e user;
+    logic              generation;
+  } dr_cfr_root_tag_t;
+
+  typedef struct packed {
+    logic [DR_POWER_W-1:0] power;
+    dr_cfr_root_tag_t      tag;
+  } dr_cfr_root_req_t;
+
+  typedef struct packed {
+    logic [23:0]      y;
+    logic [3:0]       shift;
+    logic             zero;
+    dr_cfr_root_tag_t tag;
+  } dr_cfr_root_rsp_t;
 
   // One pulse tap written by the builder, tap 127 is the centre
   typedef struct packed {

@@ -1,7 +1,8 @@
 // Cancellation pulse builder of one path.
 // We walk taps 0 to 127 and, within each tap, the four carrier slots, adding
 // gain times prototype times the carrier's phasor into a complex sum. Tap 0
-// gives the real centre sum D, whose reciprocal comes from dr_rsqrt, and every
+// gives the real centre sum D, whose reciprocal comes from the path's shared
+// dr_rsqrt in a cycle the detectors leave free, and every
 // later tap is scaled by it and written twice (tap and its conjugate mirror)
 // into the idle bank of both stages. A new build_start restarts from scratch.
 module dr_cfr_pulse
@@ -9,7 +10,9 @@ module dr_cfr_pulse
   import dr_cfr_pkg::*;
   import dr_cfr_tables_pkg::*;
 #(
-    parameter dr_cfg_t CFG = DR_CFG_DEFAULT
+    parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
+    parameter type root_req_t = dr_cfr_root_req_t,
+    parameter type root_rsp_t = dr_cfr_root_rsp_t
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -25,7 +28,14 @@ module dr_cfr_pulse
     output logic                              bank_done,
     output logic                              bank_ok,
     output logic                              write_valid,
-    output dr_cfr_write_t                     write
+    output dr_cfr_write_t                     write,
+    output logic                              root_req_valid,
+    output root_req_t                         root_req,
+    input  logic                              root_rsp_valid,
+    // Only the top 16 bits of Y are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  root_rsp_t                         root_rsp
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned CARRIERS = DR_MAX_CARRIERS;
@@ -80,18 +90,8 @@ module dr_cfr_pulse
   assign hold_release = state_q == BUILD_HOLD && !(stage_ready[1] && !stage_ready[0]) &&
       stage_draining == '0;
 
-  logic        centre_done;
-  logic        root_in_valid;
-  logic [31:0] root_in;
-  logic        root_valid;
-  // Only the top 16 bits of Y are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [23:0] root_y;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ 3:0] root_shift;
-  logic        root_zero;
-  logic        root_generation;
-  logic        reciprocal_ready;
+  logic centre_done;
+  logic reciprocal_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,32 +265,26 @@ module dr_cfr_pulse
   // Reciprocal of the centre sum
   assign centre_done = done_5 && tap_5 == '0;
 
-  logic root_in_generation;
+  // The shared reciprocal serves the builder first
+  logic                  root_pending_q;
+  logic [DR_POWER_W-1:0] root_power_q;
+  logic                  root_generation_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) root_in_valid <= 1'b0;
-    else root_in_valid <= centre_done && !build_start;
+    if (!rst_n) root_pending_q <= 1'b0;
+    else root_pending_q <= centre_done && !build_start;
   end
 
   always_ff @(posedge clk) begin
-    root_in            <= real_5[31:0];
-    root_in_generation <= generation_q;
+    if (centre_done) begin
+      root_power_q      <= DR_POWER_W'(real_5[31:0]);
+      root_generation_q <= generation_q;
+    end
   end
 
-  dr_rsqrt #(
-      .tag_t(logic)
-  ) u_rsqrt (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (root_in_valid),
-      .in_power (root_in),
-      .in_tag   (root_in_generation),
-      .out_valid(root_valid),
-      .out_y    (root_y),
-      .out_shift(root_shift),
-      .out_zero (root_zero),
-      .out_tag  (root_generation)
-  );
+  assign root_req_valid = root_pending_q;
+  assign root_req.power = root_power_q;
+  assign root_req.tag   = '{user: DR_CFR_ROOT_BUILD, generation: root_generation_q};
 
   logic        root_accept;
   logic        square_valid;
@@ -299,13 +293,14 @@ module dr_cfr_pulse
   logic        ok_q;
   logic [15:0] reciprocal_q;
 
-  assign root_accept = root_valid && root_generation == generation_q && state_q == BUILD_RECIP;
+  assign root_accept = root_rsp_valid && root_rsp.tag.user == DR_CFR_ROOT_BUILD &&
+      root_rsp.tag.generation == generation_q && state_q == BUILD_RECIP;
 
   always_ff @(posedge clk) begin
     if (root_accept) begin
-      root_square <= root_y[23:8] * root_y[23:8];
-      shift_q     <= root_shift;
-      ok_q        <= !root_zero;
+      root_square <= root_rsp.y[23:8] * root_rsp.y[23:8];
+      shift_q     <= root_rsp.shift;
+      ok_q        <= !root_rsp.zero;
     end
     if (square_valid) reciprocal_q <= 16'((root_square + 32'd16384) >> 15);
   end

@@ -7,20 +7,25 @@ module dr_cfr_stage
     parameter int unsigned STAGE = 0,
     parameter int unsigned LATENCY = DR_LAT_CFR_STAGE
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  dr_cfr_cfg_t   cfg,
-    input  dr_pair_t      in,
-    output dr_pair_t      out,
-    input  logic          bank_clear,
-    input  logic          bank_done,
-    input  logic          bank_ok,
-    output logic          bank_ready,
-    output logic          bank_draining,
-    input  logic          write_valid,
-    input  dr_cfr_write_t write,
-    output logic          pulse_valid,
-    output logic          dropped
+    input  logic             clk,
+    input  logic             rst_n,
+    input  dr_cfr_cfg_t      cfg,
+    input  dr_pair_t         in,
+    output dr_pair_t         out,
+    input  logic             bank_clear,
+    input  logic             bank_done,
+    input  logic             bank_ok,
+    output logic             bank_ready,
+    output logic             bank_draining,
+    input  logic             write_valid,
+    input  dr_cfr_write_t    write,
+    output logic             pulse_valid,
+    output logic             dropped,
+    input  logic             root_free,
+    output logic             root_req_valid,
+    output dr_cfr_root_req_t root_req,
+    input  logic             root_rsp_valid,
+    input  dr_cfr_root_rsp_t root_rsp
 );
 
   localparam int unsigned ASSIGN_DELAY = LATENCY - DR_CFR_LEAD - DR_CFR_GEN_TAIL;
@@ -54,7 +59,12 @@ module dr_cfr_stage
       .generator_free(generator_free),
       .assign_onehot (assign_onehot),
       .assign_peak   (assign_peak),
-      .dropped       (dropped)
+      .dropped       (dropped),
+      .root_free     (root_free),
+      .root_req_valid(root_req_valid),
+      .root_req      (root_req),
+      .root_rsp_valid(root_rsp_valid),
+      .root_rsp      (root_rsp)
   );
 
   dr_cfr_gen #(

@@ -1,7 +1,8 @@
 // Polar hard clipper.
 // Every sample whose power exceeds C^2 is multiplied by a scale just below
-// C/|x|, taken from dr_rsqrt and truncated, so the result never leaves the
-// circle of radius C. Each lane has its own reciprocal square root.
+// C/|x|, taken from a short reciprocal square root that never rounds up, so
+// the result never leaves the circle of radius C. Each lane has its own
+// reciprocal square root.
 module dr_clip
   import dr_pkg::*;
   import dr_cfr_pkg::*;
@@ -22,7 +23,7 @@ module dr_clip
     output dr_pair_t    out
 );
 
-  localparam int unsigned PIPELINE = 6 + DR_CFR_RSQRT_LATENCY;
+  localparam int unsigned PIPELINE = 6 + DR_CLIP_RSQRT_LATENCY;
   localparam int unsigned PAD = LATENCY - PIPELINE;
   localparam int unsigned FILL_W = 8;
 
@@ -83,16 +84,11 @@ module dr_clip
   endfunction
 
   // Reciprocal magnitude per lane, the sideband rides with lane 0
-  lane_tag_t [DR_LANES-1:0]       root_in_tag;
-  lane_tag_t [DR_LANES-1:0]       root_tag;
-  logic      [DR_LANES-1:0]       root_valid;
-  logic      [DR_LANES-1:0][ 3:0] root_shift;
-  // A clipped sample has nonzero power, and only the top 16 bits of Y are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [DR_LANES-1:0][23:0] root_y;
-  logic      [DR_LANES-1:0]       root_zero;
-  /* verilator lint_on UNUSEDSIGNAL */
-  dr_side_t                       side_root;
+  lane_tag_t [DR_LANES-1:0]                           root_in_tag;
+  lane_tag_t [DR_LANES-1:0]                           root_tag;
+  logic      [DR_LANES-1:0][                     3:0] root_shift;
+  logic      [DR_LANES-1:0][DR_CLIP_RECIPROCAL_W-1:0] root_reciprocal;
+  dr_side_t                                           side_root;
 
   always_comb begin
     for (int l = 0; l < DR_LANES; l++) begin
@@ -106,31 +102,24 @@ module dr_clip
   end
 
   for (genvar l = 0; l < DR_LANES; l++) begin : g_lane
-    dr_rsqrt #(
+    dr_clip_rsqrt #(
         .tag_t(lane_tag_t)
     ) u_rsqrt (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (1'b1),
-        .in_power (power_2[l]),
-        .in_tag   (root_in_tag[l]),
-        .out_valid(root_valid[l]),
-        .out_y    (root_y[l]),
-        .out_shift(root_shift[l]),
-        .out_zero (root_zero[l]),
-        .out_tag  (root_tag[l])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .in_power      (power_2[l]),
+        .in_tag        (root_in_tag[l]),
+        .out_reciprocal(root_reciprocal[l]),
+        .out_shift     (root_shift[l]),
+        .out_tag       (root_tag[l])
     );
   end
 
-  dr_side_t [DR_CFR_RSQRT_LATENCY-1:0] side_q;
+  dr_side_t [DR_CLIP_RSQRT_LATENCY-1:0] side_q;
 
-  if (DR_CFR_RSQRT_LATENCY == 1) begin : g_side_one
-    always_ff @(posedge clk) side_q[0] <= pair_2.side;
-  end else begin : g_side_many
-    always_ff @(posedge clk) side_q <= {side_q[DR_CFR_RSQRT_LATENCY-2:0], pair_2.side};
-  end
+  always_ff @(posedge clk) side_q <= {side_q[DR_CLIP_RSQRT_LATENCY-2:0], pair_2.side};
 
-  assign side_root = side_q[DR_CFR_RSQRT_LATENCY-1];
+  assign side_root = side_q[DR_CLIP_RSQRT_LATENCY-1];
 
   // Scale q = C/|x| in units of 2^-16, truncated
   lane_tag_t [DR_LANES-1:0]       scale_tag_3;
@@ -156,7 +145,7 @@ module dr_clip
     side_5 <= side_4;
     for (int l = 0; l < DR_LANES; l++) begin
       scale_tag_3[l]     <= root_tag[l];
-      scale_product_3[l] <= root_tag[l].threshold * root_y[l][23:8];
+      scale_product_3[l] <= root_tag[l].threshold * root_reciprocal[l];
       scale_shift_3[l]   <= root_shift[l];
 
       scale_tag_4[l]     <= scale_tag_3[l];
@@ -186,36 +175,35 @@ module dr_clip
   // Output, zero until the pipeline holds pairs from after reset
   logic     [FILL_W-1:0] fill_q;
   logic                  filled;
+  logic                  settled;
   dr_pair_t              clipped_q;
+  dr_pair_t              padded;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) fill_q <= '0;
-    else if (!filled) fill_q <= fill_q + 1'b1;
+    else if (!settled) fill_q <= fill_q + 1'b1;
   end
 
-  assign filled = fill_q == FILL_W'(PIPELINE - 1);
+  assign filled  = fill_q >= FILL_W'(PIPELINE - 1);
+  assign settled = fill_q == FILL_W'(LATENCY - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) clipped_q <= '0;
     else clipped_q <= filled ? result : '0;
   end
 
-  if (PAD == 0) begin : g_no_pad
-    assign out = clipped_q;
-  end else begin : g_pad
-    dr_pair_t [PAD:0] pad_q;
+  // The pad holds no reset, so its output is gated until it has filled
+  dr_delay #(
+      .T    (dr_pair_t),
+      .DEPTH(PAD)
+  ) u_pad (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (clipped_q),
+      .out_data(padded)
+  );
 
-    assign pad_q[0] = clipped_q;
-
-    for (genvar p = 1; p <= PAD; p++) begin : g_step
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) pad_q[p] <= '0;
-        else pad_q[p] <= pad_q[p-1];
-      end
-    end
-
-    assign out = pad_q[PAD];
-  end
+  assign out = settled ? padded : '0;
 
 `ifndef SYNTHESIS
   initial begin
@@ -242,10 +230,6 @@ module dr_clip
     assert property (@(posedge clk) disable iff (!rst_n)
                      (filled && scale_tag_5[l].clip) |-> out_power <= limit)
     else $error("dr_clip: lane %0d above the clip threshold", l);
-
-    a_root_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) filled |-> root_valid[l])
-    else $error("dr_clip: reciprocal latency differs from DR_CFR_RSQRT_LATENCY");
   end
 `endif
 

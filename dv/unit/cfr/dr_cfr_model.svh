@@ -68,6 +68,31 @@ class dr_cfr_model;
     end
   endfunction
 
+  // Short reciprocal square root of the clipper, never above 2^30 / sqrt(P')
+  static function void clip_reciprocal(input longint power, output longint half,
+                                       output int shift);
+    longint normal;
+    longint index;
+    longint seed;
+    longint square;
+    longint product;
+    longint factor;
+    normal = power;
+    shift  = 0;
+    while (normal < (longint'(1) << 30)) begin
+      normal = normal << 2;
+      shift++;
+    end
+    index = normal >> 25;
+    seed  = longint'($floor($sqrt(real'(longint'(1) << 26) / real'(2 * index + 1))));
+    while (seed * seed * (2 * index + 1) > (longint'(1) << 26)) seed--;
+    while ((seed + 1) * (seed + 1) * (2 * index + 1) <= (longint'(1) << 26)) seed++;
+    square  = (seed * seed + 15) >> 4;
+    product = ((normal >> 17) + 1) * square;
+    factor  = 3 * (longint'(1) << 16) - ((product + 8191) >> 13);
+    half    = (seed * factor) >> 12;
+  endfunction
+
   static function int sat16(input longint value);
     if (value > 32767) return 32767;
     if (value < -32768) return -32768;
@@ -394,16 +419,15 @@ class dr_cfr_model;
       result[t] = pairs[t];
       for (int l = 0; l < 2; l++) begin
         longint power;
-        longint unsigned y;
+        longint half;
         int shift;
-        bit zero;
         longint scale;
         cfr_iq_t sample;
         sample = pairs[t].lane[l];
         power  = longint'(sample.i) * sample.i + longint'(sample.q) * sample.q;
         if (limit == 0 || power <= longint'(limit) * limit) continue;
-        rsqrt(power, y, shift, zero);
-        scale = (longint'(limit) * longint'(y >> 8) << shift) >>> 14;
+        clip_reciprocal(power, half, shift);
+        scale = (longint'(limit) * half << shift) >>> 14;
         result[t].lane[l].i = sample.i < 0 ? -int'((longint'(-sample.i) * scale) >>> 16)
                                            : int'((longint'(sample.i) * scale) >>> 16);
         result[t].lane[l].q = sample.q < 0 ? -int'((longint'(-sample.q) * scale) >>> 16)
