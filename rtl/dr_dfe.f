@@ -8,6 +8,7 @@ rtl/common/dr_ram_1rw_macro.sv
 rtl/common/dr_ram_1r1w_macro.sv
 rtl/common/dr_ram_1rw.sv
 rtl/common/dr_ram_1r1w.sv
+rtl/common/dr_ram_2r1w.sv
 rtl/common/dr_rsqrt_seed.sv
 rtl/common/dr_rsqrt.sv
 rtl/duc/dr_duc_tables_pkg.sv
@@ -21,6 +22,7 @@ rtl/cfr/dr_cfr_tables_pkg.sv
 rtl/cfr/dr_cfr_pkg.sv
 rtl/cfr/dr_cfr_det.sv
 rtl/cfr/dr_cfr_gen.sv
+rtl/cfr/dr_cfr_table.sv
 rtl/cfr/dr_cfr_stage.sv
 rtl/cfr/dr_cfr_pulse.sv
 rtl/cfr/dr_clip_seed.sv

@@ -116,6 +116,14 @@ change, for example after a write to the single-port RAM. A read of
 word. Contents are not reset. Addresses at or above ``DEPTH`` are illegal and
 the assertions flag them.
 
+dr_ram_2r1w
+~~~~~~~~~~~
+
+``dr_ram_2r1w #(DEPTH, WIDTH)`` has the write port of ``dr_ram_1r1w`` and two
+read ports, with ``rd_en``, ``rd_addr`` and ``rd_data`` as two-element packed
+arrays that follow the same rules. The macros have one read port, so this
+wrapper is always flops and takes arrays of at most 4,096 bits.
+
 dr_cmul3
 ~~~~~~~~
 

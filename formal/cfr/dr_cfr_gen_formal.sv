@@ -3,15 +3,13 @@ module dr_cfr_gen_formal
   import dr_pkg::*;
   import dr_cfr_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input dr_pair_t      main_pair,
-    input logic          main_enable,
-    input logic          peak_valid,
-    input dr_cfr_peak_t  assign_peak,
-    input logic          write_valid,
-    input dr_cfr_write_t write,
-    input logic          write_bank
+    input logic              clk,
+    input logic              rst_n,
+    input dr_pair_t          main_pair,
+    input logic              main_enable,
+    input logic              peak_valid,
+    input dr_cfr_peak_t      assign_peak,
+    input dr_cfr_table_rsp_t table_rsp
 );
 
   localparam dr_cfg_t CFG = '{
@@ -27,10 +25,11 @@ module dr_cfr_gen_formal
   };
   localparam int unsigned SPACING_W = 8;
 
-  logic     [CFG.generators-1:0] generator_free;
-  logic     [CFG.generators-1:0] assign_onehot;
-  logic     [CFG.generators-1:0] lowest_free;
-  dr_pair_t                      out;
+  logic              [CFG.generators-1:0] generator_free;
+  logic              [CFG.generators-1:0] assign_onehot;
+  logic              [CFG.generators-1:0] lowest_free;
+  dr_pair_t                               out;
+  dr_cfr_table_req_t                      table_req;
 
   always_comb begin
     lowest_free = '0;
@@ -52,9 +51,8 @@ module dr_cfr_gen_formal
       .assign_onehot (assign_onehot),
       .assign_peak   (assign_peak),
       .generator_free(generator_free),
-      .write_valid   (write_valid),
-      .write         (write),
-      .write_bank    (write_bank),
+      .table_req     (table_req),
+      .table_rsp     (table_rsp),
       .out           (out)
   );
 

@@ -23,29 +23,30 @@ module dr_cfr
     output logic        [DR_CFR_STAGES-1:0] pulse_valid
 );
 
-  localparam int unsigned TOTAL = DR_CFR_STAGES * DR_LAT_CFR_STAGE + DR_LAT_CLIP;
-  localparam int unsigned CLIP_LATENCY = TOTAL - DR_CFR_STAGES * DR_CFR_STAGE_LATENCY;
 
-  logic                                 bank_clear;
-  logic                                 bank_done;
-  logic                                 bank_ok;
-  logic             [DR_CFR_STAGES-1:0] bank_ready;
-  logic             [DR_CFR_STAGES-1:0] bank_draining;
-  logic                                 write_valid;
-  dr_cfr_write_t                        write;
-  dr_pair_t                             first_out;
-  dr_pair_t                             second_out;
+  logic                                  bank_clear;
+  logic                                  bank_done;
+  logic                                  bank_ok;
+  logic              [DR_CFR_STAGES-1:0] bank_ready;
+  logic              [DR_CFR_STAGES-1:0] bank_draining;
+  logic                                  write_valid;
+  dr_cfr_write_t                         write;
+  logic              [DR_CFR_STAGES-1:0] write_bank;
+  dr_cfr_table_req_t [DR_CFR_STAGES-1:0] table_req;
+  dr_cfr_table_rsp_t [DR_CFR_STAGES-1:0] table_rsp;
+  dr_pair_t                              first_out;
+  dr_pair_t                              second_out;
 
   // Shared reciprocal square root
-  logic                                 root_slot_q;
-  logic             [DR_CFR_STAGES-1:0] stage_req_valid;
-  dr_cfr_root_req_t [DR_CFR_STAGES-1:0] stage_req;
-  logic                                 build_req_valid;
-  dr_cfr_root_req_t                     build_req;
-  logic                                 root_in_valid;
-  dr_cfr_root_req_t                     root_in;
-  logic                                 root_rsp_valid;
-  dr_cfr_root_rsp_t                     root_rsp;
+  logic                                  root_slot_q;
+  logic              [DR_CFR_STAGES-1:0] stage_req_valid;
+  dr_cfr_root_req_t  [DR_CFR_STAGES-1:0] stage_req;
+  logic                                  build_req_valid;
+  dr_cfr_root_req_t                      build_req;
+  logic                                  root_in_valid;
+  dr_cfr_root_req_t                      root_in;
+  logic                                  root_rsp_valid;
+  dr_cfr_root_rsp_t                      root_rsp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) root_slot_q <= 1'b0;
@@ -112,8 +113,9 @@ module dr_cfr
       .bank_ok       (bank_ok),
       .bank_ready    (bank_ready[0]),
       .bank_draining (bank_draining[0]),
-      .write_valid   (write_valid),
-      .write         (write),
+      .write_bank    (write_bank[0]),
+      .table_req     (table_req[0]),
+      .table_rsp     (table_rsp[0]),
       .pulse_valid   (pulse_valid[0]),
       .dropped       (dropped[0]),
       .root_free     (root_slot_q == 1'b0 && !build_req_valid),
@@ -138,8 +140,9 @@ module dr_cfr
       .bank_ok       (bank_ok),
       .bank_ready    (bank_ready[1]),
       .bank_draining (bank_draining[1]),
-      .write_valid   (write_valid),
-      .write         (write),
+      .write_bank    (write_bank[1]),
+      .table_req     (table_req[1]),
+      .table_rsp     (table_rsp[1]),
       .pulse_valid   (pulse_valid[1]),
       .dropped       (dropped[1]),
       .root_free     (root_slot_q == 1'b1 && !build_req_valid),
@@ -149,9 +152,20 @@ module dr_cfr
       .root_rsp      (root_rsp)
   );
 
+  // Both stages write the same bank, see a_table_bank
+  dr_cfr_table u_table (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(write_valid),
+      .write      (write),
+      .write_bank (write_bank[0]),
+      .req        (table_req),
+      .rsp        (table_rsp)
+  );
+
   dr_clip #(
       .CFG    (CFG),
-      .LATENCY(CLIP_LATENCY)
+      .LATENCY(DR_CFR_CLIP_LATENCY)
   ) u_clip (
       .clk  (clk),
       .rst_n(rst_n),
@@ -161,6 +175,13 @@ module dr_cfr
   );
 
 `ifndef SYNTHESIS
+  // The builder writes only while both stages have swapped the same number of
+  // times, so their idle banks agree
+  a_table_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_valid |-> write_bank[0] == write_bank[1])
+  else $error("dr_cfr: stages disagree on the pulse bank being written");
+
   a_root_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({stage_req_valid, build_req_valid}))
   else $error("dr_cfr: two users asked for the shared reciprocal in one cycle");

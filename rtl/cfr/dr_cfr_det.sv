@@ -11,8 +11,8 @@ module dr_cfr_det
 #(
     parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
     parameter int unsigned STAGE = 0,
-    parameter int unsigned ASSIGN_DELAY = 54,
-    parameter int unsigned RSQRT_LATENCY = 8,
+    parameter int unsigned ASSIGN_DELAY = DR_CFR_STAGE_LATENCY - DR_CFR_LEAD - DR_CFR_GEN_TAIL,
+    parameter int unsigned RSQRT_LATENCY = DR_CFR_RSQRT_LATENCY,
     parameter type root_req_t = dr_cfr_root_req_t,
     parameter type root_rsp_t = dr_cfr_root_rsp_t
 ) (

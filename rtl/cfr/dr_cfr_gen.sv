@@ -3,25 +3,27 @@
 // peak weight, and the sum of all generators is subtracted from the delayed
 // pair. The pulse is split into even and odd taps and each half into blocks of
 // eight entries, one RAM per block, so generators that started at least eight
-// cycles apart never read the same RAM in one cycle.
+// cycles apart never read the same RAM in one cycle. The RAMs sit in
+// dr_cfr_table, which both stages share.
 module dr_cfr_gen
   import dr_pkg::*;
   import dr_cfr_pkg::*;
 #(
     parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
-    parameter int unsigned LATENCY = DR_LAT_CFR_STAGE
+    parameter int unsigned LATENCY = DR_CFR_STAGE_LATENCY,
+    parameter type table_req_t = dr_cfr_table_req_t,
+    parameter type table_rsp_t = dr_cfr_table_rsp_t
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  dr_pair_t                           main_pair,
-    input  logic                               main_enable,
-    input  logic          [CFG.generators-1:0] assign_onehot,
-    input  dr_cfr_peak_t                       assign_peak,
-    output logic          [CFG.generators-1:0] generator_free,
-    input  logic                               write_valid,
-    input  dr_cfr_write_t                      write,
-    input  logic                               write_bank,
-    output dr_pair_t                           out
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  dr_pair_t                          main_pair,
+    input  logic                              main_enable,
+    input  logic         [CFG.generators-1:0] assign_onehot,
+    input  dr_cfr_peak_t                      assign_peak,
+    output logic         [CFG.generators-1:0] generator_free,
+    output table_req_t                        table_req,
+    input  table_rsp_t                        table_rsp,
+    output dr_pair_t                          out
 );
 
   localparam int unsigned GENERATORS = CFG.generators;
@@ -29,7 +31,6 @@ module dr_cfr_gen
   localparam int unsigned INDEX_W = 7;
   localparam int unsigned BANK_W = 4;
   localparam int unsigned OFFSET_W = 3;
-  localparam int unsigned RAM_DEPTH = 2 * DR_CFR_BANK_ENTRIES;
   localparam int unsigned TAP_BITS = $bits(dr_iq_t);
   localparam int unsigned CONTRIB_W = 18;
   localparam int unsigned SUM_W = 21;
@@ -128,46 +129,15 @@ module dr_cfr_gen
     end
   end
 
-  logic [INDEX_W-1:0] write_index;
-  logic               write_odd;
-
-  assign write_index = write.tap[INDEX_W:1];
-  assign write_odd   = write.tap[0];
-
-  for (genvar b = 0; b < DR_CFR_BANKS; b++) begin : g_bank
-    logic even_write;
-    logic odd_write;
-
-    assign even_write = write_valid && !write_odd && write_index[INDEX_W-1:OFFSET_W] == BANK_W'(b);
-    assign odd_write  = write_valid && write_odd && write_index[INDEX_W-1:OFFSET_W] == BANK_W'(b);
-
-    dr_ram_1r1w #(
-        .DEPTH(RAM_DEPTH),
-        .WIDTH(TAP_BITS)
-    ) u_even (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .wr_en  (even_write),
-        .wr_addr({write_bank, write_index[OFFSET_W-1:0]}),
-        .wr_data(write.value),
-        .rd_en  (|even_hit[b]),
-        .rd_addr(even_address[b]),
-        .rd_data(even_data[b])
-    );
-
-    dr_ram_1r1w #(
-        .DEPTH(RAM_DEPTH),
-        .WIDTH(TAP_BITS)
-    ) u_odd (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .wr_en  (odd_write),
-        .wr_addr({write_bank, write_index[OFFSET_W-1:0]}),
-        .wr_data(write.value),
-        .rd_en  (|odd_hit[b]),
-        .rd_addr(odd_address[b]),
-        .rd_data(odd_data[b])
-    );
+  always_comb begin
+    for (int b = 0; b < DR_CFR_BANKS; b++) begin
+      table_req.even_en[b]   = |even_hit[b];
+      table_req.even_addr[b] = even_address[b];
+      table_req.odd_en[b]    = |odd_hit[b];
+      table_req.odd_addr[b]  = odd_address[b];
+      even_data[b]           = table_rsp.even_data[b];
+      odd_data[b]            = table_rsp.odd_data[b];
+    end
   end
 
   // Tap select

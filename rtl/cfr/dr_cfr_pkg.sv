@@ -19,6 +19,8 @@ package dr_cfr_pkg;
   // which the peak-to-dropped latencies expose, so it stays at 119 although
   // the clipper no longer needs the cycles.
   localparam int unsigned DR_CFR_STAGE_LATENCY = 119;
+  localparam int unsigned DR_CFR_CLIP_LATENCY =
+      DR_CFR_STAGES * DR_LAT_CFR_STAGE + DR_LAT_CLIP - DR_CFR_STAGES * DR_CFR_STAGE_LATENCY;
 
   // The clipper's own short reciprocal square root
   localparam int unsigned DR_CLIP_RSQRT_LATENCY = 7;
@@ -60,6 +62,21 @@ package dr_cfr_pkg;
     logic             zero;
     dr_cfr_root_tag_t tag;
   } dr_cfr_root_rsp_t;
+
+  // Reads of one stage from the shared pulse table, one per RAM, and their data
+  localparam int unsigned DR_CFR_TABLE_ADDR_W = 4;
+
+  typedef struct packed {
+    logic [DR_CFR_BANKS-1:0]                          even_en;
+    logic [DR_CFR_BANKS-1:0][DR_CFR_TABLE_ADDR_W-1:0] even_addr;
+    logic [DR_CFR_BANKS-1:0]                          odd_en;
+    logic [DR_CFR_BANKS-1:0][DR_CFR_TABLE_ADDR_W-1:0] odd_addr;
+  } dr_cfr_table_req_t;
+
+  typedef struct packed {
+    dr_iq_t [DR_CFR_BANKS-1:0] even_data;
+    dr_iq_t [DR_CFR_BANKS-1:0] odd_data;
+  } dr_cfr_table_rsp_t;
 
   // One pulse tap written by the builder, tap 127 is the centre
   typedef struct packed {

@@ -5,34 +5,34 @@ module dr_cfr_stage
 #(
     parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
     parameter int unsigned STAGE = 0,
-    parameter int unsigned LATENCY = DR_LAT_CFR_STAGE
+    parameter int unsigned LATENCY = DR_CFR_STAGE_LATENCY
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  dr_cfr_cfg_t      cfg,
-    input  dr_pair_t         in,
-    output dr_pair_t         out,
-    input  logic             bank_clear,
-    input  logic             bank_done,
-    input  logic             bank_ok,
-    output logic             bank_ready,
-    output logic             bank_draining,
-    input  logic             write_valid,
-    input  dr_cfr_write_t    write,
-    output logic             pulse_valid,
-    output logic             dropped,
-    input  logic             root_free,
-    output logic             root_req_valid,
-    output dr_cfr_root_req_t root_req,
-    input  logic             root_rsp_valid,
-    input  dr_cfr_root_rsp_t root_rsp
+    input  logic              clk,
+    input  logic              rst_n,
+    input  dr_cfr_cfg_t       cfg,
+    input  dr_pair_t          in,
+    output dr_pair_t          out,
+    input  logic              bank_clear,
+    input  logic              bank_done,
+    input  logic              bank_ok,
+    output logic              bank_ready,
+    output logic              bank_draining,
+    output logic              write_bank,
+    output dr_cfr_table_req_t table_req,
+    input  dr_cfr_table_rsp_t table_rsp,
+    output logic              pulse_valid,
+    output logic              dropped,
+    input  logic              root_free,
+    output logic              root_req_valid,
+    output dr_cfr_root_req_t  root_req,
+    input  logic              root_rsp_valid,
+    input  dr_cfr_root_rsp_t  root_rsp
 );
 
   localparam int unsigned ASSIGN_DELAY = LATENCY - DR_CFR_LEAD - DR_CFR_GEN_TAIL;
 
   dr_pair_t                          main_pair;
   logic                              main_enable;
-  logic                              write_bank;
   logic         [CFG.generators-1:0] generator_free;
   logic         [CFG.generators-1:0] assign_onehot;
   dr_cfr_peak_t                      assign_peak;
@@ -78,9 +78,8 @@ module dr_cfr_stage
       .assign_onehot (assign_onehot),
       .assign_peak   (assign_peak),
       .generator_free(generator_free),
-      .write_valid   (write_valid),
-      .write         (write),
-      .write_bank    (write_bank),
+      .table_req     (table_req),
+      .table_rsp     (table_rsp),
       .out           (out)
   );
 

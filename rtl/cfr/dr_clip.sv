@@ -11,7 +11,7 @@ module dr_clip
     /* verilator lint_off UNUSEDPARAM */
     parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
     /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned LATENCY = DR_LAT_CLIP
+    parameter int unsigned LATENCY = DR_CFR_CLIP_LATENCY
 ) (
     input  logic        clk,
     input  logic        rst_n,
