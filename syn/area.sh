@@ -76,5 +76,5 @@ EOF
 sta -no_splash "$out/timing.tcl" >"$out/timing.txt" 2>&1 || fail "sta, see $out/timing.txt"
 grep -q '^worst slack' "$out/timing.txt" || fail "no worst slack in $out/timing.txt"
 
-echo "area $top: $(grep -m1 'Chip area for top module' "$out/stat.txt" | sed 's/.*: //') um^2," \
+echo "area $top: $(grep 'Chip area for' "$out/stat.txt" | tail -n 1 | sed 's/.*: //') um^2," \
   "$(grep '^worst slack' "$out/timing.txt" | sed 's/worst slack/worst setup slack/') ps"

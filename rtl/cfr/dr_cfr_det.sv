@@ -2,9 +2,9 @@
 // We compare every new sample with the 32 before it and keep a candidate flag
 // per sample that later samples within W can kill, so a flag that survives 32
 // samples marks a peak. The weight of the peak comes from the path's shared
-// dr_rsqrt, and after a fixed delay the peak goes to the lowest free generator
-// or is dropped. The pulse bank pointer and the epoch copy of the settings live here
-// too, because both change at the detector input.
+// dr_rsqrt, and after a fixed delay the peak goes to the lowest free
+// generator or is dropped. The pulse bank pointer and the epoch copy of the
+// settings live here too, because both change at the detector input.
 module dr_cfr_det
   import dr_pkg::*;
   import dr_cfr_pkg::*;

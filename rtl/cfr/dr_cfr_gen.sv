@@ -259,18 +259,16 @@ module dr_cfr_gen
       .rd_data(delayed_lanes)
   );
 
-  dr_ram_1r1w #(
-      .DEPTH(DELAY_DEPTH),
-      .WIDTH(SIDE_BITS)
+  // The sideband is too narrow for a macro, and as a flop RAM its read select
+  // fans out to every entry, so it is a plain shift register instead
+  dr_delay #(
+      .T    (logic [SIDE_BITS-1:0]),
+      .DEPTH(LATENCY - 4)
   ) u_side_delay (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (1'b1),
-      .wr_addr(write_pointer),
-      .wr_data({main_pair.side, main_enable}),
-      .rd_en  (1'b1),
-      .rd_addr(write_pointer - ADDR_W'(LATENCY - 5)),
-      .rd_data(delayed_side)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data ({main_pair.side, main_enable}),
+      .out_data(delayed_side)
   );
 
   // Only the window flags gate the contributions

@@ -2,9 +2,9 @@
 // We walk taps 0 to 127 and, within each tap, the four carrier slots, adding
 // gain times prototype times the carrier's phasor into a complex sum. Tap 0
 // gives the real centre sum D, whose reciprocal comes from the path's shared
-// dr_rsqrt in a cycle the detectors leave free, and every
-// later tap is scaled by it and written twice (tap and its conjugate mirror)
-// into the idle bank of both stages. A new build_start restarts from scratch.
+// dr_rsqrt ahead of any detector, and every later tap is scaled by it and
+// written twice (tap and its conjugate mirror) into the idle bank of the
+// shared table. A new build_start restarts from scratch.
 module dr_cfr_pulse
   import dr_pkg::*;
   import dr_cfr_pkg::*;
