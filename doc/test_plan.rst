@@ -161,6 +161,109 @@ build unless named otherwise.
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 
+Adaptation tests
+================
+
+These run on a two-path build (``adapt_p2``) from ``dv/tests/adapt``. Path 0
+carries the four OFDM carriers that ``dv/py/cfr.py`` writes, with both CFR
+stages on, and the loop adapts it against its own ``dr_pa_model`` through
+the receiver model. The scoreboard keeps comparing every DAC sample of both
+paths with the reference model while the loop writes LUTs and commits.
+
+The model learns every set from the actuator port of each path. A monitor
+is bound into every ``dr_path`` instance and logs each request that the
+port accepts (``req_valid`` and ``req_ready`` high) with its cycle, and each
+response. The listener applies an accepted request to that path's actuator
+model right after the model has stepped the request's cycle, because the
+actuator section puts its effect in the next cycle, and it expects the
+response one cycle later with the refusal that the model predicts. Loop and
+software requests take the same route, so the model learns every LUT
+entry, structure and commit whoever sends it, and a software write that the
+lock refuses never reaches it. Register writes then only move the model's
+LUT address. Each accepted commit also keeps a copy of the committed bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_port_loads``
+     - Software loads and immediate commits in the middle of windows on
+       both paths, a strobe commit and writes refused while it is pending,
+       all scored through the port monitor alone
+   * - ``adapt_closed_loop``
+     - The loop on path 0 with 32 coefficients (branches 0 to 5 with
+       orders 8, 6, 6, 4, 4 and 4, delays up to 3) and 8,192-sample
+       captures, four iterations, no divergence, the iteration interrupt,
+       every DAC sample bit-exact. It dumps the amplifier input and output
+       and the actuator input of one window before the loop starts and one
+       after each iteration, and ``dv/py/adapt.py`` prints the figures
+   * - ``adapt_targets``, ``make adapt-metrics``
+     - The same run, then ACLR of the amplifier output by Welch PSD (the
+       bands of the CFR measurement), NMSE between the actuator input and
+       the amplifier output after alignment to 1/64 sample and a
+       least-squares gain, and ``ITER_CYCLES``. The targets are an ACLR
+       gain of at least 15 dB and an NMSE below -35 dB after the fourth
+       iteration, and at most 600,000 cycles per iteration.
+       ``adapt_targets`` fails on a miss, ``make adapt-metrics`` only when
+       a figure cannot be computed
+   * - ``adapt_lstsq``
+     - The loop is stopped right after its second update, both capture
+       buffers are read over AXI4-Lite and found, word for word, in the
+       testbench's record of the actuator input and of the observation
+       port, with the observation starting ``CAP_LOOP_DELAY`` samples after
+       the reference and the reference inside one window and past its
+       ramp. ``dv/py/adapt.py lstsq`` then aligns the capture itself, forms
+       the error with the programmed ``PATH_REF_GAIN`` and solves the basis
+       fit with ``numpy.linalg.lstsq``. The hardware's update is the
+       difference of the two committed LUT sets divided by the step. Its
+       residual NMSE must be within 0.5 dB of that of ``lstsq``
+   * - ``adapt_overrange``
+     - ``obs_overrange`` for 64 cycles in the middle of a capture. The
+       capture is rejected (``ADAPT_LAST_REJECT`` reads overrange on path
+       0, ``CNT_CAP_REJECT`` and ``CNT_EVENT[6]`` count it, ``IRQ_STATUS``
+       bit 22 is set), the retry succeeds and the iteration completes
+       without the retries being exhausted
+   * - ``adapt_low_drive``
+     - Carriers 36 dB down, so nearly every sample falls in bin 0 and the
+       higher basis powers vanish. Every solve fails on the pivot floor
+       (``CNT_SOLVE_FAIL``, ``IRQ_STATUS`` bit 18), no iteration completes
+       and only the identity set is ever committed
+   * - ``adapt_drift``
+     - After four iterations the amplifier gets more compression, more
+       phase shift and another input filter. Within six more iterations
+       there is at most one divergence and one rollback, no identity
+       reload, and the NMSE of a dumped window is below -35 dB again
+   * - ``adapt_long``
+     - 24 iterations, the last 20 after convergence. After each one the
+       gain from the actuator input to the amplifier output over a window
+       must stay within 0.1 dB of the gain after the fourth
+   * - ``adapt_structure``
+     - After two iterations branch 3 is enabled and branch 1 gets another
+       bin delay. Every later commit carries either the old structure or,
+       from some commit on, exactly the new one, and no divergence occurs
+   * - ``adapt_pending``
+     - A software ``LUT_DATA`` write while the loop loads the path answers
+       ``SLVERR`` and sets ``DPD_REFUSED``. After the next loop commit a
+       software set is committed for the strobe, and 16 strobes are held
+       back. Meanwhile no loop request is accepted and nothing is
+       committed. The strobe then swaps the software set in, and the
+       loop's next commit restores exactly its own last set
+   * - ``adapt_empty_symbol``
+     - After convergence the carriers go silent for 150,000 cycles. The
+       captures are rejected on the power floor (``ADAPT_LAST_REJECT``
+       reads low power), nothing is committed, the active bank stays and
+       no divergence is counted. With the carriers back the loop completes
+       another iteration
+
+The corner cases keep simulation time down with 16 coefficients (branches
+0 to 2 with orders 8, 4 and 4) and 2,048-sample captures. ``adapt_long``
+uses eight coefficients, 1,024-sample captures and 8,192-cycle frames.
+Only ``adapt_closed_loop``, ``adapt_targets`` and ``adapt_lstsq`` use the
+full 32 coefficients and 8,192 samples. Every test adapts path 0 of the
+two-path build, and path 1 is compared with the model throughout.
+
 Measurements and model checks
 =============================
 
@@ -234,9 +337,8 @@ NumPy, in every cycle.
 Planned tests
 =============
 
-These cases need the engine top ``dr_adapt``, which is not built yet. Their
-rules are in the interface specification, section
-"Adaptation engine".
+These cases have no test yet. Their rules are in the interface
+specification, section "Adaptation engine".
 
 .. list-table::
    :header-rows: 1
@@ -244,13 +346,9 @@ rules are in the interface specification, section
 
    * - Planned test
      - What it will check
-   * - Closed loop on one path
-     - ACLR improves by at least 15 dB and NMSE falls below -35 dB within
-       four iterations, and one iteration takes at most 600,000 cycles from
-       end of capture to commit
-   * - Capture readback
-     - Both buffers read over AXI4-Lite after a capture match the
-       testbench's own record
+   * - Solve after a structure change
+     - The first update with the new structure matches ``numpy.linalg.lstsq``
+       on its capture, as in ``adapt_lstsq``
    * - Capture trigger and alignment
      - The first sample follows the ramp-up by the trigger offset, and both
        buffers hold the samples that the specification names, for even and
@@ -262,21 +360,6 @@ rules are in the interface specification, section
    * - Capture and reset
      - A reset during a capture gives no response, and a request offered in
        the first cycle after the reset is taken in the next one
-   * - Observation saturation
-     - Overrange in mid-capture rejects the capture and the loop retries
-   * - Near-singular Gram matrix at low drive
-     - The solve fails on the pivot floor and no update is made
-   * - Drifting PA after convergence
-     - The loop recovers without repeated rollbacks
-   * - Long run of 20 iterations
-     - Output power holds within 0.1 dB after convergence
-   * - Structure change while the loop runs
-     - The sets are remapped and the next solve matches NumPy
-   * - Software frame-strobe load pending while the loop runs
-     - The path is skipped until the swap, and the swap is hitless
-   * - Empty symbol in a capture
-     - A capture below the reference power floor is rejected before it can
-       judge a set, fix the reference gain or start a solve
    * - Path gain change after convergence
      - The reference gain is rescaled, a capture that spans the change is
        rejected, and the commanded power holds
