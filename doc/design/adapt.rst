@@ -113,6 +113,371 @@ three cycles to reach the accumulator and one more for the mean register.
 Size
 ~~~~
 
+Yosys (``read_slang -D SYNTHESIS``, ``synth -top dr_cap``, ``stat``, with
+the macros read from their liberty views) gives the counts below. They are
+generic gates before technology mapping, so they compare units with each
+other but are not ASAP7 cell counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Item
+     - Count
+   * - Cells, macros included
+     - 9,420
+   * - Flops
+     - 825
+   * - ``fakeram7_2048x39`` macros
+     - 8
+
+The four squarers of the power accumulator are about half of it (4,759
+cells for the four alone in the same flow). The rest is the tap mux, the
+buffer request registers and the sequencer. There is one ``dr_cap`` for all
+eight paths, so we kept the exact squares rather than trade them for a
+cheaper estimate of the power.
+
+For timing we mapped the same design to the ASAP7 slow-corner RVT cells
+(``dfflibmap``, then ABC with ``map -D 2713``, fanout buffering and gate
+sizing) and ran OpenSTA at 2,713 ps with an ideal clock and no wire load.
+That gives 12,768 cells and 1,139 um2 without the macros, and the worst
+register-to-register path has 473 ps of slack. The sequencer decision that
+drives every buffer write enable is about 950 ps deep before its fanout. None of this replaces a run of the real flow, which has not
+been made for ``dr_cap``.
+
+Verification
+~~~~~~~~~~~~
+
+``dr_cap`` has no testbench of its own in the repository. It is to be
+tested at the top level from the interface specification, and the test plan
+lists those tests. None of them exists yet.
+
+dr_solve
+--------
+
+The solver is one sequencer around one complex floating-point
+multiply-accumulate unit (``dr_fp_cmac``) and the shared reciprocal square
+root (``dr_rsqrt``). Every step of the algorithm, from the trace to the last
+back substitution, is an operation ``c + a * b`` or ``c - a * b`` with either
+operand optionally conjugated. The sequencer only chooses where ``a``, ``b``
+and ``c`` come from and where the result goes.
+
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Block
+     - Contents
+   * - ``dr_fp_mul``
+     - 24 x 24 significand product as four 12 x 12 partial products, then
+       normalization and rounding. Four stages.
+   * - ``dr_fp_add``
+     - Order by magnitude, align with sticky bit, add and count leading
+       zeros, normalize and round. Four stages.
+   * - ``dr_fp_cmac``
+     - Four ``dr_fp_mul`` for the real products, two ``dr_fp_add`` for the
+       complex product and two for the accumulate. Twelve stages, one
+       operation per cycle, no stall.
+   * - Matrix RAM
+     - ``dr_ram_1r1w``, 1,024 x 64 bits, one complex float per entry at
+       address ``{row, col}``. Holds ``G``, then ``L`` below the diagonal
+       and ``1 / L_jj`` on it.
+   * - Accumulator RAM
+     - ``dr_ram_1r1w``, 64 x 64 bits (flops). Entries 0 to 31 are the
+       column accumulators of the factorization, 32 to 63 hold ``b``, which
+       becomes ``y`` and then ``dc`` in place.
+   * - ``dr_solve_intake``
+     - Three stages turn each 32-bit mantissa into a float (absolute value,
+       leading zeros and shift, rounding).
+   * - ``dr_solve_pivot``
+     - Floor test of the pivot and its reciprocal square root through
+       ``dr_rsqrt`` (20 cycles).
+
+We take the block exponents out when the entries are stored, so the solver
+works on the integer mantissas and only the results are scaled by
+``2^(vector_exp - matrix_exp)``. The internal numbers then stay within a few
+powers of two of ``2^31``, far from both ends of the exponent range.
+
+Operation pipeline
+~~~~~~~~~~~~~~~~~~
+
+An operation is chosen in cycle ``t`` and registered, and its RAM read
+addresses are applied in ``t + 1``. The read data arrive in ``t + 2``, where
+the operand multiplexers pick ``a``, ``b`` and ``c``, and are registered
+again before the MAC. The MAC result is written back at the end of
+``t + 15``, so a later operation that reads the same accumulator can be
+chosen at ``t + 15`` at the earliest. The RTL keeps one cycle of margin and
+spaces such operations by ``ROUND_MIN = 16`` cycles. This is the one hazard
+the schedule has to respect. The issue register is there for
+timing, because the read address of the accumulator RAM (flops) fans out to
+the whole read multiplexer.
+
+Schedule
+~~~~~~~~
+
+We use the left-looking Cholesky order. Column ``j`` needs
+
+``acc_i = A_ij - sum_{k<j} L_ik conj(L_jk)`` for every row ``i >= j``,
+
+and these ``K - j`` dot products are independent. The sequencer runs them
+in rounds. Round ``k`` issues one operation per row, reading ``L_ik`` from
+the matrix RAM and ``acc_i`` from the accumulator RAM. The first operation
+of a round reads ``L_jk``, which is held as the ``b`` operand for the rest
+of the round, so a round is ``K - j`` back-to-back cycles. When ``K - j`` is
+below ``ROUND_MIN`` the round is padded with idle cycles, which only
+happens in the last 15 columns.
+
+Before the rounds, a load round copies column ``j`` of ``G`` into the
+accumulators and adds ``lambda`` on the diagonal. After the rounds, the
+pipeline drains and the pivot ``acc_j`` is read. It is tested against the
+floor, and if it passes it goes to ``dr_rsqrt``. A float pivot
+``d = s * 2^(E - 150)`` enters as ``s << 8`` for even ``E`` and ``s << 7``
+for odd ``E``, so the input always lies in ``[2^30, 2^32)`` and the
+remaining power of two has an even exponent. The square root of that power
+is then a shift of the exponent. The scale round writes ``acc_i / L_jj`` as
+``acc_i * rsqrt(d)`` into the matrix and ``rsqrt(d)`` onto the diagonal.
+
+Forward substitution is done column by column. Step ``k`` first computes
+``y_k = b_k * (1 / L_kk)``, waits for it, and then subtracts ``L_ik y_k``
+from every ``b_i`` below in one round. Back substitution runs the same way
+from the last row up, with ``conj(L_ki)``, and takes its rows in descending
+order so the next row to be finished is the first one updated. The
+reciprocal on the diagonal is used a second time here, so neither
+substitution divides.
+
+The trace, the mean ``trace / K``, ``lambda`` and the absolute floor are
+computed on the same MAC before the first column, as a chain of dependent
+operations. For ``K`` that is not a power of two the reciprocal of ``K``
+comes from a table of rounded floats that the RTL builds at elaboration.
+
+Cycle count
+~~~~~~~~~~~
+
+The count runs from the ``DR_SOLVE_RUN`` handshake to the handshake of the
+last response beat, with ``rsp_ready`` held high.
+
+.. list-table:: Measured in the unit test (seed 1)
+   :header-rows: 1
+
+   * - K
+     - Cycles
+     - Budget
+   * - 1
+     - 148
+     -
+   * - 4
+     - 634
+     -
+   * - 8
+     - 1,535
+     -
+   * - 32
+     - 13,902
+     - 60,000
+
+For ``K = 32``, 6,512 cycles issue operations of the factorization and
+3,280 are padding in the narrow columns. The rounds of the two
+substitutions take 1,232 more. The remaining 2,878 cycles are pipeline
+drains (the trace chain, each pivot and each substitution step), the
+20-cycle latency of ``dr_rsqrt`` in every column and the response beats,
+which take three cycles each.
+
+Numerics
+~~~~~~~~
+
+Every operation rounds to nearest even, and the reciprocal square root is
+truncated to 24 bits, so it carries up to four units of roundoff. The
+factorization and substitutions are backward stable, which gives the
+specified bound of ``8 * (K + 2) * u * kappa(A)``. In the unit test the
+measured errors for ``K`` of 4 and above stay two orders of magnitude or
+more below this bound, also at ``kappa`` near ``10^4``. For ``K = 1`` the
+truncated reciprocal square root dominates, and the error has come within a
+factor of about four of the bound.
+
+A saturated operation sets a sticky flag that is reported with the
+response. We do not stop the solve on overflow because the block exponents
+keep the data far from the top of the range, and the flag is enough for
+``dr_loop`` to reject the update.
+
+Timing
+~~~~~~
+
+We checked the float units with a quick synthesis (Yosys and ABC on the
+ASAP7 slow-corner RVT cells, no placement, no buffering) and OpenSTA at
+2,713 ps. The worst register-to-register path is 1,963 ps in ``dr_fp_add``
+and 1,640 ps in ``dr_fp_mul``. The same run on all of ``dr_solve`` reports a
+path of 18.5 ns, but nearly all of it is one unbuffered net with a fanout of
+about 1,600, the read select of the 64-word accumulator RAM, which is built
+from flops. The logic on that path is a few gates and the read multiplexer,
+and the layout flow is expected to buffer the net. This has to be confirmed
+by a real synthesis and layout, which has not been run for these units.
+
+Verification
+~~~~~~~~~~~~
+
+``dv/unit/solve`` contains two tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``solve_fp``
+     - ``dr_fp_cmac`` bit for bit against a Python model of the format
+       built on exact fractions, on 20,000 operations: ordinary values,
+       the whole exponent range (overflow and flush to zero), near
+       cancellation, zeros with stray fraction bits and wide exponent gaps,
+       with all conjugate and subtract combinations.
+   * - ``solve_numpy``
+     - ``dr_solve`` on random problems written by ``solve_cases.py``
+       (``K`` of 1, 4, 5, 8, 16, 31 and 32): well conditioned, near singular,
+       rank deficient, indefinite and above a high pivot floor. Entries are
+       written in random order with stale values overwritten and upper
+       entries ignored. The check compares each solution with
+       ``numpy.linalg.solve`` and ``numpy.linalg.lstsq`` against the
+       specified bound, the failure flag and column, the beat order, and
+       the cycle count against the budget. One case is reset in the middle
+       of its solve and then run again, offering its first beat in the
+       first cycle after reset. Some cases apply random backpressure on
+       both sides.
+
+dr_align
+--------
+
+``dr_align`` is a read engine that walks the two capture buffers, an
+observation line of the last 12 samples, and four datapaths hung off that
+line: eight complex MACs for the correlations, a serial fractional search,
+the stream interpolator and a small float sequencer for the gain. One
+sequencer runs the phases in order: 18 lag passes, the fractional search,
+one gain pass, the gain computation, the response, and then one stream pass
+per pass request.
+
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Block
+     - Contents
+   * - ``dr_align``
+     - Sequencer, read addresses, read tags, observation line, pair FIFO
+       (16 entries) with its credit count
+   * - ``dr_align_mac``
+     - Eight lanes of ``a * conj(b)``, four 16 x 16 products, one add
+       stage and a 45-bit accumulator each
+   * - ``dr_align_peak``
+     - Holds the eight sums of a pass, walks them in lag order through the
+       lag metric, keeps the best lag and the 13 sums around it
+   * - ``dr_align_frac``
+     - Scales the 13 sums to 16 bits and evaluates the 64 candidates tap by
+       tap, then the exact metric from 15-bit limbs
+   * - ``dr_align_taps``
+     - The generated 64 x 12 table of 20-bit taps
+   * - ``dr_align_interp``
+     - 12-tap complex interpolator with 16-bit taps, four stages
+   * - ``dr_align_gain``
+     - Integer to float conversion, then ``g``, ``|g|`` and ``g_hat`` on
+       one ``dr_fp_mul`` and one ``dr_fp_add``, with Newton reciprocal
+       square roots seeded from ``dr_rsqrt_seed``
+   * - ``dr_align_scale``
+     - ``G * y'`` on ``dr_cmul3``, rounding and saturation, five stages
+
+Read engine
+~~~~~~~~~~~
+
+Every pass is a run of consecutive reads. The reference address is the
+sample index ``n`` and the observation address is ``n`` plus an offset, so
+the line holds ``y(n + offset - 11)`` to ``y(n + offset)`` when ``u(n)``
+arrives. In a lag pass the offset is the first lag of the pass plus 7 and
+lane ``j`` of the MACs takes line entry ``4 + j``. In the gain and stream
+passes the offset is ``lag + 6`` and the interpolator takes the whole line.
+Seven (lag) or eleven (interpolator) reads before the first sample fill
+the line. The reads carry a small tag (pass kind, sample, first, last)
+through the two cycles of read latency, so the datapaths never look at the
+sequencer state.
+
+The stream pass issues a read only while the reads in flight plus the
+pairs in the FIFO are fewer than 16. From read to FIFO the pipeline is 12
+cycles deep, so 16 credits keep one pair per cycle flowing, and a stall on
+``pair_ready`` stops the reads instead of losing data, because capture reads
+cannot be held.
+
+Fractional search
+~~~~~~~~~~~~~~~~~
+
+The budget allows 25,000 cycles, and filtering the observation for all 64
+phases over 4,096 samples would take 262,144 MAC steps per lane. We avoid
+that: interpolation is linear, so interpolating the 13 correlation sums
+around the peak gives exactly the correlation with the interpolated
+observation. The search is then 64 candidates of 12 taps on two multipliers,
+768 cycles, and the correlation window stays at the full 4,096 samples.
+
+The peak of ``|R|`` is flat, so the search needs precise taps. Rounding a
+tap to 16 bits leaves an error that differs from phase to phase and is as
+large as the difference between neighbouring candidates near the peak, and
+in our NumPy trials it moved the result by more than a step. With 20-bit
+taps the search matched a float search. It therefore uses the 20-bit table, split into a
+16-bit top and a 4-bit bottom so that each product stays a 16 x 16
+multiply, and the stream uses the same table rounded to 16 bits. For the
+same reason the lag passes reach from -70 to +73, so the 13 sums around any
+peak from -64 to +64 are real correlations.
+
+The interpolator is a least-squares design over ``|w| <= 0.6 pi``, that is
+signals within 0.3 of the sample rate around DC, and the generator refuses
+a table whose 16-bit stream taps deviate from the ideal delay by more than
+-60 dB anywhere in that band. Signals wider than that lose accuracy in the
+fraction and add interpolation error to the pairs.
+
+Gain
+~~~~
+
+``C`` and ``P`` come from lanes 0 and 1 of the MACs in one more pass
+through the interpolator. The float steps run one after another, each
+waiting for its result. This is slow but happens once per alignment. We
+first used ``dr_solve_pivot`` for the two reciprocal square roots, but a
+``dr_rsqrt`` is about 28,000 cells, far too much for two results per
+alignment. Two Newton steps from its seed table on the multiplier and
+adder that the gain needs anyway cost 16 more float operations and a
+192-entry table.
+
+Cycle counts
+~~~~~~~~~~~~
+
+.. list-table:: Measured by ``make test-align_numpy`` (seed 1)
+   :header-rows: 1
+
+   * - N
+     - Integer lag (cycles)
+     - Fraction and gain (cycles)
+     - Budget
+   * - 8,192
+     - 73,855
+     - 5,292
+     - 75,000 and 25,000
+   * - 4,096
+     - 36,991
+     - 3,244
+     -
+   * - 1,024
+     - 9,343
+     - 1,708
+     -
+
+The integer lag is counted from the request handshake to the last lag
+read, and the rest up to ``rsp_valid``. The lag passes are 18 x 4,103
+reads, so the margin to the budget is about 1,100 cycles. Of the
+fractional part, 4,107 cycles are the reads of the gain pass, and the
+search and the float steps take the remaining 1,185.
+
+A stream pass offers its first pair 25 cycles after the pass handshake (26
+when the handshake meets a FIFO pop), and then one pair per cycle. With
+8,032 pairs per pass the 35 passes of ``dr_corr`` take about
+35 x 8,057 = 282,000 cycles plus its own overhead of about 740, inside its
+290,000.
+
+Size
+~~~~
+
 The unit has 75 multipliers: 32 in the MACs, 24 in the stream
 interpolator, three in ``dr_cmul3``, four in the fractional search (two
 16 x 16 and two 16 x 5), six 15 x 15 for the search metric, two for the
