@@ -61,3 +61,8 @@ test-adapt_drift:
 	$(call dr_adapt_run,$(BUILD)/adapt_drift,adapt_drift)
 	$(PYTHON) dv/py/adapt.py nmse $(BUILD)/adapt_drift --tag after
 TESTS += adapt_lstsq adapt_drift
+
+# The full-size loop runs take longer than the default limit
+$(RESULTS)/adapt_closed_loop.result $(RESULTS)/adapt_targets.result: TEST_TIMEOUT = 1800
+$(RESULTS)/adapt_lstsq.result $(RESULTS)/adapt_long.result $(RESULTS)/adapt_drift.result: \
+  TEST_TIMEOUT = 1800

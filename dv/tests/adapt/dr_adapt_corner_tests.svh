@@ -39,7 +39,7 @@ class dr_adapt_overrange_test extends dr_adapt_test_base;
     for (int attempt = 0; attempt < 3 && rejects[path] == 0; attempt++) begin
       longint start;
       wait_phase(dr_adapt_map::PHASE_CAPTURE, 1_500_000);
-      start = next_window_start(20 - BURST_START) ;
+      start = next_window_start(20 - BURST_START);
       wait_until(start + BURST_START);
       env.obs.overrange_level = 0.0;
       run_cycles(BURST_CYCLES);
@@ -92,8 +92,8 @@ class dr_adapt_low_drive_test extends dr_adapt_test_base;
     check(events[dr_adapt_map::EVENT_SOLVE_FAILED] >= solve_fails[path],
           "CNT_EVENT of failed solves below CNT_SOLVE_FAIL");
     check(iterations[path] == 0, $sformatf("%0d iterations completed", iterations[path]));
-    check(adapt.commit_count(path) == 1,
-          $sformatf("%0d commits, only the identity set was expected", adapt.commit_count(path)));
+    check(adapt.commit_count(path) == 1, $sformatf(
+          "%0d commits, only the identity set was expected", adapt.commit_count(path)));
   endtask
 endclass
 
@@ -132,10 +132,10 @@ class dr_adapt_drift_test extends dr_adapt_test_base;
     wait_iterations(path, iterations[path] + DRIFT_ITERATIONS, 1_000_000 * DRIFT_ITERATIONS);
     dump_window("after");
     poll_counters(path);
-    check(divergences[path] - diverged <= 1,
-          $sformatf("%0d divergences after the drift", divergences[path] - diverged));
-    check(events[dr_adapt_map::EVENT_ROLLED_BACK] - rolled <= 1,
-          $sformatf("%0d rollbacks after the drift", events[dr_adapt_map::EVENT_ROLLED_BACK] - rolled));
+    check(divergences[path] - diverged <= 1, $sformatf(
+          "%0d divergences after the drift", divergences[path] - diverged));
+    check(events[dr_adapt_map::EVENT_ROLLED_BACK] - rolled <= 1, $sformatf(
+          "%0d rollbacks after the drift", events[dr_adapt_map::EVENT_ROLLED_BACK] - rolled));
     check(!irq_event(dr_adapt_map::EVENT_IDENTITY), "the identity set was reloaded");
   endtask
 endclass
@@ -168,7 +168,7 @@ class dr_adapt_long_test extends dr_adapt_test_base;
     real output_before;
     real input_energy;
     start = next_window_start(16) + SET_TO_DAC;
-    stop = start + window_stop - 4 * SET_TO_DAC;
+    stop  = start + window_stop - 4 * SET_TO_DAC;
     wait_until(start);
     output_before = env.obs.output_energy[path];
     wait_until(stop + 2);
@@ -210,8 +210,8 @@ class dr_adapt_long_test extends dr_adapt_test_base;
       if (change * change > worst * worst) worst = change;
     end
     info($sformatf("largest gain change %.3f dB", worst));
-    check(worst <= LIMIT_DB && worst >= -LIMIT_DB,
-          $sformatf("gain moved by %.3f dB after convergence, limit %.1f dB", worst, LIMIT_DB));
+    check(worst <= LIMIT_DB && worst >= -LIMIT_DB, $sformatf(
+          "gain moved by %.3f dB after convergence, limit %.1f dB", worst, LIMIT_DB));
     check(iterations[path] >= CONVERGE_ITERATIONS + HELD_ITERATIONS, "too few iterations");
     check(divergences[path] == 0, $sformatf("%0d divergences", divergences[path]));
   endtask
@@ -259,12 +259,12 @@ class dr_adapt_structure_test extends dr_adapt_test_base;
       if (seen.enable == wanted.enable) begin
         seen_new = 1;
         for (int k = 0; k < DR_MAX_BRANCHES; k++)
-          if (wanted.enable[k]) begin
-            check_equal(seen.sample_delay[k], wanted.sample_delay[k],
-                        $sformatf("sample delay of branch %0d in commit %0d", k, i));
-            check_equal(seen.bin_delay[k], wanted.bin_delay[k],
-                        $sformatf("bin delay of branch %0d in commit %0d", k, i));
-          end
+        if (wanted.enable[k]) begin
+          check_equal(seen.sample_delay[k], wanted.sample_delay[k], $sformatf(
+                      "sample delay of branch %0d in commit %0d", k, i));
+          check_equal(seen.bin_delay[k], wanted.bin_delay[k], $sformatf(
+                      "bin delay of branch %0d in commit %0d", k, i));
+        end
       end else begin
         check(!seen_new, $sformatf("commit %0d went back to the old structure", i));
       end
@@ -306,11 +306,11 @@ class dr_adapt_pending_test extends dr_adapt_test_base;
       longint deadline;
       deadline = env.sys.cycle + 1_500_000;
       while (adapt.port_requests[path] == requests && longint'(env.sys.cycle) < deadline)
-        @(posedge env.sys.clk);
+      @(posedge env.sys.clk);
     end
     env.axil.write(reg_addr("LUT_DATA", path), 32'h0000_4000, resp);
-    check(resp == SLVERR, $sformatf("LUT_DATA during the loop's load answered %s",
-                                    resp_name(resp)));
+    check(resp == SLVERR, $sformatf("LUT_DATA during the loop's load answered %s", resp_name(resp)
+          ));
     reg_read("DPD_REFUSED", value, path);
     check(value[dr_reg_map::REFUSED_LUT], "DPD_REFUSED.LUT not set");
     reg_write("DPD_REFUSED", value, path);
@@ -330,10 +330,10 @@ class dr_adapt_pending_test extends dr_adapt_test_base;
       env.strobe.skip_next();
       wait_until(env.strobe.next_strobe() + 1);
     end
-    check(adapt.port_requests[path] - requests == adapt.port_refusals[path] - refusals,
-          $sformatf("%0d loop requests accepted while a swap was pending",
-                    (adapt.port_requests[path] - requests) -
-                    (adapt.port_refusals[path] - refusals)));
+    check(adapt.port_requests[path] - requests == adapt.port_refusals[path] - refusals, $sformatf(
+          "%0d loop requests accepted while a swap was pending",
+          (adapt.port_requests[path] - requests) - (adapt.port_refusals[path] - refusals)
+          ));
     check(adapt.commit_count(path) == loop_commits + 1, "a commit while the swap was pending");
 
     // The strobe swaps in the software set, then the loop puts its own back
@@ -344,14 +344,19 @@ class dr_adapt_pending_test extends dr_adapt_test_base;
     wait_commit(path, loop_commits + 2, 1_500_000);
     if (adapt.commit_count(path) < loop_commits + 2) return;
     next_set = adapt.commits[path][loop_commits+1];
-    check(next_set.structure == loop_set.structure, "the loop's set came back with another structure");
+    check(next_set.structure == loop_set.structure,
+          "the loop's set came back with another structure");
     for (int k = 0; k < DR_MAX_BRANCHES; k++)
       if (loop_set.structure.enable[k])
         for (int b = 0; b < 128; b++)
           if (next_set.lut[k][b] != loop_set.lut[k][b]) begin
             dr_report::error($sformatf(
-                "branch %0d bin %0d of the restored set is 0x%08h, the loop's set held 0x%08h", k,
-                b, next_set.lut[k][b], loop_set.lut[k][b]));
+                             "branch %0d bin %0d of the restored set is 0x%08h, the loop's set held 0x%08h",
+                             k,
+                             b,
+                             next_set.lut[k][b],
+                             loop_set.lut[k][b]
+                             ));
             return;
           end
   endtask
@@ -385,13 +390,13 @@ class dr_adapt_empty_symbol_test extends dr_adapt_test_base;
 
     for (int c = 0; c < env.carriers; c++) begin
       saved[c] = env.sources[path][c].samples;
-      silence = saved[c];
+      silence  = saved[c];
       foreach (silence[n]) silence[n] = 0;
       env.sources[path][c].set_samples(silence);
     end
     run_cycles(2000);
     commits = adapt.commit_count(path);
-    active = model.path[path].dpd.active_bank;
+    active  = model.path[path].dpd.active_bank;
     run_cycles(SILENT_CYCLES);
     poll_counters(path);
     check(rejects[path] > 0, "no capture rejected while the carriers were silent");

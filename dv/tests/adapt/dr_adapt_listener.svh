@@ -11,20 +11,20 @@ class dr_adapt_listener extends dr_tx_listener;
   } set_t;
 
   // Accepted commits per path, with the set that the committed bank held
-  set_t        commits[DR_MAX_PATHS][$];
-  longint      port_requests[DR_MAX_PATHS];
-  longint      port_refusals[DR_MAX_PATHS];
-  longint      lut_writes[DR_MAX_PATHS];
+  set_t        commits         [DR_MAX_PATHS]          [$];
+  longint      port_requests   [DR_MAX_PATHS];
+  longint      port_refusals   [DR_MAX_PATHS];
+  longint      lut_writes      [DR_MAX_PATHS];
   longint      port_errors;
 
   // Refusal predicted for the response due in a cycle
-  local bit    expected_rsp[DR_MAX_PATHS][longint];
+  local bit    expected_rsp    [DR_MAX_PATHS][longint];
 
   // Actuator input of one path, one entry per cycle from reference_start
-  int          reference_path = -1;
+  int          reference_path                               = -1;
   longint      reference_start;
-  dr_pair_t    reference[$];
-  int unsigned reference_limit = 1_500_000;
+  dr_pair_t    reference       [           $];
+  int unsigned reference_limit                              = 1_500_000;
   local int    reference_file;
 
   function new(dr_tx_model model, dr_scoreboard scoreboard, int unsigned paths);
@@ -64,8 +64,9 @@ class dr_adapt_listener extends dr_tx_listener;
     if (item.req.op == DR_DPD_OP_LUT && !refused) lut_writes[item.path]++;
     if (expected_rsp[item.path].exists(item.cycle + 1)) begin
       port_errors++;
-      dr_report::error($sformatf("path %0d: two actuator requests answered in cycle %0d",
-                                 item.path, item.cycle + 1));
+      dr_report::error(
+          $sformatf(
+          "path %0d: two actuator requests answered in cycle %0d", item.path, item.cycle + 1));
     end
     expected_rsp[item.path][item.cycle+1] = refused;
     if (item.req.op == DR_DPD_OP_COMMIT && !refused) begin
@@ -82,15 +83,20 @@ class dr_adapt_listener extends dr_tx_listener;
   local function void port_response(dr_dpd_port_pkg::dr_dpd_port_item_t item);
     if (!expected_rsp[item.path].exists(item.cycle)) begin
       port_errors++;
-      dr_report::error($sformatf("path %0d: actuator response in cycle %0d without a request",
-                                 item.path, item.cycle));
+      dr_report::error(
+          $sformatf(
+          "path %0d: actuator response in cycle %0d without a request", item.path, item.cycle));
       return;
     end
     if (item.rsp.refused !== expected_rsp[item.path][item.cycle]) begin
       port_errors++;
       dr_report::error($sformatf(
-          "path %0d: actuator response in cycle %0d has refused %b, model expects %0b",
-          item.path, item.cycle, item.rsp.refused, expected_rsp[item.path][item.cycle]));
+                       "path %0d: actuator response in cycle %0d has refused %b, model expects %0b",
+                       item.path,
+                       item.cycle,
+                       item.rsp.refused,
+                       expected_rsp[item.path][item.cycle]
+                       ));
     end
     expected_rsp[item.path].delete(item.cycle);
   endfunction
@@ -106,11 +112,11 @@ class dr_adapt_listener extends dr_tx_listener;
 
     // Responses are due exactly one cycle after their request
     for (int p = 0; p < int'(paths); p++)
-      if (expected_rsp[p].exists(n - 1)) begin
-        port_errors++;
-        dr_report::error($sformatf("path %0d: no actuator response in cycle %0d", p, n - 1));
-        expected_rsp[p].delete(n - 1);
-      end
+    if (expected_rsp[p].exists(n - 1)) begin
+      port_errors++;
+      dr_report::error($sformatf("path %0d: no actuator response in cycle %0d", p, n - 1));
+      expected_rsp[p].delete(n - 1);
+    end
 
     if (reference_path >= 0) begin
       dr_pair_t pair;
@@ -122,9 +128,16 @@ class dr_adapt_listener extends dr_tx_listener;
         reference_start++;
       end
       if (reference_file != 0)
-        $fdisplay(reference_file, "%0d %0d %0d %0d %0d %0d", n, pair.side.window,
-                  int'(pair.lane[0].i), int'(pair.lane[0].q), int'(pair.lane[1].i),
-                  int'(pair.lane[1].q));
+        $fdisplay(
+            reference_file,
+            "%0d %0d %0d %0d %0d %0d",
+            n,
+            pair.side.window,
+            int'(pair.lane[0].i),
+            int'(pair.lane[0].q),
+            int'(pair.lane[1].i),
+            int'(pair.lane[1].q)
+        );
     end
   endfunction
 

@@ -37,12 +37,12 @@ class dr_adapt_closed_loop_test extends dr_adapt_test_base;
     $fdisplay(file, "divergences %0d", divergences[path]);
     $fclose(file);
 
-    check(iterations[path] >= ITERATIONS,
-          $sformatf("path %0d completed %0d iterations", path, iterations[path]));
+    check(iterations[path] >= ITERATIONS, $sformatf(
+          "path %0d completed %0d iterations", path, iterations[path]));
     check(divergences[path] == 0, $sformatf("%0d divergences", divergences[path]));
     check(irq_event(dr_adapt_map::EVENT_ITER_DONE), "no iteration-done interrupt");
-    check(adapt.lut_writes[path] >= 128 * ITERATIONS,
-          $sformatf("only %0d LUT writes on path %0d", adapt.lut_writes[path], path));
+    check(adapt.lut_writes[path] >= 128 * ITERATIONS, $sformatf(
+          "only %0d LUT writes on path %0d", adapt.lut_writes[path], path));
   endtask
 endclass
 
@@ -74,36 +74,60 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
     stop_loop();
     if (adapt.commit_count(path) < ITERATION + 1) return;
     wait_idle_loop(1_200_000);
-    check(adapt.commit_count(path) == ITERATION + 1,
-          $sformatf("%0d commits after the loop was stopped", adapt.commit_count(path)));
+    check(adapt.commit_count(path) == ITERATION + 1, $sformatf(
+          "%0d commits after the loop was stopped", adapt.commit_count(path)));
 
     count = 1 << length_log2;
     check_buffers(count, reference_words, observation_words, reference_at);
     if (reference_at < 0) return;
     previous_set = adapt.commits[path][ITERATION-1];
-    updated_set = adapt.commits[path][ITERATION];
-    check(reference_at / 2 > previous_set.cycle && reference_at / 2 < updated_set.cycle,
-          $sformatf("capture at cycle %0d is not between the commits at %0d and %0d",
-                    reference_at / 2, previous_set.cycle, updated_set.cycle));
-    check(previous_set.structure == updated_set.structure, "the structure changed between the two sets");
+    updated_set  = adapt.commits[path][ITERATION];
+    check(reference_at / 2 > previous_set.cycle && reference_at / 2 < updated_set.cycle, $sformatf(
+          "capture at cycle %0d is not between the commits at %0d and %0d",
+          reference_at / 2,
+          previous_set.cycle,
+          updated_set.cycle
+          ));
+    check(previous_set.structure == updated_set.structure,
+          "the structure changed between the two sets");
 
     file = $fopen({folder, "/lstsq.txt"}, "w");
     if (file == 0) $fatal(1, "cannot write %s/lstsq.txt", folder);
     $fdisplay(file, "step %.17g", step_size);
-    $fdisplay(file, "reference_gain %.17g", dr_adapt_map::from_float(
-              dr_adapt_map::to_float(reference_gain)));
+    $fdisplay(file, "reference_gain %.17g", dr_adapt_map::from_float(dr_adapt_map::to_float(
+                                                                     reference_gain)));
     $fdisplay(file, "rho %.17g", rho);
     $fdisplay(file, "structure %0d %0d %0d %0d", branch_enable, sample_delays, bin_delays, orders);
     $fdisplay(file, "loop_delay %0d", loop_delay);
     for (int k = 0; k < DR_MAX_BRANCHES; k++)
       for (int b = 0; b < 128; b++)
-        $fdisplay(file, "lut %0d %0d %0d %0d %0d %0d", k, b, int'(previous_set.lut[k][b].i),
-                  int'(previous_set.lut[k][b].q), int'(updated_set.lut[k][b].i), int'(updated_set.lut[k][b].q));
+        $fdisplay(
+            file,
+            "lut %0d %0d %0d %0d %0d %0d",
+            k,
+            b,
+            int'(previous_set.lut[k][b].i),
+            int'(previous_set.lut[k][b].q),
+            int'(updated_set.lut[k][b].i),
+            int'(updated_set.lut[k][b].q)
+        );
     foreach (reference_words[n])
-      $fdisplay(file, "pair %0d %0d %0d %0d", int'($signed(reference_words[n][15:0])),
-                int'($signed(reference_words[n][31:16])),
-                int'($signed(observation_words[n][15:0])),
-                int'($signed(observation_words[n][31:16])));
+      $fdisplay(
+          file,
+          "pair %0d %0d %0d %0d",
+          int'($signed(
+              reference_words[n][15:0]
+          )),
+          int'($signed(
+              reference_words[n][31:16]
+          )),
+          int'($signed(
+              observation_words[n][15:0]
+          )),
+          int'($signed(
+              observation_words[n][31:16]
+          ))
+      );
     $fclose(file);
     info($sformatf("wrote the capture and both sets to %s/lstsq.txt", folder));
   endtask

@@ -96,7 +96,7 @@ class dr_adapt_map;
 
   static function real from_float(bit [31:0] bits);
     real value;
-    int exponent;
+    int  exponent;
     if (bits[30:23] == 0) return 0.0;
     value = 1.0 + real'(bits[22:0]) / 8388608.0;
     exponent = int'(bits[30:23]) - 127;

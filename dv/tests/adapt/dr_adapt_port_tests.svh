@@ -25,8 +25,8 @@ class dr_adapt_port_loads_test extends dr_adapt_test_base;
       for (int p = 0; p < env.paths; p++) begin
         bit bank;
         bank = !model.path[p].dpd.active_bank;
-        load_random_set(p, bank, 8'(round == 0 ? 8'h01 : $urandom_range(255, 1)),
-                        $urandom(), $urandom());
+        load_random_set(p, bank, 8'(round == 0 ? 8'h01 : $urandom_range(255, 1)), $urandom(),
+                        $urandom());
         run_cycles($urandom_range(300, 1));
         dpd_commit(p, bank, 0);
       end
@@ -45,7 +45,8 @@ class dr_adapt_port_loads_test extends dr_adapt_test_base;
       check_path_status(0);
     end
     run_cycles(1000);
-    check(adapt.commit_count(0) >= 7, $sformatf("%0d commits seen on path 0", adapt.commit_count(0)));
+    check(adapt.commit_count(0) >= 7, $sformatf("%0d commits seen on path 0", adapt.commit_count(0)
+          ));
     check(adapt.port_refusals[0] > 0, "no refused request seen on path 0");
   endtask
 endclass

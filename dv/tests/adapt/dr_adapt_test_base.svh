@@ -8,56 +8,56 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
   // Loop settle time after a commit before the set is on the DAC, in cycles
   localparam longint SET_TO_DAC = 64;
 
-  dr_adapt_listener adapt;
-  string            folder = ".";
-  longint           stimulus[string];
-  int               path = 0;
+  dr_adapt_listener              adapt;
+  string                         folder                               = ".";
+  longint                        stimulus[string];
+  int                            path                                 = 0;
 
   // One window per frame, open from frame position 0 to window_stop
-  longint           frame = 16_384;
-  longint           window_stop = 15_872;
+  longint                        frame                                = 16_384;
+  longint                        window_stop                          = 15_872;
 
   // Transmit drive, TX_GAIN code, and the carrier gain relative to the
   // stimulus setting
-  bit        [15:0] drive_gain = 16'h4000;
-  int unsigned      carrier_gain_shift = 0;
+  bit               [15:0]       drive_gain                           = 16'h4000;
+  int unsigned                   carrier_gain_shift                   = 0;
 
   // Engine settings
-  real              step_size = 1.0;
-  real              rho = 1.0e-6;
-  real              pivot_floor = 1.0e-7;
-  real              nmse_margin = 2.0;
-  real              nmse_ceiling = 0.1;
-  real              nmse_target = 3.16e-4;
-  int unsigned      length_log2 = 13;
-  int unsigned      trigger = 256;
-  int unsigned      loop_delay = 88;
-  bit        [31:0] power_floor = 32'd100_000;
-  int unsigned      retries = 3;
-  int unsigned      settle = 64;
-  int unsigned      converge_count = 2;
-  int unsigned      track_interval = 20_000;
+  real                           step_size                            = 1.0;
+  real                           rho                                  = 1.0e-6;
+  real                           pivot_floor                          = 1.0e-7;
+  real                           nmse_margin                          = 2.0;
+  real                           nmse_ceiling                         = 0.1;
+  real                           nmse_target                          = 3.16e-4;
+  int unsigned                   length_log2                          = 13;
+  int unsigned                   trigger                              = 256;
+  int unsigned                   loop_delay                           = 88;
+  bit               [31:0]       power_floor                          = 32'd100_000;
+  int unsigned                   retries                              = 3;
+  int unsigned                   settle                               = 64;
+  int unsigned                   converge_count                       = 2;
+  int unsigned                   track_interval                       = 20_000;
 
   // 32 coefficients: branch k takes u(n - m_k) and r(n - l_k)
-  bit        [ 7:0] branch_enable = 8'h3F;
-  bit        [31:0] sample_delays = 32'h0010_3210;
-  bit        [31:0] bin_delays = 32'h0001_3210;
-  bit        [31:0] orders = 32'h0044_4668;
+  bit               [ 7:0]       branch_enable                        = 8'h3F;
+  bit               [31:0]       sample_delays                        = 32'h0010_3210;
+  bit               [31:0]       bin_delays                           = 32'h0001_3210;
+  bit               [31:0]       orders                               = 32'h0044_4668;
 
   // Register counters are read-to-clear, so every read adds to these
-  longint           iterations[DR_MAX_PATHS];
-  longint           divergences[DR_MAX_PATHS];
-  longint           rejects[DR_MAX_PATHS];
-  longint           solve_fails[DR_MAX_PATHS];
-  longint           events[DR_ADAPT_EVENTS];
-  bit        [31:0] irq_seen;
+  longint                        iterations        [   DR_MAX_PATHS];
+  longint                        divergences       [   DR_MAX_PATHS];
+  longint                        rejects           [   DR_MAX_PATHS];
+  longint                        solve_fails       [   DR_MAX_PATHS];
+  longint                        events            [DR_ADAPT_EVENTS];
+  bit               [31:0]       irq_seen;
 
   // Observation port as the design saw it
-  bit               obs_recording;
-  longint           obs_start;
-  logic [1:0][31:0] obs_words[$];
-  bit               obs_valid[$];
-  int unsigned      obs_limit = 1_500_000;
+  bit                            obs_recording;
+  longint                        obs_start;
+  logic             [ 1:0][31:0] obs_words         [              $];
+  bit                            obs_valid         [              $];
+  int unsigned                   obs_limit                            = 1_500_000;
 
   function new();
     cycle_limit = 3_000_000;
@@ -82,8 +82,11 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     model.actuator_from_port = 1;
     dr_dpd_port_pkg::enabled = 1;
     if (dr_dpd_port_pkg::monitors != env.paths)
-      dr_report::error($sformatf("%0d actuator port monitors bound, the build has %0d paths",
-                                 dr_dpd_port_pkg::monitors, env.paths));
+      dr_report::error($sformatf(
+                       "%0d actuator port monitors bound, the build has %0d paths",
+                       dr_dpd_port_pkg::monitors,
+                       env.paths
+                       ));
     fork
       record_observation();
     join_none
@@ -92,9 +95,16 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
   virtual function void final_check();
     super.final_check();
     for (int p = 0; p < env.paths; p++)
-      info($sformatf("path %0d: actuator port requests %0d, refused %0d, LUT writes %0d, commits %0d",
-                     p, adapt.port_requests[p], adapt.port_refusals[p], adapt.lut_writes[p],
-                     adapt.commit_count(p)));
+    info($sformatf(
+         "path %0d: actuator port requests %0d, refused %0d, LUT writes %0d, commits %0d",
+         p,
+         adapt.port_requests[p],
+         adapt.port_refusals[p],
+         adapt.lut_writes[p],
+         adapt.commit_count(
+             p
+         )
+         ));
     check(adapt.port_errors == 0, $sformatf("%0d actuator port errors", adapt.port_errors));
   endfunction
 
@@ -123,8 +133,7 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     if (file == 0) $fatal(1, "cannot open %s/setup.txt, run dv/py/cfr.py generate first", folder);
     while ($fscanf(file, "%s %d", key, value) == 2) stimulus[key] = value;
     $fclose(file);
-    foreach (stimulus[name])
-      if (name == "") $fatal(1, "%s/setup.txt is malformed", folder);
+    foreach (stimulus[name]) if (name == "") $fatal(1, "%s/setup.txt is malformed", folder);
     if (!stimulus.exists("carriers") || !stimulus.exists("threshold") || !stimulus.exists("clip"))
       $fatal(1, "%s/setup.txt lacks carriers, threshold or clip", folder);
   endfunction
@@ -151,12 +160,13 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     for (int c = 0; c < stimulus["carriers"]; c++) begin
       bit [31:0] samples[$];
       read_carrier(c, samples);
-      reg_write("CAR_CFG", 32'(((stimulus["gain"] >> carrier_gain_shift) << 16) |
-                               (stimulus["rate"] << 1) | 1), p, c);
+      reg_write("CAR_CFG",
+                32'(((stimulus["gain"] >> carrier_gain_shift) << 16) | (stimulus["rate"] << 1) | 1),
+                p, c);
       reg_write("CAR_NCO", 32'(stimulus[$sformatf("nco%0d", c)]), p, c);
       env.sources[p][c].set_samples(samples);
       env.sources[p][c].period = dr_carrier_source::rate_period(stimulus["rate"]);
-      env.sources[p][c].lead = 4;
+      env.sources[p][c].lead   = 4;
     end
     set_path_ctrl(p, 1, cfr_on ? 2 : 0);
     reg_write("CFR1_CFG", 32'((16 << 16) | stimulus["threshold"]), p);
@@ -185,8 +195,8 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     // Without the engine every later wait would run into its time-out
     env.axil.write(dr_adapt_map::ADAPT_STEP, dr_adapt_map::to_float(step_size), resp);
     if (resp != OKAY) begin
-      dr_report::error($sformatf("ADAPT_STEP answers %s, the build has no adaptation engine",
-                                 resp_name(resp)));
+      dr_report::error(
+          $sformatf("ADAPT_STEP answers %s, the build has no adaptation engine", resp_name(resp)));
       dr_report::finish();
     end
     adapt_write(dr_adapt_map::SOLVE_RHO, dr_adapt_map::to_float(rho));
@@ -242,8 +252,9 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     bit [1:0] resp;
     env.axil.write(address, value, resp);
     if (resp != expected)
-      dr_report::error($sformatf("write 0x%05h: response %s, expected %s", address,
-                                 resp_name(resp), resp_name(expected)));
+      dr_report::error(
+          $sformatf(
+          "write 0x%05h: response %s, expected %s", address, resp_name(resp), resp_name(expected)));
   endtask
 
   task adapt_read(input bit [17:0] address, output bit [31:0] value);
@@ -288,8 +299,10 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     deadline = env.sys.cycle + max_cycles;
     while (iterations[p] < count) begin
       if (longint'(env.sys.cycle) > deadline) begin
-        dr_report::error($sformatf("path %0d: %0d of %0d iterations within %0d cycles", p,
-                                   iterations[p], count, max_cycles));
+        dr_report::error(
+            $sformatf(
+            "path %0d: %0d of %0d iterations within %0d cycles", p, iterations[p], count, max_cycles
+            ));
         return;
       end
       run_cycles(2000);
@@ -325,18 +338,27 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     wait_until(start + window_stop - 4 * SET_TO_DAC);
     env.obs.dump_close(path);
     adapt.reference_dump_close();
-    check(adapt.commit_count(path) == commits,
-          $sformatf("a commit on path %0d fell inside the dump %s", path, tag));
+    check(adapt.commit_count(path) == commits, $sformatf(
+          "a commit on path %0d fell inside the dump %s", path, tag));
   endtask
 
   // Waits for the loop's next commit on the path, checking every few cycles
   task wait_commit(int p, int count, longint max_cycles);
     longint deadline;
     deadline = env.sys.cycle + max_cycles;
-    while (adapt.commit_count(p) < count) begin
+    while (adapt.commit_count(
+        p
+    ) < count) begin
       if (longint'(env.sys.cycle) > deadline) begin
-        dr_report::error($sformatf("path %0d: %0d of %0d commits within %0d cycles", p,
-                                   adapt.commit_count(p), count, max_cycles));
+        dr_report::error($sformatf(
+                         "path %0d: %0d of %0d commits within %0d cycles",
+                         p,
+                         adapt.commit_count(
+                             p
+                         ),
+                         count,
+                         max_cycles
+                         ));
         return;
       end
       run_cycles(8);
@@ -370,8 +392,16 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     env.axil.wait_idle();
     for (int n = 0; n < count; n++) begin
       if (items[2*n].resp != OKAY || items[2*n+1].resp != OKAY) begin
-        dr_report::error($sformatf("capture buffer read of sample %0d answered %s and %s", n,
-                                   resp_name(items[2*n].resp), resp_name(items[2*n+1].resp)));
+        dr_report::error($sformatf(
+                         "capture buffer read of sample %0d answered %s and %s",
+                         n,
+                         resp_name(
+                             items[2*n].resp
+                         ),
+                         resp_name(
+                             items[2*n+1].resp
+                         )
+                         ));
         return;
       end
       reference_words.push_back(items[2*n].data);
@@ -389,9 +419,9 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
       found = 1;
       foreach (words[n]) begin
         dr_pair_t pair;
-        longint index;
+        longint   index;
         index = s + n;
-        pair = adapt.reference[index/2];
+        pair  = adapt.reference[index/2];
         if (32'(pair.lane[index%2]) != words[n]) begin
           found = 0;
           break;
@@ -430,22 +460,27 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     read_buffers(count, reference_words, observation_words);
     reference_at = -1;
     if (reference_words.size() != count) return;
-    reference_at = find_reference(reference_words);
+    reference_at   = find_reference(reference_words);
     observation_at = find_observation(observation_words);
     check(reference_at >= 0, "the reference buffer is not a stretch of the actuator input");
     check(observation_at >= 0, "the observation buffer is not a stretch of the observation port");
     if (reference_at < 0 || observation_at < 0) return;
-    info($sformatf("capture: reference from sample %0d, observation from sample %0d", reference_at,
-                   observation_at));
-    check(observation_at - reference_at == longint'(loop_delay),
-          $sformatf("observation starts %0d samples after the reference, CAP_LOOP_DELAY is %0d",
-                    observation_at - reference_at, loop_delay));
+    info($sformatf(
+         "capture: reference from sample %0d, observation from sample %0d",
+         reference_at,
+         observation_at
+         ));
+    check(observation_at - reference_at == longint'(loop_delay), $sformatf(
+          "observation starts %0d samples after the reference, CAP_LOOP_DELAY is %0d",
+          observation_at - reference_at,
+          loop_delay
+          ));
     for (int n = 0; n < count; n++) begin
       dr_pair_t pair;
       pair = adapt.reference_at((reference_at + n) / 2);
       if (!pair.side.window || pair.side.ramp != DR_RAMP_NONE) begin
-        dr_report::error($sformatf("captured reference sample %0d lies outside a window or in a ramp",
-                                   n));
+        dr_report::error($sformatf(
+                         "captured reference sample %0d lies outside a window or in a ramp", n));
         break;
       end
     end

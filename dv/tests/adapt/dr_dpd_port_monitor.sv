@@ -10,9 +10,9 @@ package dr_dpd_port_pkg;
     dr_dpd_rsp_t rsp;
   } dr_dpd_port_item_t;
 
-  bit                enabled = 0;
+  bit enabled = 0;
   dr_dpd_port_item_t items[$];
-  int                monitors = 0;
+  int monitors = 0;
 
   // Index of the path from the scope of the bound monitor: the last
   // bracketed number in the name of the dr_path instance
@@ -22,17 +22,17 @@ package dr_dpd_port_pkg;
     int value;
     close = -1;
     for (int k = scope.len() - 1; k >= 0; k--)
-      if (scope[k] == "]") begin
-        close = k;
-        break;
-      end
+    if (scope[k] == "]") begin
+      close = k;
+      break;
+    end
     if (close < 0) return -1;
     open = -1;
     for (int k = close - 1; k >= 0; k--)
-      if (scope[k] == "[") begin
-        open = k;
-        break;
-      end
+    if (scope[k] == "[") begin
+      open = k;
+      break;
+    end
     if (open < 0) return -1;
     value = scope.substr(open + 1, close - 1).atoi();
     return value;
@@ -40,13 +40,13 @@ package dr_dpd_port_pkg;
 endpackage
 
 module dr_dpd_port_monitor (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 req_valid,
-    input logic                 req_ready,
-    input dr_pkg::dr_dpd_req_t  req,
-    input logic                 rsp_valid,
-    input dr_pkg::dr_dpd_rsp_t  rsp
+    input logic                clk,
+    input logic                rst_n,
+    input logic                req_valid,
+    input logic                req_ready,
+    input dr_pkg::dr_dpd_req_t req,
+    input logic                rsp_valid,
+    input dr_pkg::dr_dpd_rsp_t rsp
 );
   int     path;
 
@@ -67,10 +67,10 @@ module dr_dpd_port_monitor (
     if (dr_dpd_port_pkg::enabled && rst_n === 1'b1) begin
       if (req_valid === 1'b1 && req_ready === 1'b1)
         dr_dpd_port_pkg::items.push_back('{path: path, cycle: edges, response: 0, req: req,
-                                           rsp: '0});
+                                         rsp: '0});
       if (rsp_valid === 1'b1)
         dr_dpd_port_pkg::items.push_back('{path: path, cycle: edges, response: 1, req: '0,
-                                           rsp: rsp});
+                                         rsp: rsp});
     end
   end
 endmodule
