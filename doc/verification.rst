@@ -77,7 +77,9 @@ one of each and starts them before the test's ``startup`` task.
        (``fraction``, cubic Lagrange), the complex gain ``gain`` at
        ``phase``, Gaussian noise (``noise_rms``), rounding to 16 bits with
        saturation, and ``obs_overrange`` when I or Q reaches
-       ``overrange_level``.
+       ``overrange_level``. It sums each amplifier's output energy
+       (``output_energy``) and can write one path's amplifier input and
+       output, one line per cycle (``dump_open``).
    * - ``dr_pa_model``
      - Wiener-Hammerstein amplifier at the composite rate: a three-tap
        complex input filter, Saleh AM/AM ``a r / (1 + b r^2)`` and AM/PM
@@ -158,6 +160,9 @@ of every group whose define is set.
    * - ``DR_TESTS_METRICS``
      - ``dr_metrics_tests_pkg`` (``dv/tests/metrics``)
      - CFR measurement run and the model checks
+   * - ``DR_TESTS_ADAPT``
+     - ``dr_adapt_tests_pkg`` (``dv/tests/adapt``)
+     - Adaptation engine at the top level, on its own binary ``adapt_p2``
 
 Register tests
 ==============
@@ -201,6 +206,22 @@ below 50 dBc). ``make cfr-metrics`` fails only when a figure cannot be
 computed, and prints each figure against its target. The test
 ``cfr_targets`` runs the same steps within ``make test`` and also fails when
 a target is missed. Both take about 40 seconds once the binary is built.
+
+The closed-loop run uses the same four carriers on path 0 of the two-path
+adaptation build. ``dv/py/adapt.py`` reads the window interiors that
+``adapt_closed_loop`` dumps, one before the loop starts and one after each
+of the first four iterations, and measures:
+
+* ACLR of the amplifier output, with the bands of the CFR measurement and a
+  Welch PSD on 8,192-sample segments,
+* NMSE between the actuator input and the amplifier output, after an
+  integer lag found by correlation, a fractional delay to 1/64 sample and a
+  least-squares complex gain.
+
+Before it measures, the script checks itself on a NumPy composite. A copy
+delayed by 37.3 samples, scaled and with noise 40 dB down must read -40 dB
+within 1 dB, and the ACLR must be above 60 dBc for the clean composite and
+below 50 dBc for a compressed one.
 
 The test ``tb_models`` drives a tone ramping from small signal into
 compression through one ``dr_pa_model`` and a ``dr_obs_model`` receiver, and

@@ -379,27 +379,30 @@ class dr_adapt_empty_symbol_test extends dr_adapt_test_base;
     int commits;
     bit active;
     longint diverged;
+    longint rejected;
 
     configure_transmit(path);
     configure_engine(path);
     start_transmit();
     start_loop(8'(1 << path));
     wait_iterations(path, 3, 3_000_000);
-    poll_counters(path);
-    diverged = divergences[path];
 
+    // Silence right after a commit, so the next capture is the first silent one
+    wait_commit(path, adapt.commit_count(path) + 1, 1_000_000);
     for (int c = 0; c < env.carriers; c++) begin
       saved[c] = env.sources[path][c].samples;
       silence  = saved[c];
       foreach (silence[n]) silence[n] = 0;
       env.sources[path][c].set_samples(silence);
     end
-    run_cycles(2000);
     commits = adapt.commit_count(path);
     active  = model.path[path].dpd.active_bank;
+    poll_counters(path);
+    diverged = divergences[path];
+    rejected = rejects[path];
     run_cycles(SILENT_CYCLES);
     poll_counters(path);
-    check(rejects[path] > 0, "no capture rejected while the carriers were silent");
+    check(rejects[path] > rejected, "no capture rejected while the carriers were silent");
     adapt_read(dr_adapt_map::ADAPT_LAST_REJECT, value);
     check_equal(value[2:0], DR_CAP_LOW_POWER, "ADAPT_LAST_REJECT status");
     check(adapt.commit_count(path) == commits, "a commit while the carriers were silent");
