@@ -469,8 +469,10 @@ reads, so the margin to the budget is about 1,100 cycles. Of the
 fractional part, 4,107 cycles are the reads of the gain pass, and the
 search and the float steps take the remaining 1,185.
 
-A stream pass offers its first pair 25 cycles after the pass handshake (26
-when the handshake meets a FIFO pop), and then one pair per cycle. With
+A stream pass offers its first pair 25 cycles after the pass handshake,
+and then one pair per cycle. In the unit test the first transfer came 25
+cycles after the handshake with ``pair_ready`` high and up to 27 with
+random backpressure. With
 8,032 pairs per pass the 35 passes of ``dr_corr`` take about
 35 x 8,057 = 282,000 cycles plus its own overhead of about 740, inside its
 290,000.
