@@ -469,8 +469,10 @@ reads, so the margin to the budget is about 1,100 cycles. Of the
 fractional part, 4,107 cycles are the reads of the gain pass, and the
 search and the float steps take the remaining 1,185.
 
-A stream pass offers its first pair 25 cycles after the pass handshake (26
-when the handshake meets a FIFO pop), and then one pair per cycle. With
+A stream pass offers its first pair 25 cycles after the pass handshake,
+and then one pair per cycle. In the unit test the first transfer came 25
+cycles after the handshake with ``pair_ready`` high and up to 27 with
+random backpressure. With
 8,032 pairs per pass the 35 passes of ``dr_corr`` take about
 35 x 8,057 = 282,000 cycles plus its own overhead of about 740, inside its
 290,000.
@@ -478,10 +480,16 @@ when the handshake meets a FIFO pop), and then one pair per cycle. With
 Size
 ~~~~
 
-The unit has 32 multipliers in the MACs, 24 in the stream interpolator,
-three in ``dr_cmul3``, four in the fractional search and six small ones for
-the search metric and two for the lag metric, plus the four 12 x 12
-multipliers of ``dr_fp_mul``.
+The unit has 75 multipliers: 32 in the MACs, 24 in the stream
+interpolator, three in ``dr_cmul3``, four in the fractional search (two
+16 x 16 and two 16 x 5), six 15 x 15 for the search metric, two for the
+lag metric and the four 12 x 12 of ``dr_fp_mul``. A quick Yosys run (not a
+make target) that reads the unit with ``read_slang`` and maps it with
+``synth -flatten`` and ABC to generic two-input gates, without a cell
+library, gives 170,491 cells, 11,951 of them flip-flops. About 3,000 of the
+flip-flops hold the correlation sums in ``dr_align_peak`` (one pass, the
+13-sum history and the window) and 1,040 the pair FIFO. The same run with
+``$mul`` cells kept counts the 75 multipliers.
 
 Verification
 ~~~~~~~~~~~~
