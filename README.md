@@ -106,8 +106,9 @@ customer's figures.
 | Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the engine top is not built |
-| End of capture to commit | not measured | 600,000 cycles | none, the engine top is not built |
+| Closed-loop ACLR improvement and NMSE after four iterations | not measured, the engine top is not built | 15 dB, -35 dB | `make adapt-metrics` (also the test `adapt_targets`) |
+| End of capture to commit (`ITER_CYCLES`) | not measured, the engine top is not built | 600,000 cycles | `make adapt-metrics` |
+| Loop update against `numpy.linalg.lstsq` on a top-level capture | not measured, the engine top is not built | within 0.5 dB NMSE | `make test-adapt_lstsq` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
