@@ -106,8 +106,9 @@ customer's figures.
 | Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the engine top is not built |
-| End of capture to commit | not measured | 600,000 cycles | none, the engine top is not built |
+| Closed-loop ACLR improvement and NMSE after four iterations | not measured, the engine top is not built | 15 dB, -35 dB | `make adapt-metrics` (also the test `adapt_targets`) |
+| End of capture to commit (`ITER_CYCLES`) | not measured, the engine top is not built | 600,000 cycles | `make adapt-metrics` |
+| Loop update against `numpy.linalg.lstsq` on a top-level capture | not measured, the engine top is not built | within 0.5 dB NMSE | `make test-adapt_lstsq` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -136,7 +137,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Issue | Reason |
 |---|---|
 | The engine top `dr_adapt` is not built, so `dr_cap`, `dr_align` and `dr_loop` are not instanced. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
-| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | They need the capture, alignment and loop units |
+| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured. The engine tests in `dv/tests/adapt` fail | They need the engine top `dr_adapt` |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
 | Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path, the CFR pulse tables are 32 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
