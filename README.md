@@ -107,8 +107,8 @@ customer's figures.
 | Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE after four iterations | not measured yet | 15 dB, -35 dB | `make adapt-metrics` (also the test `adapt_targets`) |
-| End of capture to commit (`ITER_CYCLES`) | not measured yet | 600,000 cycles | `make adapt-metrics` |
+| Closed-loop ACLR improvement and NMSE after four iterations, path 0, 32 coefficients, 8,192-sample captures | 23.65 dB (33.41 to 57.06 dBc), -61.55 dB | 15 dB, -35 dB | `make adapt-metrics` (also the test `adapt_targets`) |
+| End of capture to commit (`ITER_CYCLES`), 8,192 samples, 32 coefficients | 380,635 cycles | 600,000 cycles | `make adapt-metrics` |
 | Loop update against `numpy.linalg.lstsq` on a top-level capture | not measured yet | within 0.5 dB NMSE | `make test-adapt_lstsq` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
@@ -137,7 +137,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | The engine is wired into `dr_dfe`, and the engine tests in `dv/tests/adapt` that measure them have not passed yet |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
