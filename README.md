@@ -12,8 +12,8 @@ The transmit paths are complete. Every unit of the shared adaptation engine
 is built. The alignment unit (`dr_align`), the solver (`dr_solve`), the Gram
 accumulator (`dr_corr`) and the loop (`dr_loop`) are tested on their own, and
 the capture unit (`dr_cap`) has no test of its own. The engine top `dr_adapt`
-wires them into `dr_dfe`, but the closed loop has not yet been measured at
-the top level (see Known issues).
+wires them into `dr_dfe`, and the closed loop on one path meets its ACLR,
+NMSE and cycle targets at the top level (see Measured results).
 
 ```
                          AXI4-Lite          frame_strobe
@@ -107,8 +107,8 @@ customer's figures.
 | Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE after four iterations | not measured yet | 15 dB, -35 dB | `make adapt-metrics` (also the test `adapt_targets`) |
-| End of capture to commit (`ITER_CYCLES`) | not measured yet | 600,000 cycles | `make adapt-metrics` |
+| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 23.62 dB, -61.53 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (the same run as `make adapt-metrics`) |
+| End of capture to commit (`ITER_CYCLES`) in the same run | 380,635 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
 | Loop update against `numpy.linalg.lstsq` on a top-level capture | not measured yet | within 0.5 dB NMSE | `make test-adapt_lstsq` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
@@ -137,7 +137,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | The engine is wired into `dr_dfe`, and the engine tests in `dv/tests/adapt` that measure them have not passed yet |
+| The closed-loop targets are measured on one seed and one path only, and several engine tests had not been run against the wired engine when it was delivered (see `dv/known_failures.rst`) | Each top-level engine run takes several minutes |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
