@@ -51,14 +51,14 @@ First review
      - Loop commits swap at the next cycle boundary, frame-strobe swaps are
        for software loads only, a pending flag per bank, and the write port
        refuses the active and the pending bank.
-     - ``dpd_act`` (unit), ``tx_lut`` (top level). The loop side waits for
-       ``dr_loop``.
+     - ``tx_lut`` and ``tx_dpd_strobe_commit`` (top level). The loop side
+       waits for ``dr_loop``.
    * - R4
      - Branch enables and delays take effect while a new branch's LUT was
        never written, so unwritten entries reach the DAC.
      - high
      - The branch structure is stored per bank and swaps with the LUTs.
-     - ``dpd_act`` (unit), ``tx_branch`` (top level). The loop remap waits
+     - ``tx_branch`` and ``tx_dpd_random`` (top level). The loop remap waits
        for ``dr_loop``.
    * - R5
      - A drifting PA makes the last good set measure worse than its record,
@@ -90,8 +90,8 @@ First review
      - A window sequence bit travels with the samples, generators add only to
        their own window, and the actuator memory taps read zero for samples
        before the first sample of the current window.
-     - ``cfr_windows`` and ``dpd_act`` (unit), ``tx_close_windows`` (top
-       level)
+     - ``cfr_windows`` (unit), ``tx_close_windows`` and ``tx_dpd_edges``
+       (top level)
    * - R9
      - An underflow inserts a zero and the late sample plays at the next pull,
        shifting the carrier by one sample for good.

@@ -155,6 +155,41 @@ build unless named otherwise.
    * - ``tx_bin_edges``
      - Actuator inputs exactly on magnitude-bin edges and one code below,
        with LUT entries that differ from bin to bin
+   * - ``tx_dpd_first_load``
+     - Refused writes and commits with both banks invalid, bypass with DPD
+       enabled and no valid bank, the identity set loaded into bank 1, a
+       commit refused because a LUT write followed the structure, and DPD
+       enables swapped between paths at a commit
+   * - ``tx_dpd_saturation``
+     - Entries near 2.0 on two branches with full-scale carriers, and
+       ``CNT_DPD_SAT`` against the model
+   * - ``tx_dpd_edges``
+     - Four windows one cycle apart with a 15-sample memory tap, so every
+       window starts from zero taps
+   * - ``tx_dpd_strobe_commit``
+     - A commit with ``at_strobe`` whose request reaches the actuator in the
+       strobe cycle stays pending for a frame, and the swap at the next
+       strobe falls inside a window that runs through the strobe
+   * - ``tx_dpd_random``
+     - 250 random LUT, structure and commit requests on both paths, with
+       DPD enables changed at shadow commits, after both banks are fully
+       loaded
+   * - ``tx_dpd_reset``
+     - Reset with a commit pending and LUT writes in flight, then a reload
+   * - ``tx_ramps``
+     - A new window table every frame with ``TDD_RAMP`` from 0 to 8 and 12
+       (used as 8), four random windows of 1 to 600 cycles, some too short
+       for their ramps, and two frames at a gain above unity with
+       ``CNT_TX_SAT`` against the model
+   * - ``tx_protect_edge``
+     - A constant carrier whose largest 16-sample power sum is a multiple of
+       16. Protection at exactly that mean power holds, one code lower it
+       trips, and after a clear in the gap it holds again
+   * - ``tx_meters``
+     - ``METER_AVG`` read at random times and compared with the model away
+       from its updates, ``METER_PEAK`` read in every gap, with
+       ``METER_CFG`` from 0 to 7, random gains, and protection on path 0
+       tripping and cleared in every gap
    * - ``tx_random``, ``tx_random_p8``
      - Random configurations, carrier mixes, retunes and windows over
        several frames, also on all eight paths
@@ -184,7 +219,10 @@ Unit tests
 
 Only the hardest units and the shared blocks have a testbench of their own.
 Each compares its unit with a model written from the specification, or with
-NumPy, in every cycle.
+NumPy, in every cycle. The shared blocks keep their benches because their
+corner cases (every seed-table boundary of ``dr_rsqrt``, a full and an
+empty FIFO, a read and a write of one RAM address in one cycle) are reached
+only by chance through a path.
 
 .. list-table::
    :header-rows: 1
@@ -205,9 +243,6 @@ NumPy, in every cycle.
        ``cfr_stages``, ``cfr_restart``, ``cfr_reset``
      - ``dr_cfr`` bit-exact, generator exhaustion, window edges, stage
        counts, pulse rebuilds and reset
-   * - ``dpd_act``, ``txout_unit``
-     - Actuator banking, refusals, swaps and arithmetic, and output-stage
-       ramps, gain and protection timing
    * - ``regs_tdd``
      - Every sideband field of the TDD timer against the TDD section
    * - ``solve_numpy``, ``solve_fp``
@@ -218,6 +253,71 @@ NumPy, in every cycle.
      - ``dr_corr`` bit-exact against NumPy, and the coefficients of
        ``dr_corr`` and ``dr_solve`` together within 0.5 dB NMSE of
        ``lstsq``
+
+Actuator and output-stage cases
+-------------------------------
+
+The actuator and the output stage are tested at the top level only. Each
+case of their former unit benches is run by the test below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Test
+   * - Bypass out of reset with both banks invalid
+     - ``tx_dpd_first_load``
+   * - Refusals with nothing loaded
+     - ``tx_dpd_first_load``
+   * - Identity set into bank 1, immediate commit
+     - ``tx_dpd_first_load``
+   * - Bypass changes while a bank is valid
+     - ``tx_dpd_first_load``, ``tx_dpd_random``
+   * - Set committed at a strobe, with refused writes and commits while it
+       is pending
+     - ``tx_lut``
+   * - Swap at a strobe, wholly from one bank and on time
+     - ``tx_dpd_strobe_commit``
+   * - Immediate swap, wholly from one bank and on time
+     - ``tx_lut``, ``tx_dpd_random``, in window gaps only (see Known issues
+       in the README)
+   * - Saturation from large entries and full-scale input
+     - ``tx_dpd_saturation``
+   * - Structure changes through the idle bank, short gaps
+     - ``tx_branch``, ``tx_dpd_random``
+   * - Memory taps at an on-edge after a one-cycle gap
+     - ``tx_dpd_edges``
+   * - Commit in the cycle of a strobe
+     - ``tx_dpd_strobe_commit``
+   * - Random requests of every kind, with strobes
+     - ``tx_dpd_random``
+   * - Reset with a commit pending, then a reload
+     - ``tx_dpd_reset``
+   * - Inputs on magnitude-bin edges and one code below
+     - ``tx_bin_edges``
+   * - Ramps of every length, short windows and gaps
+     - ``tx_ramps``
+   * - Gain above unity saturating the output
+     - ``tx_ramps``
+   * - Ramp length above 8
+     - ``tx_ramps``
+   * - Threshold exactly at the mean power and one code below
+     - ``tx_protect_edge``
+   * - Backoff within 16 cycles of the completing sample
+     - ``tx_protect_edge``, ``tx_protect``, bit-exact against the model
+   * - Random protection trips and clears
+     - ``tx_meters``, ``tx_protect``
+   * - Every meter window, peak clears
+     - ``tx_meters``
+   * - Reset in mid-traffic
+     - ``tx_reset``, ``tx_dpd_reset``
+
+Two cases of the former benches cannot be made at the ports of ``dr_dfe``.
+A request with an operation other than LUT write, structure write or
+commit is never issued, because the registers produce only those three.
+Ramp fields outside the table's range other than a ramp length above 8 are
+never produced by the TDD timer.
 
 Planned tests
 =============

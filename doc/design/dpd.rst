@@ -145,27 +145,14 @@ branches) by k-induction at depth 16, in about 20 seconds. Both start from
 reset with every input free. Run them from ``formal/dpd`` with ``sby -f
 dr_dpd.sby bank`` and ``sby -f dr_dpd.sby act``.
 
-Unit testbench
---------------
+Verification
+------------
 
-``dv/unit/dpd/tb_dpd_act.sv`` drives the actuator with random windows
-(including one-cycle windows, one-cycle gaps and back-to-back windows),
-random samples with some at full scale and some exactly on a bin edge or
-one code below it, random bypass changes and frame
-strobes, and a queue of requests. A cycle model written from the interface
-document (``dpd_model.svh``) predicts every output pair, the saturation
-flag, every response and the status in every cycle. The run covers an
-identity load, a load committed at a strobe with refused writes and commits
-while it is pending, loads with large entries for saturation, structure
-changes through the idle bank, a commit in the cycle of a strobe, 6,000
-random requests of every kind, and a reset with a commit pending. It fails
-if any of these did not happen. A cycle watchdog ends the run as a failure.
-
-Two directed checks measure the output directly. At a swap between a bank
-that halves the input and one that passes it, every output pair must be
-wholly one or the other, and the first new pair must leave exactly 20
-cycles after the commit or the strobe. With a single 15-sample delay tap,
-the first 15 output samples of every window must be zero.
+The actuator has no testbench of its own. It is checked at the top level,
+where every DAC value is compared with the transaction-level model and every
+actuator write response with the model's verdict. The test plan lists which
+top-level test runs each case, in its section on actuator and output-stage
+cases.
 
 Results
 -------
@@ -176,13 +163,14 @@ Results
 
    * - Check
      - Result
-   * - ``make test-dpd_act`` (seed 1, also seeds 2 to 6)
-     - PASS, 34,940 window pairs compared bit-exact, 63 swaps, 1,508
-       saturated pairs, 883 on-edges
-   * - Swap timing measured at ``out``
-     - 20 cycles after the commit and after the strobe, no mixed pair
-   * - On-edge check (59 edges)
-     - No stale tap
+   * - ``make test-tx_dpd_random``
+     - PASS, about 1.67 million DAC values bit-exact and 4,469 actuator
+       responses equal to the model
+   * - ``make test-tx_dpd_strobe_commit``
+     - PASS, a commit taken in a strobe cycle stays pending, and the swap at
+       the next strobe is bit-exact inside a window
+   * - ``make test-tx_dpd_edges``
+     - PASS, windows one cycle apart with a 15-sample tap, bit-exact
    * - ``sby -f dr_dpd.sby bank``
      - PASS, k-induction at depth 8
    * - ``sby -f dr_dpd.sby act`` (eight branches)

@@ -4,6 +4,14 @@ class dr_txout_model;
   localparam int unsigned LATENCY = DR_LAT_TXOUT;
   localparam int unsigned RAMP_ENTRIES = 512;
   localparam int unsigned PROTECT_CYCLES = 8;
+  localparam int unsigned BLOCK_CYCLES = 1024;
+  localparam int unsigned BLOCK_HISTORY = 16;
+  localparam int unsigned AVG_UPDATE_DELAY = 18;
+
+  typedef struct {
+    longint          index;
+    longint unsigned value;
+  } meter_update_t;
 
   static int unsigned ramp_table[RAMP_ENTRIES];
   static bit table_ready = 0;
@@ -16,6 +24,15 @@ class dr_txout_model;
   bit protect_event;
   longint saturations;
   longint protect_events;
+  longint unsigned window_sum_max;
+
+  // Power meters, indexed by cycles since reset (dac_valid is high from 1)
+  longint          cycle_index;
+  longint unsigned block_sum;
+  int unsigned     block_cycles;
+  longint unsigned block_sums[$];
+  meter_update_t   avg_updates[$];
+  longint unsigned meter_peak;
 
   function new();
     if (!table_ready) begin
@@ -38,6 +55,63 @@ class dr_txout_model;
     protect_event = 0;
     saturations = 0;
     protect_events = 0;
+    window_sum_max = 0;
+    cycle_index = 0;
+    block_sum = 0;
+    block_cycles = 0;
+    block_sums.delete();
+    avg_updates.delete();
+    meter_peak = 0;
+  endfunction
+
+  // METER_AVG as the meter shows it in a cycle, and whether an update falls
+  // within margin cycles around it
+  function longint unsigned meter_avg_at(longint index, int unsigned margin,
+                                         output bit near_update);
+    longint unsigned value;
+    value = 0;
+    near_update = 0;
+    foreach (avg_updates[i]) begin
+      if (avg_updates[i].index <= index) value = avg_updates[i].value;
+      if (avg_updates[i].index <= index + margin && avg_updates[i].index + margin >= index)
+        near_update = 1;
+    end
+    return value;
+  endfunction
+
+  // A clearing read of METER_PEAK, made while dac_data is zero
+  function longint unsigned take_peak();
+    longint unsigned value;
+    value = meter_peak;
+    meter_peak = 0;
+    return value;
+  endfunction
+
+  local function void meters(dr_pair_t out, dr_txout_cfg_t cfg);
+    longint unsigned power[DR_LANES];
+    if (cycle_index >= 1) begin
+      foreach (power[lane]) power[lane] = dr_model_math::power(out.lane[lane]);
+      block_sum += power[0] + power[1];
+      block_cycles++;
+      if (power[0] > meter_peak) meter_peak = power[0];
+      if (power[1] > meter_peak) meter_peak = power[1];
+
+      // A full block updates the average 18 cycles later
+      if (block_cycles == BLOCK_CYCLES) begin
+        int unsigned log2;
+        longint unsigned sum;
+        log2 = (cfg.meter_log2 > 4) ? 4 : cfg.meter_log2;
+        block_sums.push_front(block_sum);
+        if (block_sums.size() > BLOCK_HISTORY) void'(block_sums.pop_back());
+        sum = 0;
+        for (int j = 0; j < (1 << log2) && j < block_sums.size(); j++) sum += block_sums[j];
+        avg_updates.push_back('{index: cycle_index + AVG_UPDATE_DELAY, value: sum >> (11 + log2)});
+        if (avg_updates.size() > 8) void'(avg_updates.pop_front());
+        block_sum = 0;
+        block_cycles = 0;
+      end
+    end
+    cycle_index++;
   endfunction
 
   static function int unsigned ramp_weight(dr_side_t side, int lane);
@@ -96,6 +170,7 @@ class dr_txout_model;
     void'(recent_power.pop_front());
     window_sum = 0;
     foreach (recent_power[i]) window_sum += recent_power[i];
+    if (window_sum > window_sum_max) window_sum_max = window_sum;
     trip = cfg.protect_threshold != 0 && window_sum > 16 * longint'(cfg.protect_threshold);
 
     // Latch one cycle after the trip
@@ -103,6 +178,7 @@ class dr_txout_model;
     if (protect_event) protect_events++;
     protect = trip_delayed || (protect && !protect_clear);
     trip_delayed = trip;
+    meters(out, cfg);
     return out;
   endfunction
 

@@ -12,6 +12,8 @@ package dr_tx_tests_pkg;
   `include "dr_tx_traffic_tests.svh"
   `include "dr_tx_random_tests.svh"
   `include "dr_tx_bin_tests.svh"
+  `include "dr_tx_actuator_tests.svh"
+  `include "dr_tx_output_tests.svh"
 
   `define DR_TX_TEST(name, class_name) \
     begin \
@@ -40,6 +42,15 @@ package dr_tx_tests_pkg;
     `DR_TX_TEST("tx_random", dr_tx_random_test)
     `DR_TX_TEST("tx_strobe_move", dr_tx_strobe_move_test)
     `DR_TX_TEST("tx_bin_edges", dr_tx_bin_edges_test)
+    `DR_TX_TEST("tx_dpd_first_load", dr_tx_dpd_first_load_test)
+    `DR_TX_TEST("tx_dpd_saturation", dr_tx_dpd_saturation_test)
+    `DR_TX_TEST("tx_dpd_edges", dr_tx_dpd_edges_test)
+    `DR_TX_TEST("tx_dpd_strobe_commit", dr_tx_dpd_strobe_commit_test)
+    `DR_TX_TEST("tx_dpd_random", dr_tx_dpd_random_test)
+    `DR_TX_TEST("tx_dpd_reset", dr_tx_dpd_reset_test)
+    `DR_TX_TEST("tx_ramps", dr_tx_ramps_test)
+    `DR_TX_TEST("tx_protect_edge", dr_tx_protect_edge_test)
+    `DR_TX_TEST("tx_meters", dr_tx_meters_test)
   endfunction
 
   `undef DR_TX_TEST

@@ -61,7 +61,7 @@ block cannot adapt its predistorter by itself today (see Known issues).
 | `rtl/` | RTL, one folder per unit, `.f` file lists, `rtl/dr_dfe.f` is the product |
 | `rtl/sim/` | Simulation models of the ASAP7 memory macros |
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Class-based testbench, transaction-level reference model, top-level tests |
-| `dv/unit/` | Unit testbenches of the shared blocks, DUC, CFR, actuator and output stage, register timer, solver and correlator |
+| `dv/unit/` | Unit testbenches of the shared blocks, DUC, CFR, register timer, solver and correlator |
 | `dv/py/` | NumPy and SciPy references and measurements |
 | `dv/mutants/` | One-line fault table |
 | `formal/` | SymbiYosys proofs |
@@ -140,4 +140,5 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_fp_add` and `dr_fp_mul` repeat their rounding code | Not yet folded into a shared function |
 | `regs_strobes` fails (known failure) | `dr_regs` ignores `wstrb`, while the register section says a partial write answers `SLVERR` and changes nothing |
+| The timing of an immediate actuator swap (first pair from the new bank 20 cycles after the commit is accepted) is not checked | The model takes an actuator request when its write response arrives, not in the cycle the actuator accepts it, so the top-level tests place immediate commits in window gaps. Swaps at a strobe are checked bit-exact |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
