@@ -253,6 +253,13 @@ only by chance through a path.
      - ``dr_corr`` bit-exact against NumPy, and the coefficients of
        ``dr_corr`` and ``dr_solve`` together within 0.5 dB NMSE of
        ``lstsq``
+   * - ``loop_unit``
+     - ``dr_loop`` against models of the other engine units and the
+       actuator banks: identity load, updates, rollback, convergence,
+       solve failure, gain change, capture retries, software set, identity
+       reload and a structure change with remap, the LUTs of the active
+       bank within one LSB of a real-arithmetic model, and the 30,000-cycle
+       update budget
 
 Actuator and output-stage cases
 -------------------------------
@@ -322,8 +329,8 @@ never produced by the TDD timer.
 Planned tests
 =============
 
-These cases need ``dr_cap``, ``dr_align`` and ``dr_loop``, which are not
-built yet. Their rules are in the interface specification, section
+These cases need ``dr_cap`` and ``dr_align``, which are not built yet, and
+the engine top ``dr_adapt``. Their rules are in the interface specification, section
 "Adaptation engine".
 
 .. list-table::
@@ -339,6 +346,17 @@ built yet. Their rules are in the interface specification, section
    * - Capture readback
      - Both buffers read over AXI4-Lite after a capture match the
        testbench's own record
+   * - Capture trigger and alignment
+     - The first sample follows the ramp-up by the trigger offset, and both
+       buffers hold the samples that the specification names, for even and
+       odd loop delays and every length
+   * - Capture reject rules
+     - Each cause rejects in the first cycle of its range and not one cycle
+       outside it, two causes in one cycle give the lower status code, and
+       the response comes at the specified cycle
+   * - Capture and reset
+     - A reset during a capture gives no response, and a request offered in
+       the first cycle after the reset is taken in the next one
    * - Observation saturation
      - Overrange in mid-capture rejects the capture and the loop retries
    * - Near-singular Gram matrix at low drive
