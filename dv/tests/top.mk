@@ -39,7 +39,7 @@ $(eval $(call dr_tb_binary,top_p2,2,$(DR_TOP_FLAGS),$(DR_TOP_SOURCES)))
 $(eval $(call dr_tb_binary,top_p8,8,$(DR_TOP_FLAGS),$(DR_TOP_SOURCES)))
 
 DR_REGS_TESTS := regs_access regs_back_to_back regs_reset regs_commit regs_irq regs_counters \
-  regs_protect regs_shadow regs_strobes
+  regs_protect regs_shadow regs_strobes regs_engine
 TESTS += $(DR_REGS_TESTS) regs_access_p8 tb_models
 $(foreach name,$(DR_REGS_TESTS),$(eval $(call dr_tb_test,$(name),$(name),top_p2)))
 $(eval $(call dr_tb_test,regs_access_p8,regs_access,top_p8))
