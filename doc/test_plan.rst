@@ -97,6 +97,25 @@ on all eight paths.
      - Partial write to every access type, a partial write that would have
        been refused by the actuator, partial writes inside a queue
 
+   * - ``regs_engine``
+     - Every register of the adaptation engine: reset value, RW read-back
+       of all ones, zeros and a random value inside the field's range,
+       reserved bits reading zero, RO ignoring writes, RC clearing, and
+       ``COEFF_LOAD`` reading zero while it moves ``COEFF_ADDR`` to the next
+       index. Every other address of the engine range answers ``SLVERR``
+       with zero data. The loop then runs on path 0 with the observation
+       receiver off, so every capture is rejected: ``IRQ_STATUS`` bits 19
+       and 22 set and no other engine bit, ``ADAPT_LAST_REJECT``, ``irq``
+       following ``IRQ_ENABLE`` bit by bit, the write-one clear, and
+       ``CNT_EVENT`` and ``CNT_CAP_REJECT`` agreeing, then reading zero
+     - Every engine register, every hole, an engine interrupt enabled and
+       masked, a read-clear counter
+
+The per-path engine registers of paths that a build lacks are not
+specified, so ``regs_engine`` leaves them out on the two-path build. The
+loop enable bit of ``ADAPT_CTRL`` is written only by the event part of the
+test, because it starts the loop.
+
 The carrier stream cannot take a beat in the first cycle after reset,
 because reset disables every carrier and a disabled carrier accepts
 nothing. ``regs_reset`` therefore checks that it takes none.

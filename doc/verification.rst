@@ -208,6 +208,21 @@ compression through one ``dr_pa_model`` and a ``dr_obs_model`` receiver, and
 ``scipy.signal.lfilter``. The amplifier must agree within ``1e-9`` and the
 receiver codes and overrange flags exactly.
 
+Unit testbenches
+================
+
+The benches in ``dv/unit`` drive one unit at its own ports. The DUC bench
+steps ``dr_duc_model`` of ``dv/model`` in every cycle and compares the
+composite, ``s_axis_tready``, ``underflow``, ``combiner_sat`` and
+``nco_phase``, so the unit and the top level are checked against the same
+model. The correlator and solver benches read their cases from files that
+NumPy writes and write back what the unit produced, which NumPy then
+checks. ``tb_corr``, ``tb_chain`` and ``tb_solve`` share the clock,
+watchdog and file handling of ``dv/unit/case_files.svh``, and their Python
+checkers share ``dv/py/engine_files.py`` for the case format, the solver
+float and the verdict. The shared blocks have small self-checking benches
+of their own.
+
 Running
 =======
 

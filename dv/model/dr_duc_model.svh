@@ -36,6 +36,7 @@ class dr_duc_model;
   carrier_state_e state[DR_MAX_CARRIERS];
   dr_iq_t         fifo[DR_MAX_CARRIERS][$];
   int unsigned    debt[DR_MAX_CARRIERS];
+  bit             last_pull_missed[DR_MAX_CARRIERS];
   longint         run_start[DR_MAX_CARRIERS];
   int             run_id[DR_MAX_CARRIERS];
   dr_iq_t         hb_history[DR_MAX_CARRIERS][3][$];
@@ -92,6 +93,7 @@ class dr_duc_model;
       state[c] = CARRIER_OFF;
       fifo[c].delete();
       debt[c] = 0;
+      last_pull_missed[c] = 0;
       run_start[c] = 0;
       run_id[c] = 0;
       scheduled[c].delete();
@@ -123,7 +125,6 @@ class dr_duc_model;
 
   static function bit is_pull_slot(int c, dr_rate_e rate, int unsigned s);
     case (rate)
-      DR_RATE_122M88: return (s % 3) == ((c == 0) ? 2 : (c == 2) ? 1 : 0);
       DR_RATE_61M44: begin
         int unsigned first[4] = '{1, 2, 3, 5};
         return (s % 6) == first[c];
@@ -132,16 +133,16 @@ class dr_duc_model;
         int unsigned slot[4] = '{0, 1, 2, 4};
         return s == slot[c];
       end
-      default: return 0;
+      default: return (s % 3) == ((c == 0) ? 2 : (c == 2) ? 1 : 0);
     endcase
   endfunction
 
   static function int unsigned passes(dr_rate_e rate);
-    return (rate == DR_RATE_122M88) ? 1 : (rate == DR_RATE_61M44) ? 2 : 3;
+    return (rate == DR_RATE_61M44) ? 2 : (rate == DR_RATE_30M72) ? 3 : 1;
   endfunction
 
   static function int unsigned latency(dr_rate_e rate);
-    return (rate == DR_RATE_122M88) ? 22 : (rate == DR_RATE_61M44) ? 29 : 36;
+    return (rate == DR_RATE_61M44) ? 29 : (rate == DR_RATE_30M72) ? 36 : 22;
   endfunction
 
   static function void nco(logic [31:0] phase, output longint cosine, output longint sine);
@@ -234,6 +235,23 @@ class dr_duc_model;
     end
   endfunction
 
+  // The start rule, for the cycle that the next step will model. Rate code 3
+  // reads as code 0. A strobe restarts a carrier whose last pull in RUN
+  // underflowed, even when a discard in that cycle left the debt at zero.
+  function bit starts(int c, dr_carrier_cfg_t carrier);
+    int unsigned code;
+    int unsigned code_previous;
+    code = (carrier.rate == 3) ? 0 : int'(carrier.rate);
+    code_previous = (cfg_previous.carrier[c].rate == 3) ? 0 : int'(cfg_previous.carrier[c].rate);
+    return carrier.enable && (!cfg_previous.carrier[c].enable || first_cycle ||
+                              code != code_previous || (strobe_previous && last_pull_missed[c]));
+  endfunction
+
+  // s_axis_tready of a carrier in that cycle
+  function bit ready(int c, dr_duc_cfg_t cfg);
+    return cfg.carrier[c].enable && !starts(c, cfg.carrier[c]) && fifo[c].size() < FIFO_DEPTH;
+  endfunction
+
   function logic [31:0] phase_of(int c, longint cycle);
     return phase_at[c].exists(cycle) ? phase_at[c][cycle] : 32'd0;
   endfunction
@@ -264,18 +282,18 @@ class dr_duc_model;
       discard = 0;
 
       // Start of a run
-      start = carrier.enable && (!cfg_previous.carrier[c].enable || first_cycle ||
-                                 carrier.rate != cfg_previous.carrier[c].rate ||
-                                 (strobe_previous && debt[c] > 0));
+      start = starts(c, carrier);
       if (!carrier.enable) begin
         state[c] = CARRIER_OFF;
         fifo[c].delete();
         debt[c] = 0;
+        last_pull_missed[c] = 0;
       end else if (start) begin
         if (verbose) $display("duc model: carrier %0d starts in cycle %0d (debt %0d)", c, t, debt[c]);
         state[c] = CARRIER_FILL;
         fifo[c].delete();
         debt[c] = 0;
+        last_pull_missed[c] = 0;
         run_start[c] = t;
         run_id[c]++;
         clear_filters(c);
@@ -299,6 +317,7 @@ class dr_duc_model;
             x = fifo[c].pop_front();
             if (verbose) $display("duc model: carrier %0d pulls in cycle %0d, level %0d", c, t, fifo[c].size());
           end
+          last_pull_missed[c] = underflow;
         end else if (t - run_start[c] >= FILL_CYCLES && fifo[c].size() >= FILL_LEVEL) begin
           if (verbose) $display("duc model: carrier %0d runs from cycle %0d", c, t);
           x = fifo[c].pop_front();

@@ -1,9 +1,9 @@
-// Unit testbench of dr_duc against its reference model
+// Unit testbench of dr_duc against the transaction-level model
 `timescale 1ns / 1ps
 
 module tb_duc;
   import dr_pkg::*;
-  import duc_model_pkg::*;
+  import dr_model_pkg::*;
 
   localparam int CARRIERS = 4;
   localparam int WATCHDOG_CYCLES = 200000;
@@ -13,18 +13,18 @@ module tb_duc;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  dr_duc_cfg_t                              cfg;
-  logic                                     commit;
-  logic                                     frame_strobe;
-  logic        [DR_MAX_CARRIERS-1:0][31:0]  nco_sync_phase;
-  logic        [DR_MAX_CARRIERS-1:0][31:0]  nco_phase;
-  logic        [CARRIERS-1:0]               s_axis_tvalid;
-  logic        [CARRIERS-1:0]               s_axis_tready;
-  logic        [CARRIERS-1:0][31:0]         s_axis_tdata;
-  dr_side_t                                 side;
-  dr_pair_t                                 out;
-  logic        [CARRIERS-1:0]               underflow;
-  logic                                     combiner_sat;
+  dr_duc_cfg_t                             cfg;
+  logic                                    commit;
+  logic                                    frame_strobe;
+  logic        [DR_MAX_CARRIERS-1:0][31:0] nco_sync_phase;
+  logic        [DR_MAX_CARRIERS-1:0][31:0] nco_phase;
+  logic        [       CARRIERS-1:0]       s_axis_tvalid;
+  logic        [       CARRIERS-1:0]       s_axis_tready;
+  logic        [       CARRIERS-1:0][31:0] s_axis_tdata;
+  dr_side_t                                side;
+  dr_pair_t                                out;
+  logic        [       CARRIERS-1:0]       underflow;
+  logic                                    combiner_sat;
 
   dr_duc #(
       .CFG(DR_CFG_DEFAULT)
@@ -49,7 +49,7 @@ module tb_duc;
   class source_t;
     int          period;
     int          phase;
-    int unsigned queue[$];
+    int unsigned queue       [$];
     int          gap_percent;
     int          stall;
     int          lose;
@@ -67,10 +67,10 @@ module tb_duc;
 
     function void restart(int period_in, int phase_in);
       period = period_in;
-      phase = phase_in;
+      phase  = phase_in;
       queue.delete();
       produced = 0;
-      running = 1;
+      running  = 1;
     endfunction
 
     function int unsigned make_sample();
@@ -110,28 +110,28 @@ module tb_duc;
     endfunction
   endclass
 
-  duc_model model;
-  source_t  source[CARRIERS];
+  dr_duc_model        model;
+  source_t            source              [CARRIERS];
 
   // Test state
-  string    test_name;
-  int       errors = 0;
-  int       checked = 0;
-  int       nonzero = 0;
-  int       open_lanes = 0;
-  int       saturations = 0;
-  int       underflow_count[CARRIERS];
-  bit       under_q[CARRIERS];
-  longint   t = 0;
-  dr_side_t side_q;
-  int       dump_fd = 0;
-  bit       window_level = 1;
-  bit       window_random = 1;
-  bit       pending_valid = 0;
-  dr_duc_cfg_t pending_cfg;
-  logic [31:0] source_accumulator[CARRIERS];
-  logic [31:0] source_step;
-  logic [31:0] source_accumulator_q[CARRIERS];
+  string              test_name;
+  int                 errors = 0;
+  int                 checked = 0;
+  int                 nonzero = 0;
+  int                 open_lanes = 0;
+  int                 saturations = 0;
+  int                 underflow_count     [CARRIERS];
+  bit                 under_q             [CARRIERS];
+  longint             t = 0;
+  dr_side_t           side_q;
+  int                 dump_fd = 0;
+  bit                 window_level = 1;
+  bit                 window_random = 1;
+  bit                 pending_valid = 0;
+  dr_duc_cfg_t        pending_cfg;
+  logic        [31:0] source_accumulator  [CARRIERS];
+  logic        [31:0] source_step;
+  logic        [31:0] source_accumulator_q[CARRIERS];
 
   function int period_of(dr_rate_e rate);
     case (rate)
@@ -143,18 +143,17 @@ module tb_duc;
 
   // One cycle: drive at the falling edge, check, and let the model advance
   task automatic cycle(bit commit_now = 0, bit strobe_now = 0);
-    bit          enable_v[4];
-    int          rate_v[4];
-    int          gain_v[4];
-    bit   [31:0] step_v[4];
-    bit   [31:0] sync_v[4];
-    bit          valid_v[4];
-    int unsigned data_v[4];
-    longint      lane_i[2];
-    longint      lane_q[2];
-    bit          saturated;
-    bit          under_now[4];
-    bit   [31:0] phase_now[4];
+    bit              beat_valid         [DR_MAX_CARRIERS];
+    dr_iq_t          beat_data          [DR_MAX_CARRIERS];
+    logic     [31:0] sync_phase         [DR_MAX_CARRIERS];
+    longint          underflows_before  [DR_MAX_CARRIERS];
+    longint          saturations_before;
+    dr_pair_t        expected;
+    longint          lane_i             [              2];
+    longint          lane_q             [              2];
+    bit              saturated;
+    bit              under_now          [              4];
+    bit       [31:0] phase_now          [              4];
 
     commit = commit_now;
     frame_strobe = strobe_now;
@@ -170,40 +169,57 @@ module tb_duc;
     side.ramp_step = 7'($urandom_range(127));
     for (int c = 0; c < CARRIERS; c++) begin
       source[c].tick(t);
-      s_axis_tvalid[c] = source[c].offer();
-      s_axis_tdata[c] = s_axis_tvalid[c] ? source[c].queue[0] : $urandom();
+      s_axis_tvalid[c]  = source[c].offer();
+      s_axis_tdata[c]   = s_axis_tvalid[c] ? source[c].queue[0] : $urandom();
       nco_sync_phase[c] = source_accumulator_q[c];
     end
     #1;
 
+    for (int c = 0; c < DR_MAX_CARRIERS; c++) begin
+      beat_valid[c] = 0;
+      beat_data[c] = '0;
+      sync_phase[c] = nco_sync_phase[c];
+      underflows_before[c] = model.underflows[c];
+    end
+    saturations_before = model.combiner_saturations;
     for (int c = 0; c < CARRIERS; c++) begin
-      enable_v[c] = cfg.carrier[c].enable;
-      rate_v[c] = int'(cfg.carrier[c].rate);
-      gain_v[c] = int'(cfg.carrier[c].gain);
-      step_v[c] = cfg.carrier[c].nco_step;
-      sync_v[c] = nco_sync_phase[c];
-      valid_v[c] = s_axis_tvalid[c];
-      data_v[c] = s_axis_tdata[c];
-      if (s_axis_tready[c] !== model.ready(c, enable_v[c], rate_v[c])) begin
+      bit ready;
+      ready = model.ready(c, cfg);
+      if (s_axis_tready[c] !== ready) begin
         errors++;
         if (errors < 20)
-          $display("t=%0d carrier %0d tready %b, model %b", t, c, s_axis_tready[c],
-                   model.ready(c, enable_v[c], rate_v[c]));
+          $display("t=%0d carrier %0d tready %b, model %b", t, c, s_axis_tready[c], ready);
       end
-      if (s_axis_tvalid[c] && s_axis_tready[c]) void'(source[c].queue.pop_front());
+      beat_valid[c] = s_axis_tvalid[c] && s_axis_tready[c];
+      beat_data[c]  = s_axis_tdata[c];
+      if (beat_valid[c]) void'(source[c].queue.pop_front());
     end
 
-    model.step(enable_v, rate_v, gain_v, step_v, commit, cfg.nco_sync_enable, sync_v,
-               frame_strobe, valid_v, data_v, side_q.window, lane_i, lane_q, saturated,
-               under_now, phase_now);
+    expected = model.step(t, cfg, commit, frame_strobe, beat_valid, beat_data, sync_phase, side);
+    for (int n = 0; n < 2; n++) begin
+      lane_i[n] = longint'(expected.lane[n].i);
+      lane_q[n] = longint'(expected.lane[n].q);
+    end
+    saturated = model.combiner_saturations != saturations_before;
+    for (int c = 0; c < CARRIERS; c++) begin
+      under_now[c] = model.underflows[c] != underflows_before[c];
+      phase_now[c] = model.phase_of(c, t);
+    end
 
     // Outputs of this cycle
     for (int n = 0; n < 2; n++) begin
       if (out.lane[n].i !== 16'(lane_i[n]) || out.lane[n].q !== 16'(lane_q[n])) begin
         errors++;
         if (errors < 20)
-          $display("t=%0d lane %0d out (%0d, %0d), model (%0d, %0d)", t, n,
-                   out.lane[n].i, out.lane[n].q, lane_i[n], lane_q[n]);
+          $display(
+              "t=%0d lane %0d out (%0d, %0d), model (%0d, %0d)",
+              t,
+              n,
+              out.lane[n].i,
+              out.lane[n].q,
+              lane_i[n],
+              lane_q[n]
+          );
       end
       if (lane_i[n] != 0 || lane_q[n] != 0) nonzero++;
       if (side_q.window) open_lanes++;
@@ -222,13 +238,13 @@ module tb_duc;
     for (int c = 0; c < CARRIERS; c++) begin
       if (underflow[c] !== under_q[c]) begin
         errors++;
-        if (errors < 20) $display("t=%0d carrier %0d underflow %b, model %b", t, c,
-                                  underflow[c], under_q[c]);
+        if (errors < 20)
+          $display("t=%0d carrier %0d underflow %b, model %b", t, c, underflow[c], under_q[c]);
       end
       if (nco_phase[c] !== phase_now[c]) begin
         errors++;
-        if (errors < 20) $display("t=%0d carrier %0d nco_phase %h, model %h", t, c,
-                                  nco_phase[c], phase_now[c]);
+        if (errors < 20)
+          $display("t=%0d carrier %0d nco_phase %h, model %h", t, c, nco_phase[c], phase_now[c]);
       end
       underflow_count[c] += int'(under_q[c]);
       under_q[c] = under_now[c];
@@ -256,11 +272,12 @@ module tb_duc;
   // Apply a configuration in the cycle after a frame strobe
   task automatic apply(dr_duc_cfg_t next);
     cycle(0, 1);
-    pending_cfg = next;
+    pending_cfg   = next;
     pending_valid = 1;
     for (int c = 0; c < CARRIERS; c++) begin
-      if (next.carrier[c].enable &&
-          (!source[c].running || source[c].period != period_of(next.carrier[c].rate)))
+      if (next.carrier[c].enable && (!source[c].running || source[c].period != period_of(
+              next.carrier[c].rate
+          )))
         source[c].restart(period_of(next.carrier[c].rate), 0);
     end
     cycle(1, 0);
@@ -283,7 +300,7 @@ module tb_duc;
       end
     end
     rst_n = 1'b1;
-    model.reset();
+    model.reset(0);
     t = 0;
     for (int c = 0; c < CARRIERS; c++) under_q[c] = 0;
     side_q = '0;
@@ -306,8 +323,8 @@ module tb_duc;
     dr_duc_cfg_t value = '0;
     dr_rate_e    rates[3] = '{DR_RATE_122M88, DR_RATE_61M44, DR_RATE_30M72};
     for (int c = 0; c < CARRIERS; c++)
-      value.carrier[c] = carrier(1'b1, mixed ? rates[$urandom_range(2)] : rate,
-                                 $urandom_range(12000, 24000), $urandom());
+    value.carrier[c] = carrier(1'b1, mixed ? rates[$urandom_range(2)] : rate,
+                               $urandom_range(12000, 24000), $urandom());
     return value;
   endfunction
 
@@ -360,7 +377,7 @@ module tb_duc;
     apply(next);
     run(800);
     next.carrier[2].enable = 1'b1;
-    next.carrier[2].rate = DR_RATE_61M44;
+    next.carrier[2].rate   = DR_RATE_61M44;
     apply(next);
     run(1500);
     // Retune every carrier, and change the gains
@@ -377,7 +394,7 @@ module tb_duc;
     apply(next);
     run(500);
     next.carrier[1].enable = 1'b1;
-    next.nco_sync_enable = 1'b1;
+    next.nco_sync_enable   = 1'b1;
     apply(next);
     run(2);
     if (nco_phase[1] !== source_accumulator[1]) begin
@@ -486,12 +503,12 @@ module tb_duc;
   task automatic test_spectrum();
     dr_duc_cfg_t next = '0;
     string       path;
-    real         tones[4] = '{7.3, -11.1, 3.7, -2.9};
-    real         offsets[4] = '{-200.0, -60.0, 90.0, 250.0};
-    int          periods[4] = '{3, 3, 6, 12};
-    dr_rate_e    rates[4] = '{DR_RATE_122M88, DR_RATE_122M88, DR_RATE_61M44, DR_RATE_30M72};
+    real         tones     [4] = '{7.3, -11.1, 3.7, -2.9};
+    real         offsets   [4] = '{-200.0, -60.0, 90.0, 250.0};
+    int          periods   [4] = '{3, 3, 6, 12};
+    dr_rate_e    rates     [4] = '{DR_RATE_122M88, DR_RATE_122M88, DR_RATE_61M44, DR_RATE_30M72};
     window_random = 0;
-    window_level = 1;
+    window_level  = 1;
     for (int c = 0; c < CARRIERS; c++) begin
       next.carrier[c] = carrier(1'b1, rates[c], 16384, step_for(offsets[c]));
       source[c].tone = tones[c] / (368.64 / real'(periods[c]));

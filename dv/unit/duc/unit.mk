@@ -1,4 +1,4 @@
-# dr_duc unit tests against the testbench's own model
+# dr_duc unit tests against the transaction-level model
 DUC_DIR := dv/unit/duc
 DUC_RTL := $(shell cat rtl/common/common.f rtl/duc/dr_duc.f 2>/dev/null)
 DUC_BIN := $(BUILD)/duc_tb/obj/tb_duc
@@ -6,10 +6,10 @@ DUC_TESTS := duc_rates duc_control duc_underflow duc_spectrum
 
 TESTS += $(DUC_TESTS)
 
-$(DUC_BIN): $(DUC_RTL) $(DUC_DIR)/duc_model_pkg.sv $(DUC_DIR)/tb_duc.sv
+$(DUC_BIN): $(DUC_RTL) $(wildcard dv/model/*.sv dv/model/*.svh) $(DUC_DIR)/tb_duc.sv
 	@mkdir -p $(BUILD)/duc_tb
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_duc -Mdir $(BUILD)/duc_tb/obj -o tb_duc \
-	  $(DUC_RTL) $(DUC_DIR)/duc_model_pkg.sv $(DUC_DIR)/tb_duc.sv
+	  -Idv/model $(DUC_RTL) dv/model/dr_model_pkg.sv $(DUC_DIR)/tb_duc.sv
 
 # The tests share one build. make test runs them as separate makes, so the
 # build is serialized with a lock and the later ones find it up to date.
