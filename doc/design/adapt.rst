@@ -3,14 +3,14 @@ Adaptation engine design
 
 This page describes how the adaptation engine is built. The behaviour seen
 at its ports is specified in the interface document, section "Adaptation
-engine". ``dr_cap``, ``dr_corr``, ``dr_solve`` and ``dr_loop`` exist so
-far. ``dr_align`` is not built yet.
+engine". ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and
+``dr_loop`` exist so far.
 
 dr_cap
 ------
 
-``dr_cap`` is a sequencer that looks at one port cycle per clock, a pair of
-buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
+``dr_cap`` is made of a sequencer that looks at one port cycle per clock,
+two buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
 decides in one cycle, for the pair that arrived one cycle earlier, whether
 the capture has started, which buffers take the pair and whether any reject
 cause holds. A reject and a write are decided in the same cycle, so the
@@ -53,11 +53,12 @@ cycle.
      - Waits for
    * - ``S_WAIT``
      - An on-edge of the window (``window`` rising, or ``window_seq``
-       toggling with ``window`` held)
+       toggling with ``window`` held), for at most ``2^22`` cycles
    * - ``S_RAMP``
      - The first cycle without ``DR_RAMP_UP``
    * - ``S_OFFSET``
-     - A down-counter loaded with ``trigger_offset - 1`` to reach zero
+     - A down-counter loaded with ``trigger_offset - 1`` to reach zero. The
+       same counter times out ``S_WAIT``
    * - ``S_RUN``
      - The run counter to reach the last cycle ``C``
    * - ``S_DRAIN``
@@ -74,10 +75,6 @@ even observation sample is the late lane of the previous cycle, so we keep
 that lane in one extra register and write the pair (late lane of
 ``k - 1``, early lane of ``k``). The reference write address is ``k``
 itself and the observation has its own address counter.
-
-The window check uses the sequence bit seen at the on-edge rather than only
-the ``window`` level. Two windows that touch without a gap then still end
-the capture, because ``window_seq`` toggles between them.
 
 Buffers
 ~~~~~~~
@@ -128,7 +125,7 @@ other but are not ASAP7 cell counts.
    * - Item
      - Count
    * - Cells, macros included
-     - 9,375
+     - 9,420
    * - Flops
      - 825
    * - ``fakeram7_2048x39`` macros
@@ -143,17 +140,17 @@ cheaper estimate of the power.
 For timing we mapped the same design to the ASAP7 slow-corner RVT cells
 (``dfflibmap``, then ABC with ``map -D 2713``, fanout buffering and gate
 sizing) and ran OpenSTA at 2,713 ps with an ideal clock and no wire load.
-That gives 12,776 cells and 1,138 um2 without the macros, and the worst
-register-to-register path, in a squarer, has 418 ps of slack. The sequencer
-decision that drives every buffer write enable is about 950 ps deep before
-its fanout. None of this replaces a run of the real flow, which has not
+That gives 12,768 cells and 1,139 um2 without the macros, and the worst
+register-to-register path has 473 ps of slack. The sequencer decision that
+drives every buffer write enable is about 950 ps deep before its fanout. None of this replaces a run of the real flow, which has not
 been made for ``dr_cap``.
 
 Verification
 ~~~~~~~~~~~~
 
-``dr_cap`` has no testbench of its own in the repository. It is tested at
-the top level, from the interface specification, by the engine tests.
+``dr_cap`` has no testbench of its own in the repository. It is to be
+tested at the top level from the interface specification, and the test plan
+lists those tests. None of them exists yet.
 
 dr_solve
 --------
@@ -345,6 +342,178 @@ Verification
        first cycle after reset. Some cases apply random backpressure on
        both sides.
 
+dr_align
+--------
+
+``dr_align`` is a read engine that walks the two capture buffers, an
+observation line of the last 12 samples, and four datapaths hung off that
+line: eight complex MACs for the correlations, a serial fractional search,
+the stream interpolator and a small float sequencer for the gain. One
+sequencer runs the phases in order: 18 lag passes, the fractional search,
+one gain pass, the gain computation, the response, and then one stream pass
+per pass request.
+
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Block
+     - Contents
+   * - ``dr_align``
+     - Sequencer, read addresses, read tags, observation line, pair FIFO
+       (16 entries) with its credit count
+   * - ``dr_align_mac``
+     - Eight lanes of ``a * conj(b)``, four 16 x 16 products, one add
+       stage and a 45-bit accumulator each
+   * - ``dr_align_peak``
+     - Holds the eight sums of a pass, walks them in lag order through the
+       lag metric, keeps the best lag and the 13 sums around it
+   * - ``dr_align_frac``
+     - Scales the 13 sums to 16 bits and evaluates the 64 candidates tap by
+       tap, then the exact metric from 15-bit limbs
+   * - ``dr_align_taps``
+     - The generated 64 x 12 table of 20-bit taps
+   * - ``dr_align_interp``
+     - 12-tap complex interpolator with 16-bit taps, four stages
+   * - ``dr_align_gain``
+     - Integer to float conversion, then ``g``, ``|g|`` and ``g_hat`` on
+       one ``dr_fp_mul`` and one ``dr_fp_add``, with Newton reciprocal
+       square roots seeded from ``dr_rsqrt_seed``
+   * - ``dr_align_scale``
+     - ``G * y'`` on ``dr_cmul3``, rounding and saturation, five stages
+
+Read engine
+~~~~~~~~~~~
+
+Every pass is a run of consecutive reads. The reference address is the
+sample index ``n`` and the observation address is ``n`` plus an offset, so
+the line holds ``y(n + offset - 11)`` to ``y(n + offset)`` when ``u(n)``
+arrives. In a lag pass the offset is the first lag of the pass plus 7 and
+lane ``j`` of the MACs takes line entry ``4 + j``. In the gain and stream
+passes the offset is ``lag + 6`` and the interpolator takes the whole line.
+Seven (lag) or eleven (interpolator) reads before the first sample fill
+the line. The reads carry a small tag (pass kind, sample, first, last)
+through the two cycles of read latency, so the datapaths never look at the
+sequencer state.
+
+The stream pass issues a read only while the reads in flight plus the
+pairs in the FIFO are fewer than 16. From read to FIFO the pipeline is 12
+cycles deep, so 16 credits keep one pair per cycle flowing, and a stall on
+``pair_ready`` stops the reads instead of losing data, because capture reads
+cannot be held.
+
+Fractional search
+~~~~~~~~~~~~~~~~~
+
+The budget allows 25,000 cycles, and filtering the observation for all 64
+phases over 4,096 samples would take 262,144 MAC steps per lane. We avoid
+that: interpolation is linear, so interpolating the 13 correlation sums
+around the peak gives exactly the correlation with the interpolated
+observation. The search is then 64 candidates of 12 taps on two multipliers,
+768 cycles, and the correlation window stays at the full 4,096 samples.
+
+The peak of ``|R|`` is flat, so the search needs precise taps. Rounding a
+tap to 16 bits leaves an error that differs from phase to phase and is as
+large as the difference between neighbouring candidates near the peak, and
+in our NumPy trials it moved the result by more than a step. With 20-bit
+taps the search matched a float search. It therefore uses the 20-bit table, split into a
+16-bit top and a 4-bit bottom so that each product stays a 16 x 16
+multiply, and the stream uses the same table rounded to 16 bits. For the
+same reason the lag passes reach from -70 to +73, so the 13 sums around any
+peak from -64 to +64 are real correlations.
+
+The interpolator is a least-squares design over ``|w| <= 0.6 pi``, that is
+signals within 0.3 of the sample rate around DC, and the generator refuses
+a table whose 16-bit stream taps deviate from the ideal delay by more than
+-60 dB anywhere in that band. Signals wider than that lose accuracy in the
+fraction and add interpolation error to the pairs.
+
+Gain
+~~~~
+
+``C`` and ``P`` come from lanes 0 and 1 of the MACs in one more pass
+through the interpolator. The float steps run one after another, each
+waiting for its result. This is slow but happens once per alignment. We
+first used ``dr_solve_pivot`` for the two reciprocal square roots, but a
+``dr_rsqrt`` is about 28,000 cells, far too much for two results per
+alignment. Two Newton steps from its seed table on the multiplier and
+adder that the gain needs anyway cost 16 more float operations and a
+192-entry table.
+
+Cycle counts
+~~~~~~~~~~~~
+
+.. list-table:: Measured by ``make test-align_numpy`` (seed 1)
+   :header-rows: 1
+
+   * - N
+     - Integer lag (cycles)
+     - Fraction and gain (cycles)
+     - Budget
+   * - 8,192
+     - 73,855
+     - 5,292
+     - 75,000 and 25,000
+   * - 4,096
+     - 36,991
+     - 3,244
+     -
+   * - 1,024
+     - 9,343
+     - 1,708
+     -
+
+The integer lag is counted from the request handshake to the last lag
+read, and the rest up to ``rsp_valid``. The lag passes are 18 x 4,103
+reads, so the margin to the budget is about 1,100 cycles. Of the
+fractional part, 4,107 cycles are the reads of the gain pass, and the
+search and the float steps take the remaining 1,185.
+
+A stream pass offers its first pair 25 cycles after the pass handshake (26
+when the handshake meets a FIFO pop), and then one pair per cycle. With
+8,032 pairs per pass the 35 passes of ``dr_corr`` take about
+35 x 8,057 = 282,000 cycles plus its own overhead of about 740, inside its
+290,000.
+
+Size
+~~~~
+
+The unit has 32 multipliers in the MACs, 24 in the stream interpolator,
+three in ``dr_cmul3``, four in the fractional search and six small ones for
+the search metric and two for the lag metric, plus the four 12 x 12
+multipliers of ``dr_fp_mul``.
+
+Verification
+~~~~~~~~~~~~
+
+``align_numpy`` in ``dv/unit/align`` generates band-limited captures
+(bandwidth 0.2 to 0.5 of the sample rate) with a known fractional delay,
+complex gain and noise at 40 dB SNR, and a NumPy model written from the
+interface document (``align_model.py``) computes everything that
+``dr_align`` reports and streams. The testbench serves the read port from
+its own copy of the buffers with a latency of two cycles and plays
+``dr_corr`` on the pass side. The check requires:
+
+* the response bit for bit equal to the model (failure flag, lag,
+  fraction, ``g`` and ``|g|``),
+* the delay ``lag + fraction/64`` within 1/64 sample of the true delay,
+  and the integer peak equal to the rounded true delay unless that is
+  within 0.05 of a half sample,
+* ``g`` within ``2^-18`` (relative) of ``C / P`` computed in float64 from
+  the model's integers, and within 2 % of the inverse of the true gain,
+* every pair of every pass bit for bit equal to the model, ``last`` only on
+  the final pair, the first pair at most 40 cycles after the pass
+  handshake, and no gap while ``pair_ready`` is high,
+* both cycle budgets.
+
+The nine cases cover ``N`` of 1,024 to 8,192, delays near both ends of
+the lag range (61.3, 63.6 and -64.3), an integer delay, a reference gain in
+the request, backpressure on every other pass, a pass asked for in the
+same cycle as the request (it must wait for the response), a request that
+follows the previous response with no pass in between, a silent observation that must
+fail, and a reset in the middle of the lag passes with the request offered
+again in the first cycle after reset.
+
 dr_corr
 -------
 
@@ -447,11 +616,16 @@ cycle budget.
 dr_loop
 -------
 
-The loop is two modules. ``dr_loop`` is the sequencer. It keeps the per-path
-state in flops, picks paths, talks to the other engine units and judges each
-capture. ``dr_loop_regen`` holds the coefficient sets and does all the
-vector work: it builds new sets and regenerates LUTs, and it is the only
-block that talks to the actuators.
+The loop is five modules. ``dr_loop`` is the sequencer: it visits paths,
+talks to ``dr_cap``, ``dr_align``, ``dr_corr`` and ``dr_solve``, judges each
+capture and raises the events. ``dr_loop_paths`` keeps the per-path request
+flags (identity, software set, protection trip, gain rescale), the visit
+timers and the round-robin pick. ``dr_loop_sets`` keeps the slot pointers,
+structure and committed bank of every path, and turns a request
+(housekeeping, accept, rollback, identity, update) into builds and a load.
+``dr_loop_regen`` holds the coefficient RAM and does all the vector work,
+and it is the only block that talks to the actuators. ``dr_loop_ratio``
+computes the NMSE and the ``G_ref`` rescale.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -470,10 +644,11 @@ block that talks to the actuators.
      - One ``dr_fp_cmac``, shared by set builds, Horner steps and the scalar
        products of the NMSE and the ``G_ref`` rescale
    * - Reciprocal square root
-     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside), for ``1 / E_u`` and
-       ``1 / gain``
+     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside) in ``dr_loop_ratio``,
+       for ``1 / E_u`` and ``1 / gain``
    * - Integer to float
-     - Two stages: leading-zero count and shift, then rounding
+     - Two stages in ``dr_loop_ratio``: leading-zero count and shift, then
+       rounding
    * - LUT converter
      - Two stages: shift to Q2.14 with a rounding bit, then round,
        negate and saturate
@@ -484,8 +659,8 @@ block that talks to the actuators.
 Slots
 ~~~~~
 
-Each path has three loop slots. The sequencer keeps two 2-bit pointers per
-path, active and last good, which may be equal. A new set is always built
+Each path has three loop slots. ``dr_loop_sets`` keeps two 2-bit pointers
+per path, active and last good, which may be equal. A new set is always built
 into the slot that neither pointer names, so the active set is never
 overwritten while it is live, and a refused load leaves both sets intact.
 A rollback only moves the active pointer. A structure change with two
@@ -546,6 +721,14 @@ load starts. The lock is raised when the load starts, so by the first
 request any software request that was already on its way has taken effect
 and no further one can pass.
 
+The engine sees ``dpd_status`` through registers in ``dr_adapt`` and
+``dr_dfe``, so right after a commit the status can still show the old bank.
+The writer therefore waits four cycles after an accepted commit before it
+reports the load done. Without this wait the next housekeeping check would
+read the stale bank as a software swap and load the set again. The unit
+bench delays the status by two registers and holds back about one actuator
+request in four, as an arbiter would.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -558,9 +741,19 @@ with a model in real arithmetic, within one LSB. The test covers the
 identity load, the first update with ``G_ref`` fixed from ``|g|``, a
 rollback, convergence, a failed solve, a gain change, rejected captures with
 retries, a software set with ``COEFF_LOAD``, an identity reload from the
-ceiling, and a structure change from 6 to 32 terms that remaps both sets.
-The assertions in both modules check the handshakes, that only the idle
+ceiling, a structure change from 6 to 32 terms that remaps both sets, a
+protection trip on a converged path with a newer set, a pending bank that
+keeps the path out, and a software bank swap that makes the loop reload its
+set. The assertions in the loop modules check the handshakes, that only the idle
 bank is written and that at most one actuator request is outstanding.
+
+``formal/loop/dr_loop.sby`` proves the idle-bank rule on ``dr_loop_regen``
+with two paths, by bounded model checking to depth 24. The harness models
+the actuator banks as specified and lets software commit a bank, or make
+one pending, on any path whose lock is low, in any cycle. The MAC and RAM
+outputs are cut free, because they do not decide which bank is written.
+With the idle bank replaced by the active one in a copy of the RTL, the
+proof fails at step 6.
 
 Correlation and solve together
 ------------------------------
@@ -592,3 +785,55 @@ allows 0.5 dB.
      - 9,863
      - -43.59
      - -43.59
+
+Engine registers
+----------------
+
+``dr_adapt_regs`` takes one forwarded access at a time from ``dr_regs``. It
+decodes the address when it accepts the request into a small select
+(register, path, index) and works in one of three ways:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Handling
+   * - Any register, holes included
+     - The write or the read-data multiplexer runs in the next cycle, and
+       the response is registered, so it comes two cycles after the
+       handshake. Read-clear counters clear in that cycle.
+   * - ``COEFF_LOAD`` (either bit) and ``PATH_REF_GAIN`` writes
+     - The access offers a ``dr_loop_cmd_t`` and answers once ``dr_loop``
+       has taken it. A ``COEFF_LOAD`` with both bits sends the coefficient
+       first and the apply second. ``COEFF_ADDR`` steps after the
+       coefficient command is taken.
+   * - Capture-buffer reads
+     - The access offers the sample address on ``dr_cap``'s software port
+       and answers with its data. Buffer writes answer ``SLVERR`` at once.
+
+The settings are flops that feed ``dr_loop`` directly as ``dr_adapt_cfg_t``.
+``dr_loop`` snapshots them when it arms a capture, so they need no shadow.
+``PATH_REF_GAIN`` is the one register that does not read back what was
+written. A write becomes a command, and a read returns the loop's ``G_ref``
+from the status.
+
+The counters are ``dr_regs_counter`` instances, eight for the events of all
+paths and four per path. They count ``status.event_pulse`` as ``dr_adapt``
+registers it, and ``dr_regs`` sets the ``IRQ_STATUS`` bits from the same
+register, so the bit and the counts move at the same edge. A per-path
+counter counts an event when ``event_path`` names its path.
+
+``dv/unit/adapt_regs`` checks the block against the register table with
+stand-ins for ``dr_loop`` and ``dr_cap``: reset values, read-back of every
+settings field and its place in ``dr_adapt_cfg_t``, status fields, 300
+random events with the all-path and per-path counts and their clearing,
+coefficient and reference-gain commands under a stalling ``cmd_ready``,
+200 buffer reads with a random ``sw_ready``, and ``SLVERR`` for holes,
+buffer writes, unaligned addresses and the paths a build does not have. It
+runs with eight paths (``adapt_regs``) and two (``adapt_regs_p2``). The
+same folder holds ``dpd_arb``, which drives ``dr_dpd_arb`` with a streaming
+loop, a software source that waits for each answer, a toggling lock and an
+actuator that drops ``req_ready`` at random. It checks the refusals under
+the lock, the loop's priority and that every answer reaches its requester
+one cycle after acceptance.
