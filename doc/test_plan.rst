@@ -341,7 +341,9 @@ Unit tests
 
 Only the hardest units and the shared blocks have a testbench of their own.
 Each compares its unit with a model written from the specification, or with
-NumPy, in every cycle. The shared blocks keep their benches because their
+NumPy, in every cycle. The DUC bench steps the upconverter class of the
+transaction-level model, so the unit and the top level are checked against
+one model. The shared blocks keep their benches because their
 corner cases (every seed-table boundary of ``dr_rsqrt``, a full and an
 empty FIFO, a read and a write of one RAM address in one cycle) are reached
 only by chance through a path.

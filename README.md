@@ -154,4 +154,5 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider or narrow-band signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
+| The CFR unit bench still carries a model of its own (`dv/unit/cfr/dr_cfr_model.svh`) beside the transaction-level model | The bench checks the pulse-bank timeline of a build (release, busy and drain cycles) and the cycle of every dropped peak, which `dr_cfr_stage_model` does not express yet. They are to be added to it from the CFR section before the second model is removed |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
