@@ -66,7 +66,7 @@ NMSE and cycle targets at the top level (see Measured results).
 | `rtl/` | RTL, one folder per unit, `.f` file lists, `rtl/dr_dfe.f` is the product |
 | `rtl/sim/` | Simulation models of the ASAP7 memory macros |
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Class-based testbench, transaction-level reference model, top-level tests |
-| `dv/unit/` | Unit testbenches of the shared blocks, DUC, CFR, actuator and output stage, register timer, solver and correlator |
+| `dv/unit/` | Unit testbenches of the shared blocks, DUC, CFR, register timer, solver and correlator |
 | `dv/py/` | NumPy and SciPy references and measurements |
 | `dv/mutants/` | One-line fault table |
 | `formal/` | SymbiYosys proofs |
@@ -141,6 +141,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
+| In `make area AREA_TOP=dr_cfr` the CFR pulse-table read select misses 2.713 ns by up to 806 ps and a path inside `dr_cfr_pulse` by 101 ps, before placement | Both are unbuffered high-fanout nets. Registering each generator's read address beside its RAM, computed from the next phase, is the planned fix |
 | Area is high. The DUC has 216 multipliers per path, the CFR pulse table is 16 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
@@ -151,10 +152,13 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_fp_add` and `dr_fp_mul` repeat their rounding code | Not yet folded into a shared function |
+| The timing of an immediate actuator swap (first pair from the new bank 20 cycles after the commit is accepted) is not checked | The model takes an actuator request when its write response arrives, not in the cycle the actuator accepts it, so the top-level tests place immediate commits in window gaps. Swaps at a strobe are checked bit-exact |
+| `regs_engine` has not been run against the wired engine (known failure) | It was written from the engine register table before the engine was in `dr_dfe` |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider or narrow-band signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
+| The CFR unit bench still carries a model of its own (`dv/unit/cfr/dr_cfr_model.svh`) beside the transaction-level model | The bench checks the pulse-bank timeline of a build (release, busy and drain cycles) and the cycle of every dropped peak, which `dr_cfr_stage_model` does not express yet. They are to be added to it from the CFR section before the second model is removed |
 | `dr_loop` has its own `dr_rsqrt` (inside `dr_loop_ratio`), used for two ratios per iteration, and keeps 64 kbit of coefficient sets for eight paths | Sharing the reciprocal square root of `dr_solve`, which is idle at that point, would save about 28,000 cells |
 | A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
