@@ -117,6 +117,8 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/
 synth:
 	@test -d $(FLOW_HOME) || { echo "synth: no flow at $(FLOW_HOME)"; exit 1; }
 	$(ORFS) DR_TOP=$(SYNTH_TOP) WORK_HOME=$(abspath $(BUILD)/orfs/$(SYNTH_TOP)) synth
+	$(ORFS) DR_TOP=$(SYNTH_TOP) WORK_HOME=$(abspath $(BUILD)/orfs/$(SYNTH_TOP)) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_timing
 	@bash syn/check_flow.sh synth $(abspath $(BUILD)/orfs/$(SYNTH_TOP)) $(SYNTH_TOP)
 
 pnr:

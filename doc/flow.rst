@@ -56,8 +56,11 @@ Targets
      - Every test in ``TESTS``, in parallel
      - Any failed test, or no test at all
    * - ``synth``
-     - The OpenROAD flow up to synthesis on the product
-     - No netlist, or no cell count and area in the synthesis report
+     - The OpenROAD flow up to synthesis on the product (``SYNTH_TOP``,
+       ``FLOW_F``), then ``syn/synth_timing.tcl`` for area and setup timing
+       per unit
+     - No netlist, no cell count and area in the synthesis report, or no
+       timed endpoint
    * - ``pnr``
      - The OpenROAD flow to the end on one path
      - A missing report, a router DRC violation, or negative setup or hold
@@ -134,7 +137,27 @@ is 2.713 ns, and every input and output has its own minimum (50 ps) and maximum
 (800 ps) delay. The only exception is a false path from ``rst_n``, whose
 assertion is asynchronous and whose release is timed through the reset
 synchronizer. The product top is ``dr_dfe`` (``SYNTH_TOP``) and the layout is
-run on one path, ``dr_path`` (``PNR_TOP``).
+run on one path, ``dr_path`` (``PNR_TOP``). A file list may name other lists
+with ``-f``, so the engine units run as, for example,
+``make synth SYNTH_TOP=dr_solve FLOW_F=rtl/adapt/dr_engine.f``.
+
+The flow stops on any inferred memory above ``SYNTH_MEMORY_MAX_BITS``. Our
+RAMs never reach it, because the wrappers keep flop arrays at 4,096 bits or
+less, but Yosys also turns constant tables into ROMs (the CFR prototypes are
+2,048 x 16) and the DUC carrier histories into one 8,832-bit array. These
+map to logic, so ``syn/config.mk`` raises the limit to 32,768 bits.
+
+After synthesis, ``syn/synth_timing.tcl`` loads the netlist in OpenROAD and
+writes ``synth_timing.txt`` beside the flow's reports. It times setup at the
+slow corner with an ideal clock and no wire load, and it leaves out the
+recovery checks of the asynchronous reset pins, because the reset net is
+not buffered before placement. Only data pins are therefore timed. The
+report gives, per unit (the first two levels of the instance path), the
+cells, their area, the worst slack, the number of failing endpoints, and
+the worst path. Mapped gates lose their hierarchical names, so a gate is
+counted for the unit of the first named register or output port that it
+drives. ``make synth`` prints the table, and it does not fail on negative
+slack, which is for the layout to judge.
 
 Mutants
 =======

@@ -21,7 +21,16 @@ case "$stage" in
     cells=$(grep -m1 -iE 'Number of cells|cells$' "$stat")
     area=$(grep -m1 -i 'Chip area' "$stat")
     [ -n "$area" ] || fail "no chip area in $stat"
+    timing="$reports/synth_timing.txt"
+    [ -f "$timing" ] || fail "no $timing"
+    endpoints=$(sed -n 's/^endpoints \([0-9][0-9]*\)$/\1/p' "$timing")
+    [ -n "$endpoints" ] && [ "$endpoints" -gt 0 ] || fail "no timed endpoint in $timing"
+    slack=$(grep -m1 -E '^ *-?[0-9.]+ +slack' "$timing" | awk '{ print $1 }')
+    [ -n "$slack" ] || fail "no worst path in $timing"
     echo "$stage $top: netlist written, $cells, $area"
+    echo "$stage $top: worst setup slack $slack ps over $endpoints endpoints, data pins only"
+    sed -n '/^unit /,/^$/p' "$timing" | sed '/^$/d'
+    echo "$stage $top: per unit, gates counted with the registers they feed, see $timing"
     ;;
   pnr)
     final="$reports/6_finish.rpt"

@@ -5,7 +5,9 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(DR_TOP)
 export DESIGN_NICKNAME = darter_$(DR_TOP)
 
-export VERILOG_FILES = $(addprefix $(DR_ROOT)/,$(shell grep -v '^\s*$$' $(DR_ROOT)/$(DR_FILE_LIST)))
+# File lists may name other lists with -f, which are expanded in place
+dr_files = $(foreach word,$(shell sed -e 's/^[[:space:]]*-f[[:space:]]\+/@/' -e '/^[[:space:]]*$$/d' $(DR_ROOT)/$(1)),$(if $(filter @%,$(word)),$(call dr_files,$(patsubst @%,%,$(word))),$(DR_ROOT)/$(word)))
+export VERILOG_FILES = $(call dr_files,$(DR_FILE_LIST))
 export SDC_FILE = $(DR_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -14,6 +16,12 @@ export SYNTH_HIERARCHICAL = 0
 
 # The platform's adder map is left out on purpose, the flow's own adders are used
 export ADDER_MAP_FILE =
+
+# RAMs stay at 4,096 bits or less in flops through the wrappers, but Yosys
+# also turns constant tables into ROMs (CFR prototypes of 2,048 x 16, NCO
+# octants of 512 x 16) and the DUC carrier histories into an 8,832-bit array,
+# all of which map to logic. The guard is raised to the largest of them.
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # Memory macros, black boxes in synthesis
 DR_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \

@@ -23,8 +23,20 @@ for list in "$@"; do
   files+=" $(grep -v '^\s*$' "$list" | tr '\n' ' ')"
 done
 
+# Macros are black boxes from their liberty views
+platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+liberty=""
+for lib in "$platform"/lib/NLDM/fakeram7_*.lib "$platform"/lib/NLDM/fakeregfile_*.lib; do
+  if [ ! -f "$lib" ]; then
+    echo "mults: missing macro library $lib"
+    exit 1
+  fi
+  liberty+="read_liberty -lib $lib; "
+done
+
 # Flatten and simplify, but stop before alumacc folds multipliers into $macc
 yosys -l "$out/yosys.log" -q -p "
+  ${liberty}
   read_slang -D SYNTHESIS --top $top $files
   hierarchy -check -top $top
   synth -top $top -flatten -noabc -run begin:coarse

@@ -1,0 +1,136 @@
+# Area and setup timing of the synthesized netlist, per unit. Slow corner,
+# ideal clock, no wires.
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# The reset tree is not buffered before placement, so recovery checks on the
+# asynchronous reset pins are left out and only data pins are timed here.
+set sta_recovery_removal_checks_enabled 0
+
+set report_file $::env(REPORTS_DIR)/synth_timing.txt
+set endpoint_limit 1000000
+
+# A unit is named by the first two levels of a register's instance path
+proc unit_of_name { name } {
+  set parts [split $name .]
+  if { [llength $parts] > 2 } {
+    return [join [lrange $parts 0 1] .]
+  } elseif { [llength $parts] == 2 } {
+    return [lindex $parts 0]
+  }
+  return ""
+}
+
+# Mapped gates lose their names, so a gate counts for the unit of the first
+# named cell or output port that it drives
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+array set gate_unit {}
+
+proc unit_of_inst { inst } {
+  global gate_unit
+  set name [$inst getName]
+  if { [info exists gate_unit($name)] } {
+    return $gate_unit($name)
+  }
+  set unit [unit_of_name $name]
+  if { $unit eq "" } {
+    set gate_unit($name) "(top)"
+    foreach iterm [$inst getITerms] {
+      if { ![$iterm isOutputSignal] } {
+        continue
+      }
+      set net [$iterm getNet]
+      if { $net eq "NULL" } {
+        continue
+      }
+      foreach load [$net getITerms] {
+        if { [$load isInputSignal] } {
+          set unit [unit_of_inst [$load getInst]]
+          if { $unit ne "(top)" } {
+            break
+          }
+        }
+      }
+      if { $unit ne "" && $unit ne "(top)" } {
+        break
+      }
+    }
+    if { $unit eq "" } {
+      set unit "(top)"
+    }
+  }
+  set gate_unit($name) $unit
+  return $unit
+}
+
+set units {}
+foreach inst [$block getInsts] {
+  set unit [unit_of_inst $inst]
+  set master [$inst getMaster]
+  set area [expr { double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+  if { ![dict exists $units $unit] } {
+    dict set units $unit [list 0 0.0 "" 0 0 ""]
+  }
+  lassign [dict get $units $unit] cells unit_area worst failing endpoints worst_pin
+  dict set units $unit [list [expr { $cells + 1 }] [expr { $unit_area + $area }] \
+    $worst $failing $endpoints $worst_pin]
+}
+
+# Worst slack and failing endpoints per unit
+set path_ends [find_timing_paths -path_delay max -group_path_count $endpoint_limit \
+  -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack]
+
+foreach path_end $path_ends {
+  set pin [$path_end pin]
+  set unit [unit_of_name [lindex [split [get_full_name $pin] /] 0]]
+  if { $unit eq "" } {
+    set unit "(top)"
+  }
+  set slack [$path_end slack]
+  if { ![dict exists $units $unit] } {
+    dict set units $unit [list 0 0.0 "" 0 0 ""]
+  }
+  lassign [dict get $units $unit] cells unit_area worst failing endpoints worst_pin
+  if { $worst eq "" } {
+    set worst $slack
+    set worst_pin $pin
+  }
+  if { $slack < 0 } {
+    incr failing
+  }
+  incr endpoints
+  dict set units $unit [list $cells $unit_area $worst $failing $endpoints $worst_pin]
+}
+
+set out [open $report_file w]
+puts $out "endpoints [llength $path_ends]"
+puts $out [format "%-36s %8s %12s %12s %8s %10s" unit cells area_um2 worst_ps failing endpoints]
+foreach unit [lsort [dict keys $units]] {
+  lassign [dict get $units $unit] cells unit_area worst failing endpoints worst_pin
+  set worst_text "-"
+  if { $worst ne "" } {
+    set worst_text [sta::format_time $worst 1]
+  }
+  puts $out [format "%-36s %8d %12.1f %12s %8d %10d" $unit $cells $unit_area $worst_text \
+    $failing $endpoints]
+}
+puts $out ""
+close $out
+
+# The worst paths overall, then the worst path of every unit
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 >> $report_file
+foreach unit [lsort [dict keys $units]] {
+  lassign [dict get $units $unit] cells unit_area worst failing endpoints worst_pin
+  if { $worst_pin eq "" } {
+    continue
+  }
+  set out [open $report_file a]
+  puts $out "\nWorst path of $unit"
+  close $out
+  report_checks -path_delay max -to $worst_pin -fields {fanout} -digits 1 >> $report_file
+}
+
+report_worst_slack -max -digits 1
