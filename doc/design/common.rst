@@ -37,7 +37,9 @@ RAM wrappers
 
 The flow refuses an inferred memory over 4,096 bits, so the wrappers decide
 between flops and ASAP7 macros at elaboration. An array of 4,096 bits or less
-is a flop array with a registered read. A larger one is tiled from the macro
+is a flop array with a registered read, unless the two-port wrapper is built
+with ``PREFER_MACRO = 1``. A larger one, or a smaller one that prefers a
+macro, is tiled from the macro
 that gives the smallest total footprint, counting every macro's LEF area plus
 its 2 um placement halo. The halo term matters. Without it sixteen
 ``fakeram7_256x32`` would beat two ``fakeram7_2048x39`` for a 4096 x 32 buffer,
@@ -55,6 +57,12 @@ at eight times the macro count. The known users map as follows:
    * - CFR main-path delay
      - 128 x 64, 1R1W
      - One ``fakeregfile_128x64``
+   * - Actuator LUT, one per branch and lane, both banks in a word
+     - 128 x 64, 1R1W with write mask
+     - One ``fakeregfile_128x64``
+   * - Solver accumulators
+     - 64 x 64, 1R1W, ``PREFER_MACRO``
+     - One ``fakeregfile_64x64``
    * - Small tables
      - 128 x 32
      - Flops
@@ -63,8 +71,16 @@ Tiles are stacked in depth by the upper address bits and placed side by side
 in width, with unused data bits tied to zero. Only the addressed row of tiles
 is enabled, and the row number is registered with the read so the output mux
 follows the macro by one cycle. The single-port macros have no write mask, so
-every write replaces the whole word. The register files have one, and we tie
-it to all ones.
+every write replaces the whole word. The register files have one.
+``dr_ram_1r1w`` ties it to all ones, and ``dr_ram_1r1w_mask`` passes it on
+(``dr_ram_1r1w`` is that wrapper with the mask tied high).
+
+A macro is worth it well below the flop limit. A 64 x 64 array costs about
+1,200 um2 of flops plus its read multiplexer, against 229 um2 for a
+``fakeregfile_64x64``, and its read select drives every word. We set
+``PREFER_MACRO`` where an array sits on a critical path or where its area
+matters, and leave small tables in flops, where a macro's halo and placement
+cost more than they save.
 
 ``rtl/sim`` contains our own behavioural models of the macros, with the
 macros' module and pin names. They read the old word when a read and a write

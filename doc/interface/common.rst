@@ -73,13 +73,16 @@ exactly ``DEPTH`` cycles in flops. ``DEPTH = 0`` is a wire. With ``RESET = 1``
 every stage is cleared by reset, so ``out_data`` is zero until the first input
 after reset has travelled through.
 
-dr_ram_1rw and dr_ram_1r1w
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+dr_ram_1rw, dr_ram_1r1w and dr_ram_1r1w_mask
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dr_ram_1rw #(DEPTH, WIDTH)`` is a single-port RAM and
-``dr_ram_1r1w #(DEPTH, WIDTH)`` has one write port and one read port. Both
-have one cycle of read latency. Address widths are ``$clog2(DEPTH)`` (at least
-1).
+``dr_ram_1r1w #(DEPTH, WIDTH, PREFER_MACRO)`` has one write port and one read
+port. ``dr_ram_1r1w_mask`` has the same parameters and ports as
+``dr_ram_1r1w`` plus a write mask. All of them have one cycle of read
+latency. Address widths are ``$clog2(DEPTH)`` (at least 1). ``PREFER_MACRO``
+(0 by default) changes only the implementation, as described in the design
+document, section "RAM wrappers".
 
 .. list-table::
    :header-rows: 1
@@ -101,6 +104,11 @@ have one cycle of read latency. Address widths are ``$clog2(DEPTH)`` (at least
      - in
      - 1, A, ``WIDTH``
      - ``dr_ram_1r1w`` write port
+   * - ``wr_mask``
+     - in
+     - ``WIDTH``
+     - ``dr_ram_1r1w_mask`` only. A write changes exactly the bits whose mask
+       bit is 1 and keeps the others
    * - ``rd_en``, ``rd_addr``
      - in
      - 1, A
@@ -113,8 +121,8 @@ have one cycle of read latency. Address widths are ``$clog2(DEPTH)`` (at least
 The read data is defined only in the cycle after a read. At other times it can
 change, for example after a write to the single-port RAM. A read of
 ``dr_ram_1r1w`` in the cycle of a write to the same address returns the old
-word. Contents are not reset. Addresses at or above ``DEPTH`` are illegal and
-the assertions flag them.
+word, and the same holds for ``dr_ram_1r1w_mask``. Contents are not reset.
+Addresses at or above ``DEPTH`` are illegal and the assertions flag them.
 
 dr_cmul3
 ~~~~~~~~

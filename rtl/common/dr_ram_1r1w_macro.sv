@@ -9,14 +9,12 @@ module dr_ram_1r1w_macro
     input  logic              clk,
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_mask,
     input  logic [ WIDTH-1:0] wr_data,
     input  logic              rd_en,
     input  logic [ADDR_W-1:0] rd_addr,
     output logic [ WIDTH-1:0] rd_data
 );
-
-  // Every bit is written, the mask is only there because the macro has one
-  localparam logic [WIDTH-1:0] MASK_ALL = '1;
 
   case (MACRO)
     DR_MACRO_RF_128X64: begin : g_128x64
@@ -25,7 +23,7 @@ module dr_ram_1r1w_macro
           .wen_in   (wr_en),
           .waddr_in (wr_addr),
           .wdata_in (wr_data),
-          .wmask_in (MASK_ALL),
+          .wmask_in (wr_mask),
           .rclk     (clk),
           .ren_in   (rd_en),
           .raddr_in (rd_addr),
@@ -38,7 +36,7 @@ module dr_ram_1r1w_macro
           .wen_in   (wr_en),
           .waddr_in (wr_addr),
           .wdata_in (wr_data),
-          .wmask_in (MASK_ALL),
+          .wmask_in (wr_mask),
           .rclk     (clk),
           .ren_in   (rd_en),
           .raddr_in (rd_addr),
@@ -51,7 +49,7 @@ module dr_ram_1r1w_macro
           .wen_in   (wr_en),
           .waddr_in (wr_addr),
           .wdata_in (wr_data),
-          .wmask_in (MASK_ALL),
+          .wmask_in (wr_mask),
           .rclk     (clk),
           .ren_in   (rd_en),
           .raddr_in (rd_addr),

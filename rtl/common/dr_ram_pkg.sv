@@ -92,14 +92,15 @@ package dr_ram_pkg;
   endfunction
 
   // Smallest total macro area wins, the earlier entry on a tie
-  function automatic dr_macro_e pick_macro(bit two_port, int unsigned depth, int unsigned width);
+  function automatic dr_macro_e pick_macro(bit two_port, int unsigned depth, int unsigned width,
+                                           bit prefer_macro = 1'b0);
     dr_macro_e       best;
     longint unsigned best_area;
     longint unsigned area;
     int unsigned     count;
     best      = DR_MACRO_NONE;
     best_area = 0;
-    if (depth * width <= DR_RAM_FLOP_MAX_BITS) begin
+    if (depth * width <= DR_RAM_FLOP_MAX_BITS && !prefer_macro) begin
       return DR_MACRO_NONE;
     end
     count = two_port ? DR_MACROS_1R1W : DR_MACROS_1RW;
