@@ -28,6 +28,9 @@ and ``c`` come from and where the result goes.
    * - ``dr_fp_add``
      - Order by magnitude, align with sticky bit, add and count leading
        zeros, normalize and round. Four stages.
+   * - ``dr_fp_round``
+     - The last stage of both: round to nearest even, pack, flush to zero
+       and saturate. The valid of each unit is a ``dr_delay``.
    * - ``dr_fp_cmac``
      - Four ``dr_fp_mul`` for the real products, two ``dr_fp_add`` for the
        complex product and two for the accumulate. Twelve stages, one
@@ -37,7 +40,8 @@ and ``c`` come from and where the result goes.
        address ``{row, col}``. Holds ``G``, then ``L`` below the diagonal
        and ``1 / L_jj`` on it.
    * - Accumulator RAM
-     - ``dr_ram_1r1w``, 64 x 64 bits (flops). Entries 0 to 31 are the
+     - ``dr_ram_1r1w``, 64 x 64 bits, one ``fakeregfile_64x64``
+       (``PREFER_MACRO``). Entries 0 to 31 are the
        column accumulators of the factorization, 32 to 63 hold ``b``, which
        becomes ``y`` and then ``dc`` in place.
    * - ``dr_solve_intake``
@@ -63,8 +67,7 @@ again before the MAC. The MAC result is written back at the end of
 chosen at ``t + 15`` at the earliest. The RTL keeps one cycle of margin and
 spaces such operations by ``ROUND_MIN = 16`` cycles. This is the one hazard
 the schedule has to respect. The issue register is there for
-timing, because the read address of the accumulator RAM (flops) fans out to
-the whole read multiplexer.
+timing, so that the RAM read addresses leave a flop.
 
 Schedule
 ~~~~~~~~

@@ -18,14 +18,13 @@ module dr_fp_add
   localparam int unsigned SUM_W = ALIGN_W + 1;
   localparam int unsigned SHIFT_W = $clog2(SUM_W + 1);
   localparam int unsigned EXP_W = DR_FLOAT_EXP_W + 2;
-  localparam logic [DR_FLOAT_EXP_W-1:0] EXP_MAX = '1;
+  localparam int unsigned LATENCY = 4;
 
   typedef logic [DR_FLOAT_EXP_W+DR_FLOAT_FRAC_W-1:0] magnitude_t;
 
   // Stage 1: order by magnitude
   dr_float_t large_q1;
   dr_float_t small_q1;
-  logic valid_q1;
 
   function automatic dr_float_t canonical(dr_float_t value);
     canonical = value;
@@ -54,7 +53,6 @@ module dr_fp_add
   logic [DR_FLOAT_EXP_W-1:0] exp_q2;
   logic sign_q2;
   logic subtract_q2;
-  logic valid_q2;
 
   always_comb begin
     exp_diff = large_q1.exponent - small_q1.exponent;
@@ -82,7 +80,6 @@ module dr_fp_add
   logic [SHIFT_W-1:0] leading_zeros_q3;
   logic [DR_FLOAT_EXP_W-1:0] exp_q3;
   logic sign_q3;
-  logic valid_q3;
 
   always_comb begin
     if (subtract_q2) begin
@@ -105,16 +102,9 @@ module dr_fp_add
     sign_q3 <= sign_q2;
   end
 
-  // Stage 4: normalize, round to nearest even, range check
+  // Stage 4: normalize, then round
   logic [ALIGN_W-1:0] normalized;
-  logic [SIG_W-1:0] sig_norm;
-  logic round_bit;
-  logic sticky_bit;
-  logic [SIG_W:0] sig_rounded;
   logic signed [EXP_W-1:0] exp_norm;
-  logic signed [EXP_W-1:0] exp_final;
-  dr_float_t packed_result;
-  logic packed_overflow;
 
   always_comb begin
     if (sum_q3[SUM_W-1]) begin
@@ -125,49 +115,34 @@ module dr_fp_add
       normalized = sum_q3[ALIGN_W-1:0] << (leading_zeros_q3 - SHIFT_W'(1));
       exp_norm   = EXP_W'(exp_q3) - EXP_W'(leading_zeros_q3) + EXP_W'(1);
     end
-    sig_norm = normalized[ALIGN_W-1-:SIG_W];
-    round_bit = normalized[GUARD_W-1];
-    sticky_bit = |normalized[GUARD_W-2:0];
-    sig_rounded = {1'b0, sig_norm} + (SIG_W + 1)'(round_bit && (sticky_bit || sig_norm[0]));
-    exp_final = sig_rounded[SIG_W] ? exp_norm + EXP_W'(1) : exp_norm;
-
-    packed_overflow = 1'b0;
-    packed_result.sign = sign_q3;
-    packed_result.exponent = exp_final[DR_FLOAT_EXP_W-1:0];
-    packed_result.fraction = sig_rounded[SIG_W] ? '0 : sig_rounded[DR_FLOAT_FRAC_W-1:0];
-    if (sum_q3 == '0 || exp_final < EXP_W'(1)) begin
-      packed_result = '0;
-    end else if (exp_final > EXP_W'(EXP_MAX)) begin
-      packed_result.exponent = EXP_MAX;
-      packed_result.fraction = '1;
-      packed_overflow = 1'b1;
-    end
   end
 
-  always_ff @(posedge clk) begin
-    result   <= packed_result;
-    overflow <= packed_overflow;
-  end
+  dr_fp_round u_round (
+      .clk        (clk),
+      .zero       (sum_q3 == '0),
+      .sign       (sign_q3),
+      .exponent   (exp_norm),
+      .significand(normalized[ALIGN_W-1-:SIG_W]),
+      .round_bit  (normalized[GUARD_W-1]),
+      .sticky_bit (|normalized[GUARD_W-2:0]),
+      .result     (result),
+      .overflow   (overflow)
+  );
 
-  // Valid pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q1  <= 1'b0;
-      valid_q2  <= 1'b0;
-      valid_q3  <= 1'b0;
-      out_valid <= 1'b0;
-    end else begin
-      valid_q1  <= in_valid;
-      valid_q2  <= valid_q1;
-      valid_q3  <= valid_q2;
-      out_valid <= valid_q3;
-    end
-  end
+  dr_delay #(
+      .DEPTH(LATENCY),
+      .RESET(1'b1)
+  ) u_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_valid),
+      .out_data(out_valid)
+  );
 
 `ifndef SYNTHESIS
   // Every operation comes out exactly once, four cycles later, and zero is canonical
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##4 out_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, 4));
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_valid && result.exponent == '0 |-> result == '0);
 `endif

@@ -16,7 +16,7 @@ module dr_fp_mul
   localparam int unsigned HALF_W = SIG_W / 2;
   localparam int unsigned PROD_W = 2 * SIG_W;
   localparam int unsigned EXP_SUM_W = DR_FLOAT_EXP_W + 2;
-  localparam logic [DR_FLOAT_EXP_W-1:0] EXP_MAX = '1;
+  localparam int unsigned LATENCY = 4;
 
   // Stage 1: partial products on 12-bit halves
   logic [SIG_W-1:0] sig_a;
@@ -28,7 +28,6 @@ module dr_fp_mul
   logic signed [EXP_SUM_W-1:0] exp_q1;
   logic sign_q1;
   logic zero_q1;
-  logic valid_q1;
 
   assign sig_a = {1'b1, a.fraction};
   assign sig_b = {1'b1, b.fraction};
@@ -49,7 +48,6 @@ module dr_fp_mul
   logic signed [EXP_SUM_W-1:0] exp_q2;
   logic sign_q2;
   logic zero_q2;
-  logic valid_q2;
 
   always_ff @(posedge clk) begin
     middle_q2 <= (2 * HALF_W + 1)'(part_hl_q) + (2 * HALF_W + 1)'(part_lh_q);
@@ -64,7 +62,6 @@ module dr_fp_mul
   logic signed [EXP_SUM_W-1:0] exp_q3;
   logic sign_q3;
   logic zero_q3;
-  logic valid_q3;
 
   always_ff @(posedge clk) begin
     product_q3 <= outer_q2 + (PROD_W'(middle_q2) << HALF_W);
@@ -73,15 +70,11 @@ module dr_fp_mul
     zero_q3 <= zero_q2;
   end
 
-  // Stage 4: normalize, round to nearest even, range check
+  // Stage 4: normalize, then round
   logic [SIG_W-1:0] sig_norm;
   logic round_bit;
   logic sticky_bit;
-  logic [SIG_W:0] sig_rounded;
   logic signed [EXP_SUM_W-1:0] exp_norm;
-  logic signed [EXP_SUM_W-1:0] exp_final;
-  dr_float_t packed_result;
-  logic packed_overflow;
 
   always_comb begin
     if (product_q3[PROD_W-1]) begin
@@ -95,46 +88,34 @@ module dr_fp_mul
       sticky_bit = |product_q3[SIG_W-3:0];
       exp_norm   = exp_q3;
     end
-    sig_rounded = {1'b0, sig_norm} + (SIG_W + 1)'(round_bit && (sticky_bit || sig_norm[0]));
-    exp_final = sig_rounded[SIG_W] ? exp_norm + EXP_SUM_W'(1) : exp_norm;
-
-    packed_overflow = 1'b0;
-    packed_result.sign = sign_q3;
-    packed_result.exponent = exp_final[DR_FLOAT_EXP_W-1:0];
-    packed_result.fraction = sig_rounded[SIG_W] ? '0 : sig_rounded[DR_FLOAT_FRAC_W-1:0];
-    if (zero_q3 || exp_final < EXP_SUM_W'(1)) begin
-      packed_result = '0;
-    end else if (exp_final > EXP_SUM_W'(EXP_MAX)) begin
-      packed_result.exponent = EXP_MAX;
-      packed_result.fraction = '1;
-      packed_overflow = 1'b1;
-    end
   end
 
-  always_ff @(posedge clk) begin
-    result   <= packed_result;
-    overflow <= packed_overflow;
-  end
+  dr_fp_round u_round (
+      .clk        (clk),
+      .zero       (zero_q3),
+      .sign       (sign_q3),
+      .exponent   (exp_norm),
+      .significand(sig_norm),
+      .round_bit  (round_bit),
+      .sticky_bit (sticky_bit),
+      .result     (result),
+      .overflow   (overflow)
+  );
 
-  // Valid pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q1  <= 1'b0;
-      valid_q2  <= 1'b0;
-      valid_q3  <= 1'b0;
-      out_valid <= 1'b0;
-    end else begin
-      valid_q1  <= in_valid;
-      valid_q2  <= valid_q1;
-      valid_q3  <= valid_q2;
-      out_valid <= valid_q3;
-    end
-  end
+  dr_delay #(
+      .DEPTH(LATENCY),
+      .RESET(1'b1)
+  ) u_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_valid),
+      .out_data(out_valid)
+  );
 
 `ifndef SYNTHESIS
   // Every operation comes out exactly once, four cycles later, and zero is canonical
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##4 out_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, 4));
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_valid && result.exponent == '0 |-> result == '0);
 `endif

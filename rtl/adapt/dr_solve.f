@@ -1,3 +1,4 @@
+rtl/adapt/dr_fp_round.sv
 rtl/adapt/dr_fp_mul.sv
 rtl/adapt/dr_fp_add.sv
 rtl/adapt/dr_fp_cmac.sv

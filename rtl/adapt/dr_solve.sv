@@ -553,9 +553,13 @@ module dr_solve
       .rd_data(mat_rd_data)
   );
 
+  // The accumulators take a register-file macro although they fit in flops.
+  // In flops the registered read select fans out to every word and misses
+  // the clock by several periods.
   dr_ram_1r1w #(
-      .DEPTH(ACC_DEPTH),
-      .WIDTH(WORD_W)
+      .DEPTH       (ACC_DEPTH),
+      .WIDTH       (WORD_W),
+      .PREFER_MACRO(1'b1)
   ) u_accumulator_ram (
       .clk    (clk),
       .rst_n  (rst_n),
