@@ -29,8 +29,8 @@ Blocks
      - Request decisions, active, valid and pending flags, the structure of
        both banks, the registered LUT write port
    * - ``dr_dpd_branch``
-     - Tap muxes, four 128 x 32 ``dr_ram_1r1w`` copies (bank and lane), bank
-       mux, two ``dr_cmul3``
+     - Tap muxes, two 128 x 64 ``dr_ram_1r1w_mask`` (one per lane, both
+       banks in each word), bank mux, two ``dr_cmul3``
 
 Pipeline
 --------
@@ -74,9 +74,28 @@ Stage ``s`` holds the pair that was on ``in`` ``s`` cycles earlier.
 The bank is chosen once, at stage 5, for both lanes. The bank bit then
 travels down the pipeline with the pair (one copy per branch), and the bank
 mux at stage 8 uses that copy, so a commit can never split a pair between
-banks. We read both banks every cycle rather than gating the read, because
-a flop array costs nothing extra to read and it keeps the bank decision in
-one place.
+banks. Both banks are read every cycle, which keeps the bank decision in one
+place, after the RAM.
+
+LUT storage
+-----------
+
+Each branch keeps one LUT copy per lane, because the two lanes read
+different bins in the same cycle. A copy is a ``fakeregfile_128x64``
+register file behind ``dr_ram_1r1w_mask``. Entry ``b`` of bank 0 sits in
+bits 31 to 0 of word ``b`` and entry ``b`` of bank 1 in bits 63 to 32, so one
+read returns the entry of both banks and the bank mux stays where it was.
+A LUT write goes to both lane copies of the addressed branch, with the write
+mask set to the half of the idle bank. The active half is never touched,
+because the macro writes only the masked bits.
+
+The 32 arrays of 128 x 32 bits per path (131 kbit) used to be flops. As 16
+macros they take 16 x 275 um2 of macro area (4,403 um2, 7,436 um2 with the
+2 um halo), against about 38,000 um2 for the flops alone at 0.29 um2 per
+``DFFHQNx1``, before their read multiplexers. Sharing one macro between two
+branches or two lanes is not possible, because each needs its own read
+address in every cycle. Putting the bank into the address would need a
+256-word two-port macro, which the platform does not have.
 
 The history is flat. Entry ``e`` is the sample ``2t + 1 - e`` when the pair
 of cycle ``t`` is at stage 5, so lane 1 uses entry ``m`` for delay ``m`` and

@@ -62,27 +62,36 @@ module dr_dpd_branch
     end
   end
 
-  // LUT copies per bank and lane
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    for (genvar lane = 0; lane < DR_LANES; lane++) begin : g_lane
-      logic write_here;
+  // LUT copy per lane, bank 0 in the low half of each word and bank 1 in the
+  // high half, so one read returns the entry of both banks
+  logic                     write_here;
+  logic [BANKS*ENTRY_W-1:0] write_mask;
 
-      assign write_here = lut_write && (lut_write_bank == 1'(bank)) &&
-          (32'(lut_write_branch) == INDEX);
+  assign write_here = lut_write && (32'(lut_write_branch) == INDEX);
+  assign write_mask = lut_write_bank ? {{ENTRY_W{1'b1}}, {ENTRY_W{1'b0}}} :
+      {{ENTRY_W{1'b0}}, {ENTRY_W{1'b1}}};
 
-      dr_ram_1r1w #(
-          .DEPTH(LUT_DEPTH),
-          .WIDTH(ENTRY_W)
-      ) u_lut (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .wr_en  (write_here),
-          .wr_addr(lut_write_bin),
-          .wr_data(lut_write_value),
-          .rd_en  (1'b1),
-          .rd_addr(read_address[lane]),
-          .rd_data(read_entry[bank][lane])
-      );
+  for (genvar lane = 0; lane < DR_LANES; lane++) begin : g_lane
+    logic [BANKS*ENTRY_W-1:0] read_word;
+
+    dr_ram_1r1w_mask #(
+        .DEPTH       (LUT_DEPTH),
+        .WIDTH       (BANKS * ENTRY_W),
+        .PREFER_MACRO(1'b1)
+    ) u_lut (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .wr_en  (write_here),
+        .wr_addr(lut_write_bin),
+        .wr_mask(write_mask),
+        .wr_data({BANKS{lut_write_value}}),
+        .rd_en  (1'b1),
+        .rd_addr(read_address[lane]),
+        .rd_data(read_word)
+    );
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      assign read_entry[bank][lane] = read_word[bank*ENTRY_W+:ENTRY_W];
     end
   end
 
