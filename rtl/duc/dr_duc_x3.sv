@@ -3,7 +3,10 @@
 // Each carrier's history takes the half-band output pair every three cycles.
 // In the three cycles that follow, two of the six polyphase outputs are
 // computed per cycle, so every carrier leaves two 737.28 MS/s samples per
-// cycle. The live flag of the tap-select cycle travels with the samples.
+// cycle. The prototype is symmetric, so branch 2 is branch 0 on reversed
+// taps. Datapath 0 therefore always multiplies by the branch 0 coefficients
+// and datapath 1 by those of branch 0 or 1, and the lanes are swapped back
+// at the round stage. The live flag of the tap-select cycle travels along.
 module dr_duc_x3
   import dr_pkg::*;
   import dr_duc_pkg::*;
@@ -32,21 +35,21 @@ module dr_duc_x3
 
   typedef logic signed [X3_PRODUCT_W-1:0] product_t;
   typedef logic signed [X3_SUM_W-1:0] sum_t;
-  typedef logic [1:0] branch_t;
 
-  dr_iq_t   history  [CARRIERS][X3_CONTEXT];
-  dr_iq_t   taps     [CARRIERS][         2] [TAPS];
-  branch_t  branch   [CARRIERS][         2];
-  product_t product_i[CARRIERS][         2] [TAPS];
-  product_t product_q[CARRIERS][         2] [TAPS];
-  sum_t     half_i   [CARRIERS][         2] [   2];
-  sum_t     half_q   [CARRIERS][         2] [   2];
-  sum_t     total_i  [CARRIERS][         2];
-  sum_t     total_q  [CARRIERS][         2];
-  logic     live_pipe[CARRIERS][    STAGES];
+  dr_iq_t   history  [CARRIERS] [X3_CONTEXT];
+  dr_iq_t   taps     [CARRIERS] [         2] [TAPS];
+  logic     middle   [CARRIERS];
+  logic     swap     [CARRIERS] [    STAGES];
+  product_t product_i[CARRIERS] [         2] [TAPS];
+  product_t product_q[CARRIERS] [         2] [TAPS];
+  sum_t     half_i   [CARRIERS] [         2] [   2];
+  sum_t     half_q   [CARRIERS] [         2] [   2];
+  sum_t     total_i  [CARRIERS] [         2];
+  sum_t     total_q  [CARRIERS] [         2];
+  logic     live_pipe[CARRIERS] [    STAGES];
 
-  function automatic logic signed [15:0] coefficient(input int unsigned tap, input branch_t sel);
-    return X3_COEFF[3*tap+int'(sel)];
+  function automatic logic signed [15:0] coefficient(input int unsigned tap, input logic branch_1);
+    return X3_COEFF[3*tap+int'(branch_1)];
   endfunction
 
   always_ff @(posedge clk) begin
@@ -60,41 +63,42 @@ module dr_duc_x3
         for (int k = 2; k < X3_CONTEXT; k++) history[c][k] <= history[c][k-2];
       end
 
-      // Tap and branch select, lane 0 then lane 1
+      // Tap select. Lanes 0 and 1 take branches 0 and 1, then 2 and 0, then 1 and 2.
       case ({
         X3_MASKS[c][1][slot], X3_MASKS[c][0][slot]
       })
         2'b01: begin
-          branch[c][0] <= 2'd0;
-          branch[c][1] <= 2'd1;
+          middle[c]  <= 1'b1;
+          swap[c][0] <= 1'b0;
           for (int j = 0; j < TAPS; j++) begin
             taps[c][0][j] <= history[c][j+1];
             taps[c][1][j] <= history[c][j+1];
           end
         end
         2'b10: begin
-          branch[c][0] <= 2'd2;
-          branch[c][1] <= 2'd0;
+          middle[c]  <= 1'b0;
+          swap[c][0] <= 1'b1;
           for (int j = 0; j < TAPS; j++) begin
-            taps[c][0][j] <= history[c][j+1];
-            taps[c][1][j] <= history[c][j];
+            taps[c][0][j] <= history[c][j];
+            taps[c][1][j] <= history[c][TAPS-j];
           end
         end
         default: begin
-          branch[c][0] <= 2'd1;
-          branch[c][1] <= 2'd2;
+          middle[c]  <= 1'b1;
+          swap[c][0] <= 1'b1;
           for (int j = 0; j < TAPS; j++) begin
-            taps[c][0][j] <= history[c][j];
+            taps[c][0][j] <= history[c][TAPS-1-j];
             taps[c][1][j] <= history[c][j];
           end
         end
       endcase
+      for (int s = 1; s < STAGES; s++) swap[c][s] <= swap[c][s-1];
 
       for (int n = 0; n < 2; n++) begin
         // Multiply
         for (int j = 0; j < TAPS; j++) begin
-          product_i[c][n][j] <= taps[c][n][j].i * coefficient(j, branch[c][n]);
-          product_q[c][n][j] <= taps[c][n][j].q * coefficient(j, branch[c][n]);
+          product_i[c][n][j] <= taps[c][n][j].i * coefficient(j, n == 1 && middle[c]);
+          product_q[c][n][j] <= taps[c][n][j].q * coefficient(j, n == 1 && middle[c]);
         end
 
         // Adder tree, two levels per stage
@@ -109,9 +113,9 @@ module dr_duc_x3
         total_i[c][n] <= half_i[c][n][0] + half_i[c][n][1] + (sum_t'(1) <<< (X3_SHIFT - 1));
         total_q[c][n] <= half_q[c][n][0] + half_q[c][n][1] + (sum_t'(1) <<< (X3_SHIFT - 1));
 
-        // Round
-        lane[c][n].i <= saturate(64'(total_i[c][n]) >>> X3_SHIFT);
-        lane[c][n].q <= saturate(64'(total_q[c][n]) >>> X3_SHIFT);
+        // Round, datapath 1 feeds lane 0 after the first cycle
+        lane[c][n].i <= saturate(64'(total_i[c][n^int'(swap[c][STAGES-1])]) >>> X3_SHIFT);
+        lane[c][n].q <= saturate(64'(total_q[c][n^int'(swap[c][STAGES-1])]) >>> X3_SHIFT);
       end
     end
   end
