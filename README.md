@@ -115,10 +115,11 @@ concurrent SVA, which the simulations check.
 | No two generators read one pulse-table bank in the same cycle | `dr_cfr_gen`, three generators | bounded, depth 40 |
 | Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
 
-`make mutants` applies each of the 29 one-line faults in
+`make mutants` applies each of the 28 one-line faults in
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
-row. Thirty rows were drawn, and one left the table when the unused function
-that held its line was removed. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
+row. Thirty rows were drawn. One left the table when the unused function
+that held its line was removed, and one (m015) when the actuator's LUT write
+enable became a single line. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
 original with eqy instead. Row m017 is waived in `dv/mutants/waivers.tsv`,
 with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
@@ -129,7 +130,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | `dr_cap`, `dr_align` and `dr_loop` are not built. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
 | The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | They need the capture, alignment and loop units |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
-| Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path, the CFR pulse tables are 32 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
+| Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path (88 of them general) and the CFR pulse tables are 32 kbit of flops per path | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
@@ -138,5 +139,5 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper proof needs `dr_rsqrt` proved exact first, and the NCO proof is not written yet |
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
-| Several testbench files repeat setup code (`tb_corr` and `tb_chain`, `tb_solve`), and `dr_fp_add` and `dr_fp_mul` share their rounding code | Not yet folded into shared helpers |
+| Several testbench files repeat setup code (`tb_corr` and `tb_chain`, `tb_solve`) | Not yet folded into shared helpers |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
