@@ -73,7 +73,8 @@ First review
      - high
      - The update error uses a per-path reference gain magnitude fixed at
        adaptation start. Only the phase is tracked.
-     - Specified for ``dr_align``, not built yet.
+     - ``align_numpy`` checks ``g_hat = G_ref * g / |g|`` in the pairs.
+       The long closed-loop run waits for ``dr_loop``.
    * - R7
      - Window flags for the first samples of a frame are made a fixed latency
        before the strobe, so a window-table commit at the strobe is too late.
@@ -147,7 +148,8 @@ Second review
      - At a committed gain change the path's reference gain magnitude is
        scaled by old over new gain, and a capture that spans the change is
        rejected.
-     - Specified for ``dr_align`` and ``dr_loop``, not built yet.
+     - The scaling is specified for ``dr_loop``. ``dr_align`` applies the
+       ``G_ref`` it is given (``align_numpy``).
    * - S4
      - A diverged set that trips PA protection is never judged, because the
        loop skips protected paths, so the bad set stays active.

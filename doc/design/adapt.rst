@@ -3,8 +3,154 @@ Adaptation engine design
 
 This page describes how the adaptation engine is built. The behaviour seen
 at its ports is specified in the interface document, section "Adaptation
-engine". ``dr_corr`` and ``dr_solve`` exist so far. ``dr_cap``,
-``dr_align`` and ``dr_loop`` are not built yet.
+engine". ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and
+``dr_loop`` exist so far.
+
+dr_cap
+------
+
+``dr_cap`` is made of a sequencer that looks at one port cycle per clock,
+two buffers (``dr_cap_buffer``) and a small power accumulator. The sequencer
+decides in one cycle, for the pair that arrived one cycle earlier, whether
+the capture has started, which buffers take the pair and whether any reject
+cause holds. A reject and a write are decided in the same cycle, so the
+pair that rejects is never written.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Work
+   * - ``c``
+     - Port values. The full-scale test of both observation lanes is done
+       here and registered as two flags.
+   * - ``c + 1``
+     - Registered eight-way tap mux, the path's ``protect``,
+       ``gain_change`` and ``active_bank``, the observation pair and the late
+       lane of the pair before. The sequencer decides, and the write goes
+       into the request registers of the buffers.
+   * - ``c + 2``
+     - The request registers drive the macros.
+   * - ``c + 2`` to ``c + 4``
+     - Reference power: four squares, the pair sum, the accumulator.
+
+The request is taken into registers at the handshake. The tap mux only
+follows the new path one cycle later, so the sequencer spends two cycles in
+``S_ARM`` and ``S_PRIME`` before it trusts the previous flags of its edge
+detector. It uses them to work out the compare values for the run: the last
+pair index ``N / 2 - 1``, ``floor(D / 2)``, ``ceil(D / 2)`` and the last run
+cycle.
+
+.. list-table:: Sequencer states
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Waits for
+   * - ``S_WAIT``
+     - An on-edge of the window (``window`` rising, or ``window_seq``
+       toggling with ``window`` held), for at most ``2^22`` cycles
+   * - ``S_RAMP``
+     - The first cycle without ``DR_RAMP_UP``
+   * - ``S_OFFSET``
+     - A down-counter loaded with ``trigger_offset - 1`` to reach zero. The
+       same counter times out ``S_WAIT``
+   * - ``S_RUN``
+     - The run counter to reach the last cycle ``C``
+   * - ``S_DRAIN``
+     - Four cycles, for the last pair power to reach the mean
+   * - ``S_RESPOND``
+     - ``rsp_ready``
+
+The run starts in the cycle in which the ramp ends (offset zero) or the
+down-counter is at zero, so no cycle is lost between the trigger and the
+first pair. From there one counter ``k`` gives every phase. The reference is
+written while ``k <= N / 2 - 1``. The observation checks start at
+``floor(D / 2)`` and its writes at ``ceil(D / 2)``. For an odd ``D`` the
+even observation sample is the late lane of the previous cycle, so we keep
+that lane in one extra register and write the pair (late lane of
+``k - 1``, early lane of ``k``). The reference write address is ``k``
+itself and the observation has its own address counter.
+
+Buffers
+~~~~~~~
+
+Each buffer holds two banks of 4,096 x 32 bits behind ``dr_ram_1rw``. The
+wrapper builds each bank from two ``fakeram7_2048x39`` macros, which have
+the least area for that shape, so the unit has eight macros. A request
+register sits in front of each bank, and the bank select of a read is
+delayed twice to steer the macro output, which gives the two cycles of read
+latency. The macro output goes through the wrapper's row mux and our bank
+mux straight to ``rd_rsp``, and ``dr_align`` is expected to register it.
+
+A capture writes both banks of a buffer in every cycle, so a single-port
+bank has no cycle to spare during its writes. Writes therefore win, reads
+of ``dr_align`` must not overlap a capture (an assertion checks this), and a
+software read waits in a one-entry hold for a cycle in which neither
+``dr_align`` nor the capture uses its buffer. The hold keeps ``sw_ready`` a
+plain register output, at the cost of one software read per two cycles at
+best.
+
+Reference power
+~~~~~~~~~~~~~~~
+
+The four squares of a pair are 31 bits each, ``(-32768)^2 = 2^30`` being
+the largest. Their sum takes two adder levels in one stage and is 33 bits.
+The accumulator adds one pair sum per cycle, up to 4,096 of them, so it
+needs 45 bits. The mean is the accumulator shifted right by ``L`` (a
+four-way mux) and always fits 32 bits. The sum is cleared in the first run
+cycle, so pairs of a previous rejected capture that are still in the
+pipeline cannot reach it.
+
+The response of a complete capture comes a fixed six cycles after ``C``.
+When ``D`` is 0 the last reference pair is in ``C`` itself, and it needs
+three cycles to reach the accumulator and one more for the mean register.
+
+Size
+~~~~
+
+Yosys (``read_slang -D SYNTHESIS``, ``synth -top dr_cap``, ``stat``, with
+the macros read from their liberty views) gives the counts below. They are
+generic gates before technology mapping, so they compare units with each
+other but are not ASAP7 cell counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Item
+     - Count
+   * - Cells, macros included
+     - 9,420
+   * - Flops
+     - 825
+   * - ``fakeram7_2048x39`` macros
+     - 8
+
+The four squarers of the power accumulator are about half of it (4,759
+cells for the four alone in the same flow). The rest is the tap mux, the
+buffer request registers and the sequencer. There is one ``dr_cap`` for all
+eight paths, so we kept the exact squares rather than trade them for a
+cheaper estimate of the power.
+
+For timing we mapped the same design to the ASAP7 slow-corner RVT cells
+(``dfflibmap``, then ABC with ``map -D 2713``, fanout buffering and gate
+sizing) and ran OpenSTA at 2,713 ps with an ideal clock and no wire load.
+That gives 12,768 cells and 1,139 um2 without the macros, and the worst
+register-to-register path has 473 ps of slack. The sequencer decision that
+drives every buffer write enable is about 950 ps deep before its fanout. None of this replaces a run of the real flow, which has not
+been made for ``dr_cap``.
+
+Verification
+~~~~~~~~~~~~
+
+``dr_cap`` has no testbench of its own in the repository. It is to be
+tested at the top level from the interface specification, and the test plan
+lists those tests. None of them exists yet.
 
 dr_solve
 --------
@@ -199,6 +345,177 @@ Verification
        first cycle after reset. Some cases apply random backpressure on
        both sides.
 
+dr_align
+--------
+
+``dr_align`` is a read engine that walks the two capture buffers, an
+observation line of the last 12 samples, and four datapaths hung off that
+line: eight complex MACs for the correlations, a serial fractional search,
+the stream interpolator and a small float sequencer for the gain. One
+sequencer runs the phases in order: 18 lag passes, the fractional search,
+one gain pass, the gain computation, the response, and then one stream pass
+per pass request.
+
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Block
+     - Contents
+   * - ``dr_align``
+     - Sequencer, read addresses, read tags, observation line, pair FIFO
+       (16 entries) with its credit count
+   * - ``dr_align_mac``
+     - Eight lanes of ``a * conj(b)``, four 16 x 16 products, one add
+       stage and a 45-bit accumulator each
+   * - ``dr_align_peak``
+     - Holds the eight sums of a pass, walks them in lag order through the
+       lag metric, keeps the best lag and the 13 sums around it
+   * - ``dr_align_frac``
+     - Scales the 13 sums to 16 bits and evaluates the 64 candidates tap by
+       tap, then the exact metric from 15-bit limbs
+   * - ``dr_align_taps``
+     - The generated 64 x 12 table of 20-bit taps
+   * - ``dr_align_interp``
+     - 12-tap complex interpolator with 16-bit taps, four stages
+   * - ``dr_align_gain``
+     - Integer to float conversion, then ``g``, ``|g|`` and ``g_hat`` on
+       one ``dr_fp_mul`` and one ``dr_fp_add``, with Newton reciprocal
+       square roots seeded from ``dr_rsqrt_seed``
+   * - ``dr_align_scale``
+     - ``G * y'`` on ``dr_cmul3``, rounding and saturation, five stages
+
+Read engine
+~~~~~~~~~~~
+
+Every pass is a run of consecutive reads. The reference address is the
+sample index ``n`` and the observation address is ``n`` plus an offset, so
+the line holds ``y(n + offset - 11)`` to ``y(n + offset)`` when ``u(n)``
+arrives. In a lag pass the offset is the first lag of the pass plus 7 and
+lane ``j`` of the MACs takes line entry ``4 + j``. In the gain and stream
+passes the offset is ``lag + 6`` and the interpolator takes the whole line.
+Seven (lag) or eleven (interpolator) reads before the first sample fill
+the line. The reads carry a small tag (pass kind, sample, first, last)
+through the two cycles of read latency, so the datapaths never look at the
+sequencer state.
+
+The stream pass issues a read only while the reads in flight plus the
+pairs in the FIFO are fewer than 16. From read to FIFO the pipeline is 12
+cycles deep, so 16 credits keep one pair per cycle flowing, and a stall on
+``pair_ready`` stops the reads instead of losing data, because capture reads
+cannot be held.
+
+Fractional search
+~~~~~~~~~~~~~~~~~
+
+The budget allows 25,000 cycles, and filtering the observation for all 64
+phases over 4,096 samples would take 262,144 MAC steps per lane. We avoid
+that: interpolation is linear, so interpolating the 13 correlation sums
+around the peak gives exactly the correlation with the interpolated
+observation. The search is then 64 candidates of 12 taps on two multipliers,
+768 cycles, and the correlation window stays at the full 4,096 samples.
+
+The peak of ``|R|`` is flat, so the search needs precise taps. Rounding a
+tap to 16 bits leaves an error that differs from phase to phase and is as
+large as the difference between neighbouring candidates near the peak, and
+in our NumPy trials it moved the result by more than a step. With 20-bit
+taps the search matched a float search. It therefore uses the 20-bit table, split into a
+16-bit top and a 4-bit bottom so that each product stays a 16 x 16
+multiply, and the stream uses the same table rounded to 16 bits. For the
+same reason the lag passes reach from -70 to +73, so the 13 sums around any
+peak from -64 to +64 are real correlations.
+
+The interpolator is a least-squares design over ``|w| <= 0.6 pi``, that is
+signals within 0.3 of the sample rate around DC, and the generator refuses
+a table whose 16-bit stream taps deviate from the ideal delay by more than
+-60 dB anywhere in that band. Signals wider than that lose accuracy in the
+fraction and add interpolation error to the pairs.
+
+Gain
+~~~~
+
+``C`` and ``P`` come from lanes 0 and 1 of the MACs in one more pass
+through the interpolator. The float steps run one after another, each
+waiting for its result. This is slow but happens once per alignment. We
+first used ``dr_solve_pivot`` for the two reciprocal square roots, but a
+``dr_rsqrt`` is about 28,000 cells, far too much for two results per
+alignment. Two Newton steps from its seed table on the multiplier and
+adder that the gain needs anyway cost 16 more float operations and a
+192-entry table.
+
+Cycle counts
+~~~~~~~~~~~~
+
+.. list-table:: Measured by ``make test-align_numpy`` (seed 1)
+   :header-rows: 1
+
+   * - N
+     - Integer lag (cycles)
+     - Fraction and gain (cycles)
+     - Budget
+   * - 8,192
+     - 73,855
+     - 5,292
+     - 75,000 and 25,000
+   * - 4,096
+     - 36,991
+     - 3,244
+     -
+   * - 1,024
+     - 9,343
+     - 1,708
+     -
+
+The integer lag is counted from the request handshake to the last lag
+read, and the rest up to ``rsp_valid``. The lag passes are 18 x 4,103
+reads, so the margin to the budget is about 1,100 cycles. Of the
+fractional part, 4,107 cycles are the reads of the gain pass, and the
+search and the float steps take the remaining 1,185.
+
+A stream pass offers its first pair 25 cycles after the pass handshake (26
+when the handshake meets a FIFO pop), and then one pair per cycle. With
+8,032 pairs per pass the 35 passes of ``dr_corr`` take about
+35 x 8,057 = 282,000 cycles plus its own overhead of about 740, inside its
+290,000.
+
+Size
+~~~~
+
+The unit has 32 multipliers in the MACs, 24 in the stream interpolator,
+three in ``dr_cmul3``, four in the fractional search and six small ones for
+the search metric and two for the lag metric, plus the four 12 x 12
+multipliers of ``dr_fp_mul``.
+
+Verification
+~~~~~~~~~~~~
+
+``align_numpy`` in ``dv/unit/align`` generates band-limited captures
+(bandwidth 0.2 to 0.5 of the sample rate) with a known fractional delay,
+complex gain and noise at 40 dB SNR, and a NumPy model written from the
+interface document (``align_model.py``) computes everything that
+``dr_align`` reports and streams. The testbench serves the read port from
+its own copy of the buffers with a latency of two cycles and plays
+``dr_corr`` on the pass side. The check requires:
+
+* the response bit for bit equal to the model (failure flag, lag,
+  fraction, ``g`` and ``|g|``),
+* the delay ``lag + fraction/64`` within 1/64 sample of the true delay,
+  and the integer peak equal to the rounded true delay unless that is
+  within 0.05 of a half sample,
+* ``g`` within ``2^-18`` (relative) of ``C / P`` computed in float64 from
+  the model's integers, and within 2 % of the inverse of the true gain,
+* every pair of every pass bit for bit equal to the model, ``last`` only on
+  the final pair, the first pair at most 40 cycles after the pass
+  handshake, and no gap while ``pair_ready`` is high,
+* both cycle budgets.
+
+The nine cases cover ``N`` of 1,024 to 8,192, delays near both ends of
+the lag range (61.3, 63.6 and -64.3), an integer delay, a reference gain in
+the request, backpressure on every other pass, a request that follows the
+previous response with no pass in between, a silent observation that must
+fail, and a reset in the middle of the lag passes with the request offered
+again in the first cycle after reset.
+
 dr_corr
 -------
 
@@ -298,11 +615,137 @@ and one near the end of a correlation). After each reset the request is
 offered in the first cycle after reset. The full-size case also checks the
 cycle budget.
 
+dr_loop
+-------
+
+The loop is five modules. ``dr_loop`` is the sequencer: it visits paths,
+talks to ``dr_cap``, ``dr_align``, ``dr_corr`` and ``dr_solve``, judges each
+capture and raises the events. ``dr_loop_paths`` keeps the per-path request
+flags (identity, software set, protection trip, gain rescale), the visit
+timers and the round-robin pick. ``dr_loop_sets`` keeps the slot pointers,
+structure and committed bank of every path, and turns a request
+(housekeeping, accept, rollback, identity, update) into builds and a load.
+``dr_loop_regen`` holds the coefficient RAM and does all the vector work,
+and it is the only block that talks to the actuators. ``dr_loop_ratio``
+computes the NMSE and the ``G_ref`` rescale.
+
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Block
+     - Contents
+   * - Coefficient RAM
+     - ``dr_ram_1r1w``, ``P x 4 x 32`` words of 64 bits (one complex
+       float), at address ``{path, slot, t}``. Slots 0 to 2 hold the loop's
+       sets, slot 3 the software set. For eight paths that is 64 kbit, so
+       it maps onto register-file macros.
+   * - ``dc`` buffer
+     - ``dr_ram_1r1w``, 32 x 64 bits (flops), filled from the solve beats
+   * - MAC
+     - One ``dr_fp_cmac``, shared by set builds, Horner steps and the scalar
+       products of the NMSE and the ``G_ref`` rescale
+   * - Reciprocal square root
+     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside) in ``dr_loop_ratio``,
+       for ``1 / E_u`` and ``1 / gain``
+   * - Integer to float
+     - Two stages in ``dr_loop_ratio``: leading-zero count and shift, then
+       rounding
+   * - LUT converter
+     - Two stages: shift to Q2.14 with a rounding bit, then round,
+       negate and saturate
+   * - Entry FIFO
+     - ``dr_fifo``, 32 entries of branch, bin and LUT code, ahead of the
+       actuator writer
+
+Slots
+~~~~~
+
+Each path has three loop slots. ``dr_loop_sets`` keeps two 2-bit pointers
+per path, active and last good, which may be equal. A new set is always built
+into the slot that neither pointer names, so the active set is never
+overwritten while it is live, and a refused load leaves both sets intact.
+A rollback only moves the active pointer. A structure change with two
+different sets needs two builds: the active set goes into the spare slot,
+then the last good set goes into the old active slot.
+
+Builds walk every branch and power (8 x 15 steps) and issue one MAC
+operation for each slot that exists in the new structure. The operation is
+``c + mu * dc`` for an update and ``c + 0 * 0`` for a copy, a remap or the
+identity, so every build takes the same path through the RAM and the MAC.
+A build takes about 140 cycles.
+
+Horner regeneration
+~~~~~~~~~~~~~~~~~~~
+
+The MAC has a latency of twelve cycles, so one bin at a time would leave it
+idle most of the time. We interleave sixteen bins instead. For each branch
+and each group of sixteen bins, each Horner step fetches one coefficient
+from the RAM (two cycles) and issues sixteen operations, one per bin. The
+partial sums come back into sixteen lane registers before the same lane is
+issued again 18 cycles later. The final step of a group goes through the LUT
+converter into the entry FIFO. A group only starts its final step when the
+FIFO has room for sixteen entries, so the MAC never has to stall.
+
+A branch of order ``P_k`` takes ``8 x 18 x P_k`` cycles, which is 4,608
+cycles for 32 terms. The actuator writer needs two cycles per request (the
+response comes one cycle after acceptance), so 1,024 LUT writes take about
+2,048 cycles and overlap with the evaluation. For small orders the writer
+is the limit.
+
+.. list-table:: Measured by ``make test-loop_unit`` (seed 1), from the last solve beat to the commit response
+   :header-rows: 1
+
+   * - Terms
+     - Branches
+     - Cycles
+     - Budget
+   * - 6
+     - 2
+     - 1,139
+     -
+   * - 32
+     - 8
+     - 4,797
+     - 30,000
+
+Judgement and rescale
+~~~~~~~~~~~~~~~~~~~~~
+
+The NMSE needs a ratio. We turn both energies into floats, take
+``1 / sqrt(E_u)`` from ``dr_solve_pivot``, square it and multiply by
+``E_e`` on the MAC. With the limit product, the judgement takes about 80
+cycles. The ``G_ref`` rescale uses the same chain with the two gains. It
+runs only at the loop's idle point, where the MAC is free.
+
+The bank for a load is chosen at its first request rather than when the
+load starts. The lock is raised when the load starts, so by the first
+request any software request that was already on its way has taken effect
+and no further one can pass.
+
+Verification
+~~~~~~~~~~~~
+
+``loop_unit`` in ``dv/unit/loop`` runs ``dr_loop`` on path 0 against
+behavioural models of ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve``
+and the actuator banks. The correlation model holds its response until the
+test gives the NMSE of that capture, so each step of the test judges a known
+set. After each step the LUTs and structure of the active bank are compared
+with a model in real arithmetic, within one LSB. The test covers the
+identity load, the first update with ``G_ref`` fixed from ``|g|``, a
+rollback, convergence, a failed solve, a gain change, rejected captures with
+retries, a software set with ``COEFF_LOAD``, an identity reload from the
+ceiling, a structure change from 6 to 32 terms that remaps both sets, a
+protection trip on a converged path with a newer set, a pending bank that
+keeps the path out, and a software bank swap that makes the loop reload its
+set. The assertions in both modules check the handshakes, that only the idle
+bank is written and that at most one actuator request is outstanding.
+
 Correlation and solve together
 ------------------------------
 
 ``corr_solve_lstsq`` connects ``dr_corr`` to ``dr_solve`` as ``dr_loop``
-will, with the testbench sending the run beat (``rho = 10^-6``) once
+does, with the testbench sending the run beat (``rho = 10^-6``) once
 ``dr_corr`` has answered. The capture comes from a PA model with
 compression, AM/PM and a short memory, and the check compares the NMSE of
 the residual ``e - Phi dc`` with that of ``numpy.linalg.lstsq`` on the same

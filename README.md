@@ -8,10 +8,12 @@ clipper, predistorts it through look-up tables and gates it to the DAC at two
 samples per cycle. Software programs the block over AXI4-Lite through shadow
 registers committed at the frame strobe.
 
-The transmit paths are complete. Of the shared adaptation engine, the solver
-(`dr_solve`) and the Gram accumulator (`dr_corr`) are built and tested on
-their own. The capture, alignment and loop units are not built yet, so the
-block cannot adapt its predistorter by itself today (see Known issues).
+The transmit paths are complete. Every unit of the shared adaptation engine
+is built. The alignment unit (`dr_align`), the solver (`dr_solve`), the Gram
+accumulator (`dr_corr`) and the loop (`dr_loop`) are tested on their own, and
+the capture unit (`dr_cap`) has no test yet. The engine top that wires them
+is not built, so the block cannot adapt its predistorter by itself today (see
+Known issues).
 
 ```
                          AXI4-Lite          frame_strobe
@@ -31,9 +33,9 @@ block cannot adapt its predistorter by itself today (see Known issues).
                 +---------------------------|-------------------------------+
                                             | reference tap (for dr_cap)
                 +---------------------------v-------------------------------+
-                | adaptation engine: dr_cap, dr_align (not built yet)       |<-- obs_data
-                |   dr_corr -> dr_solve (built, unit-tested)                |--> obs_select
-                |   dr_loop (not built yet)                                 |
+                | adaptation engine: dr_cap (built), dr_align (unit-tested) |<-- obs_data
+                |   dr_align -> dr_corr -> dr_solve (built, unit-tested)    |--> obs_select
+                |   dr_loop (built, unit-tested)                            |
                 +-----------------------------------------------------------+
 ```
 
@@ -52,7 +54,9 @@ block cannot adapt its predistorter by itself today (see Known issues).
 | AXI4-Lite register file with shadow commit, interrupts, saturating counters, C header (`rtl/regs/dr_regs.h`) | built |
 | Regularized Cholesky solver for up to 32 complex unknowns in floating point with a 24-bit significand | built, unit level only |
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level only |
-| Capture buffers, alignment and the direct-learning loop | not built |
+| Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and the mean reference power | built, not yet instanced in `dr_dfe` |
+| Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level only |
+| Direct-learning loop | built, unit level only (`loop_unit`) |
 
 ## Layout
 
@@ -97,9 +101,13 @@ customer's figures.
 | DUC worst image or NCO spur, tones at all rates | -70.1 dBc | none set | `make test-duc_spectrum` |
 | Solver cycles for 32 unknowns | 13,902 | 60,000 budget | `make test-solve_numpy` |
 | Gram and vector accumulation, 8,192 pairs, 32 terms | 287,458 cycles | 290,000 budget | `make test-corr_numpy` |
+| Integer lag search, 8,192-sample capture | 73,855 cycles | 75,000 budget | `make test-align_numpy` |
+| Fractional delay and gain, 8,192-sample capture | 5,292 cycles | 25,000 budget | `make test-align_numpy` |
+| Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
-| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the loop is not built |
-| End of capture to commit | not measured | 600,000 cycles | none, the loop is not built |
+| Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
+| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the engine top is not built |
+| End of capture to commit | not measured | 600,000 cycles | none, the engine top is not built |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -127,7 +135,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| `dr_cap`, `dr_align` and `dr_loop` are not built. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
+| The engine top `dr_adapt` is not built, so `dr_cap`, `dr_align` and `dr_loop` are not instanced. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
 | The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | They need the capture, alignment and loop units |
 | Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
 | Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path (88 of them general) and the CFR pulse tables are 32 kbit of flops per path | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
@@ -139,5 +147,9 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper proof needs `dr_rsqrt` proved exact first, and the NCO proof is not written yet |
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
-| Several testbench files repeat setup code (`tb_corr` and `tb_chain`, `tb_solve`) | Not yet folded into shared helpers |
+| `regs_strobes` fails (known failure) | `dr_regs` ignores `wstrb`, while the register section says a partial write answers `SLVERR` and changes nothing |
+| `dr_cap` has no test in the repository | It is to be tested at the top level from the interface specification once the engine is wired |
+| A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
+| `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider or narrow-band signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate |
+| The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
