@@ -127,13 +127,57 @@ module tb_dr_ram;
       .rd_data(small_rd_data)
   );
 
+  // Masked 1R1W, 128 x 64 on one fakeregfile_128x64 and 64 x 16 in flops
+  logic        mask_wr_en;
+  logic [ 6:0] mask_wr_addr;
+  logic [63:0] mask_wr_mask;
+  logic [63:0] mask_wr_data;
+  logic        mask_rd_en;
+  logic [ 6:0] mask_rd_addr;
+  logic [63:0] mask_rd_data;
+  logic [63:0] mask_flop_rd_data;
+
+  dr_ram_1r1w_mask #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) dut_masked (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (mask_wr_en),
+      .wr_addr(mask_wr_addr),
+      .wr_mask(mask_wr_mask),
+      .wr_data(mask_wr_data),
+      .rd_en  (mask_rd_en),
+      .rd_addr(mask_rd_addr),
+      .rd_data(mask_rd_data)
+  );
+
+  dr_ram_1r1w_mask #(
+      .DEPTH(64),
+      .WIDTH(16)
+  ) dut_masked_flops (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (mask_wr_en),
+      .wr_addr(mask_wr_addr[5:0]),
+      .wr_mask(mask_wr_mask[15:0]),
+      .wr_data(mask_wr_data[15:0]),
+      .rd_en  (mask_rd_en),
+      .rd_addr(mask_rd_addr[5:0]),
+      .rd_data(mask_flop_rd_data[15:0])
+  );
+
+  assign mask_flop_rd_data[63:16] = '0;
+
   // Mapping as planned
   initial begin
     if (dut_capture.MACRO != dr_ram_pkg::DR_MACRO_RAM_2048X39 ||
         dut_delay.MACRO != dr_ram_pkg::DR_MACRO_RF_128X64 ||
         dut_tiled.MACRO != dr_ram_pkg::DR_MACRO_RF_128X64 ||
         dut_lut.MACRO != dr_ram_pkg::DR_MACRO_NONE ||
-        dut_small.MACRO != dr_ram_pkg::DR_MACRO_NONE) begin
+        dut_small.MACRO != dr_ram_pkg::DR_MACRO_NONE ||
+        dut_masked.MACRO != dr_ram_pkg::DR_MACRO_RF_128X64 ||
+        dut_masked_flops.MACRO != dr_ram_pkg::DR_MACRO_NONE) begin
       errors++;
       $display("unexpected macro choice %0d %0d %0d %0d %0d", dut_capture.MACRO, dut_delay.MACRO,
                dut_tiled.MACRO, dut_lut.MACRO, dut_small.MACRO);
@@ -147,6 +191,8 @@ module tb_dr_ram;
   logic [63:0] dly_model  [int];
   logic [99:0] big_model  [int];
   logic [15:0] small_model[int];
+  logic [63:0] mask_model [int];
+  logic [15:0] flop_model [int];
 
   task automatic compare(input string name, input logic [127:0] got, input logic [127:0] want);
     reads_checked++;
@@ -159,22 +205,31 @@ module tb_dr_ram;
   endtask
 
   initial begin
-    bit          cap_read_pending;
-    bit          lut_read_pending;
-    bit          dly_read_pending;
-    bit          big_read_pending;
-    bit          small_read_pending;
-    logic [31:0] cap_expect;
-    logic [31:0] lut_expect;
-    logic [63:0] dly_expect;
-    logic [99:0] big_expect;
-    logic [15:0] small_expect;
+    bit                 cap_read_pending;
+    bit                 lut_read_pending;
+    bit                 dly_read_pending;
+    bit                 big_read_pending;
+    bit                 small_read_pending;
+    bit                 mask_read_pending;
+    bit                 flop_read_pending;
+    int unsigned        mask_kind;
+    logic        [63:0] mask_expect;
+    logic        [15:0] flop_expect;
+    logic        [31:0] cap_expect;
+    logic        [31:0] lut_expect;
+    logic        [63:0] dly_expect;
+    logic        [99:0] big_expect;
+    logic        [15:0] small_expect;
 
     cap_read_pending = 0;
     lut_read_pending = 0;
     dly_read_pending = 0;
     big_read_pending = 0;
     small_read_pending = 0;
+    mask_read_pending = 0;
+    flop_read_pending = 0;
+    mask_wr_en = 0;
+    mask_rd_en = 0;
     cap_en = 0;
     lut_en = 0;
     dly_wr_en = 0;
@@ -193,6 +248,10 @@ module tb_dr_ram;
       if (dly_read_pending) compare("delay", 128'(dly_rd_data), 128'(dly_expect));
       if (big_read_pending) compare("tiled", 128'(big_rd_data), 128'(big_expect));
       if (small_read_pending) compare("small", 128'(small_rd_data), 128'(small_expect));
+      if (mask_read_pending) compare("masked", 128'(mask_rd_data), 128'(mask_expect));
+      if (flop_read_pending) compare("masked flops", 128'(mask_flop_rd_data), 128'(flop_expect));
+      mask_read_pending = 0;
+      flop_read_pending = 0;
       cap_read_pending = 0;
       lut_read_pending = 0;
       dly_read_pending = 0;
@@ -260,6 +319,40 @@ module tb_dr_ram;
         small_expect = small_model[int'(small_rd_addr)];
       end
       if (small_wr_en) small_model[int'(small_wr_addr)] = small_wr_data;
+
+      // Masked: the first write of a word is whole, later ones write one
+      // half, as the actuator does, or random bits
+      mask_wr_en   = ($urandom % 3) != 0;
+      mask_wr_addr = 7'($urandom);
+      mask_wr_data = {$urandom, $urandom};
+      mask_kind    = $urandom % 3;
+      unique case (mask_kind)
+        0: mask_wr_mask = {32'h0, 32'hffff_ffff};
+        1: mask_wr_mask = {32'hffff_ffff, 32'h0};
+        default: mask_wr_mask = {$urandom, $urandom};
+      endcase
+      if (!mask_model.exists(int'(mask_wr_addr))) mask_wr_mask = '1;
+      mask_rd_en   = ($urandom % 3) != 0;
+      mask_rd_addr = (($urandom % 4) == 0) ? mask_wr_addr : 7'($urandom);
+      if (mask_rd_en && mask_model.exists(int'(mask_rd_addr))) begin
+        mask_read_pending = 1;
+        mask_expect = mask_model[int'(mask_rd_addr)];
+      end
+      if (mask_rd_en && flop_model.exists(int'(mask_rd_addr[5:0]))) begin
+        flop_read_pending = 1;
+        flop_expect = flop_model[int'(mask_rd_addr[5:0])];
+      end
+      if (mask_wr_en) begin
+        if (!mask_model.exists(int'(mask_wr_addr))) mask_model[int'(mask_wr_addr)] = '0;
+        mask_model[int'(mask_wr_addr)] = (mask_model[int'(mask_wr_addr)] & ~mask_wr_mask) |
+            (mask_wr_data & mask_wr_mask);
+        if (flop_model.exists(int'(mask_wr_addr[5:0]))) begin
+          flop_model[int'(mask_wr_addr[5:0])] = (flop_model[int'(mask_wr_addr[5:0])] &
+              ~mask_wr_mask[15:0]) | (mask_wr_data[15:0] & mask_wr_mask[15:0]);
+        end else if (mask_wr_mask[15:0] == '1) begin
+          flop_model[int'(mask_wr_addr[5:0])] = mask_wr_data[15:0];
+        end
+      end
 
       @(negedge clk);
     end
