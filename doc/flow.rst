@@ -159,6 +159,39 @@ counted for the unit of the first named register or output port that it
 drives. ``make synth`` prints the table, and it does not fail on negative
 slack, which is for the layout to judge.
 
+Synthesis results
+=================
+
+Each row below is one ``make synth`` run (the command is given, with
+``FLOW_F=rtl/adapt/dr_engine.f`` for the engine units). Area is the flow's
+chip area in um2 and includes the macros at their liberty area. Slack is the
+worst setup slack before placement, data pins only. The runs were made on a
+shared machine, and a full ``dr_path`` run did not finish within the time we
+had, so the path is reported unit by unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 11 12 11 10
+
+   * - ``make synth SYNTH_TOP=``
+     - Design
+     - Cells
+     - Area
+     - Slack (ps)
+     - Failing
+   * - ``dr_solve``
+     - accumulators in flops
+     - 76,799
+     - 12,710
+     - +926
+     - 0
+   * - ``dr_solve``
+     - accumulators in a macro
+     - 54,568
+     - 9,851
+     - +926
+     - 0
+
 Mutants
 =======
 

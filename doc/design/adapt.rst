@@ -305,15 +305,39 @@ keep the data far from the top of the range, and the flag is enough for
 Timing
 ~~~~~~
 
-We checked the float units with a quick synthesis (Yosys and ABC on the
-ASAP7 slow-corner RVT cells, no placement, no buffering) and OpenSTA at
-2,713 ps. The worst register-to-register path is 1,963 ps in ``dr_fp_add``
-and 1,640 ps in ``dr_fp_mul``. The same run on all of ``dr_solve`` reports a
-path of 18.5 ns, but nearly all of it is one unbuffered net with a fanout of
-about 1,600, the read select of the 64-word accumulator RAM, which is built
-from flops. The logic on that path is a few gates and the read multiplexer,
-and the layout flow is expected to buffer the net. This has to be confirmed
-by a real synthesis and layout, which has not been run for these units.
+``make synth SYNTH_TOP=dr_solve FLOW_F=rtl/adapt/dr_engine.f`` runs the
+stock flow to a mapped netlist and times it before placement (see the flow
+notes, section "Synthesis and layout"). Every endpoint meets 2,713 ps.
+
+.. list-table:: dr_solve after synthesis, slow corner, data pins only
+   :header-rows: 1
+
+   * - Figure
+     - Accumulators in flops
+     - Accumulators in ``fakeregfile_64x64``
+   * - Cells
+     - 76,799
+     - 54,568
+   * - Area (um2, macros included)
+     - 12,710
+     - 9,851
+   * - Accumulator RAM (um2)
+     - 3,144
+     - 237
+   * - Worst setup slack (ps)
+     - +926, from the ``req`` input port into ``dr_solve_intake``
+     - +926, the same path
+   * - Worst slack inside ``dr_fp_cmac`` (ps)
+     - +1,193
+     - +1,244
+
+The 18.5 ns path that an earlier quick synthesis reported (no buffering at
+all) was the read select of the accumulator RAM in flops, with about 1,600
+loads. The flow's mapping buffers that net, and its worst endpoint then has
++2,053 ps, so the path was never real. We moved the accumulators into a
+register file anyway, because that takes 2,900 um2 off the solver and
+removes the net altogether. The largest part of the solver is now the
+reciprocal square root (3,265 um2).
 
 Verification
 ~~~~~~~~~~~~
