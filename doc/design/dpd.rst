@@ -212,13 +212,11 @@ Results
      - Only ``SYNCASYNCNET`` on ``rst_n``, from the ``disable iff`` of the
        assertions
 
-Timing was checked on a one-branch build (``CFG.branches = 1``) only. It
-was synthesized by Yosys with ABC to the ASAP7 RVT cells, then globally
-placed and repaired (``repair_design`` and ``repair_timing``) by OpenROAD,
-at the slow corner with an ideal clock. The worst register-to-register slack
-is +255 ps at 2.713 ns, on the path from a LUT read address register through
-its buffer tree into the 128-entry read mux. Yosys merges the two lane
-copies of a bank into one array with two read ports, because they are
-always written together. Every branch has its own address registers, so we
-expect the same critical path in the eight-branch build, which has not been
-synthesized. Detailed placement and routing have not been run.
+An earlier timing check on a one-branch build with the LUTs in flops found
+the worst path from a LUT read address register through its buffer tree
+into the 128-entry read multiplexer (+255 ps at 2.713 ns after global
+placement). With the macros that register drives the address pins of two
+register files instead, and the read data leave the macro 218 ps after the
+clock at the slow corner, so the bank mux has most of the cycle. The
+eight-branch actuator has not been synthesized on its own, and detailed
+placement and routing have not been run.

@@ -1,7 +1,5 @@
 // Two-port RAM wrapper that writes whole words
-module dr_ram_1r1w
-  import dr_ram_pkg::*;
-#(
+module dr_ram_1r1w #(
     parameter  int unsigned DEPTH        = 128,
     parameter  int unsigned WIDTH        = 64,
     parameter  bit          PREFER_MACRO = 1'b0,
@@ -16,9 +14,6 @@ module dr_ram_1r1w
     input  logic [ADDR_W-1:0] rd_addr,
     output logic [ WIDTH-1:0] rd_data
 );
-
-  // Macro choice, read by the RAM testbench
-  localparam dr_macro_e MACRO = pick_macro(1'b1, DEPTH, WIDTH, PREFER_MACRO);
 
   dr_ram_1r1w_mask #(
       .DEPTH       (DEPTH),

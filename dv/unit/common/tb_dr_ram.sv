@@ -172,15 +172,15 @@ module tb_dr_ram;
   // Mapping as planned
   initial begin
     if (dut_capture.MACRO != dr_ram_pkg::DR_MACRO_RAM_2048X39 ||
-        dut_delay.MACRO != dr_ram_pkg::DR_MACRO_RF_128X64 ||
-        dut_tiled.MACRO != dr_ram_pkg::DR_MACRO_RF_128X64 ||
+        dut_delay.u_ram.MACRO != dr_ram_pkg::DR_MACRO_RF_128X64 ||
+        dut_tiled.u_ram.MACRO != dr_ram_pkg::DR_MACRO_RF_128X64 ||
         dut_lut.MACRO != dr_ram_pkg::DR_MACRO_NONE ||
-        dut_small.MACRO != dr_ram_pkg::DR_MACRO_NONE ||
+        dut_small.u_ram.MACRO != dr_ram_pkg::DR_MACRO_NONE ||
         dut_masked.MACRO != dr_ram_pkg::DR_MACRO_RF_128X64 ||
         dut_masked_flops.MACRO != dr_ram_pkg::DR_MACRO_NONE) begin
       errors++;
-      $display("unexpected macro choice %0d %0d %0d %0d %0d", dut_capture.MACRO, dut_delay.MACRO,
-               dut_tiled.MACRO, dut_lut.MACRO, dut_small.MACRO);
+      $display("unexpected macro choice %0d %0d %0d %0d %0d", dut_capture.MACRO,
+               dut_delay.u_ram.MACRO, dut_tiled.u_ram.MACRO, dut_lut.MACRO, dut_small.u_ram.MACRO);
     end
   end
 
