@@ -46,8 +46,9 @@ Targets
      - The SymbiYosys proofs in ``formal/``, through ``scripts/formal.sh``.
        The peak proof of ``dr_cfr_det`` is by k-induction at depth 4, the
        bank proof of ``dr_cfr_gen`` is bounded at depth 40 with three
-       generators, and the actuator bank proofs are by k-induction at depths
-       8 and 16
+       generators, the actuator bank proofs are by k-induction at depths
+       8 and 16, and the loop's idle-bank proof on ``dr_loop_regen`` is
+       bounded at depth 24 with two paths
      - A proof that fails, is undecided or does not run
    * - ``mults``
      - Counts the multipliers of one actuator (``dr_dpd_act``)
@@ -61,6 +62,12 @@ Targets
        per unit
      - No netlist, no cell count and area in the synthesis report, or no
        timed endpoint
+   * - ``area``
+     - Yosys ``synth``, ``dfflibmap`` and ``abc`` on one unit
+       (``AREA_TOP``, ``dr_cfr`` by default) with the slow-corner RVT
+       libraries, ``stat`` per module, then OpenSTA on the netlist with
+       ``syn/constraint.sdc``, reset pins excluded
+     - No chip area or no worst slack in the reports
    * - ``pnr``
      - The OpenROAD flow to the end on one path
      - A missing report, a router DRC violation, or negative setup or hold
@@ -72,7 +79,7 @@ Targets
 CI runs ``.ci/run``, which checks that the tools are on the path, installs
 NumPy and SciPy into ``build/ci-venv`` and then runs
 ``make lint elab mults formal test mutants`` with one test job per core.
-``synth`` and ``pnr`` are run by hand.
+``synth``, ``area`` and ``pnr`` are run by hand.
 
 Tests
 =====

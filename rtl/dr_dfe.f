@@ -9,6 +9,7 @@ rtl/common/dr_ram_1r1w_macro.sv
 rtl/common/dr_ram_1rw.sv
 rtl/common/dr_ram_1r1w_mask.sv
 rtl/common/dr_ram_1r1w.sv
+rtl/common/dr_ram_2r1w.sv
 rtl/common/dr_rsqrt_seed.sv
 rtl/common/dr_rsqrt.sv
 rtl/duc/dr_duc_tables_pkg.sv
@@ -22,8 +23,11 @@ rtl/cfr/dr_cfr_tables_pkg.sv
 rtl/cfr/dr_cfr_pkg.sv
 rtl/cfr/dr_cfr_det.sv
 rtl/cfr/dr_cfr_gen.sv
+rtl/cfr/dr_cfr_table.sv
 rtl/cfr/dr_cfr_stage.sv
 rtl/cfr/dr_cfr_pulse.sv
+rtl/cfr/dr_clip_seed.sv
+rtl/cfr/dr_clip_rsqrt.sv
 rtl/cfr/dr_clip.sv
 rtl/cfr/dr_cfr.sv
 rtl/dpd/dr_dpd_bin.sv
@@ -36,7 +40,9 @@ rtl/txout/dr_txout_meter.sv
 rtl/txout/dr_txout.sv
 rtl/regs/dr_regs_pkg.sv
 rtl/regs/dr_regs_counter.sv
+rtl/regs/dr_regs_forward.sv
 rtl/regs/dr_regs.sv
 rtl/tdd/dr_tdd.sv
 rtl/top/dr_path.sv
+rtl/top/dr_dpd_arb.sv
 rtl/top/dr_dfe.sv

@@ -496,8 +496,10 @@ reads, so the margin to the budget is about 1,100 cycles. Of the
 fractional part, 4,107 cycles are the reads of the gain pass, and the
 search and the float steps take the remaining 1,185.
 
-A stream pass offers its first pair 25 cycles after the pass handshake (26
-when the handshake meets a FIFO pop), and then one pair per cycle. With
+A stream pass offers its first pair 25 cycles after the pass handshake,
+and then one pair per cycle. In the unit test the first transfer came 25
+cycles after the handshake with ``pair_ready`` high and up to 27 with
+random backpressure. With
 8,032 pairs per pass the 35 passes of ``dr_corr`` take about
 35 x 8,057 = 282,000 cycles plus its own overhead of about 740, inside its
 290,000.
@@ -505,10 +507,16 @@ when the handshake meets a FIFO pop), and then one pair per cycle. With
 Size
 ~~~~
 
-The unit has 32 multipliers in the MACs, 24 in the stream interpolator,
-three in ``dr_cmul3``, four in the fractional search and six small ones for
-the search metric and two for the lag metric, plus the four 12 x 12
-multipliers of ``dr_fp_mul``.
+The unit has 75 multipliers: 32 in the MACs, 24 in the stream
+interpolator, three in ``dr_cmul3``, four in the fractional search (two
+16 x 16 and two 16 x 5), six 15 x 15 for the search metric, two for the
+lag metric and the four 12 x 12 of ``dr_fp_mul``. A quick Yosys run (not a
+make target) that reads the unit with ``read_slang`` and maps it with
+``synth -flatten`` and ABC to generic two-input gates, without a cell
+library, gives 170,491 cells, 11,951 of them flip-flops. About 3,000 of the
+flip-flops hold the correlation sums in ``dr_align_peak`` (one pass, the
+13-sum history and the window) and 1,040 the pair FIFO. The same run with
+``$mul`` cells kept counts the 75 multipliers.
 
 Verification
 ~~~~~~~~~~~~
@@ -535,8 +543,9 @@ its own copy of the buffers with a latency of two cycles and plays
 
 The nine cases cover ``N`` of 1,024 to 8,192, delays near both ends of
 the lag range (61.3, 63.6 and -64.3), an integer delay, a reference gain in
-the request, backpressure on every other pass, a request that follows the
-previous response with no pass in between, a silent observation that must
+the request, backpressure on every other pass, a pass asked for in the
+same cycle as the request (it must wait for the response), a request that
+follows the previous response with no pass in between, a silent observation that must
 fail, and a reset in the middle of the lag passes with the request offered
 again in the first cycle after reset.
 
@@ -747,6 +756,14 @@ load starts. The lock is raised when the load starts, so by the first
 request any software request that was already on its way has taken effect
 and no further one can pass.
 
+The engine sees ``dpd_status`` through registers in ``dr_adapt`` and
+``dr_dfe``, so right after a commit the status can still show the old bank.
+The writer therefore waits four cycles after an accepted commit before it
+reports the load done. Without this wait the next housekeeping check would
+read the stale bank as a software swap and load the set again. The unit
+bench delays the status by two registers and holds back about one actuator
+request in four, as an arbiter would.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -762,8 +779,16 @@ retries, a software set with ``COEFF_LOAD``, an identity reload from the
 ceiling, a structure change from 6 to 32 terms that remaps both sets, a
 protection trip on a converged path with a newer set, a pending bank that
 keeps the path out, and a software bank swap that makes the loop reload its
-set. The assertions in both modules check the handshakes, that only the idle
+set. The assertions in the loop modules check the handshakes, that only the idle
 bank is written and that at most one actuator request is outstanding.
+
+``formal/loop/dr_loop.sby`` proves the idle-bank rule on ``dr_loop_regen``
+with two paths, by bounded model checking to depth 24. The harness models
+the actuator banks as specified and lets software commit a bank, or make
+one pending, on any path whose lock is low, in any cycle. The MAC and RAM
+outputs are cut free, because they do not decide which bank is written.
+With the idle bank replaced by the active one in a copy of the RTL, the
+proof fails at step 6.
 
 Correlation and solve together
 ------------------------------
@@ -795,3 +820,55 @@ allows 0.5 dB.
      - 9,863
      - -43.59
      - -43.59
+
+Engine registers
+----------------
+
+``dr_adapt_regs`` takes one forwarded access at a time from ``dr_regs``. It
+decodes the address when it accepts the request into a small select
+(register, path, index) and works in one of three ways:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Handling
+   * - Any register, holes included
+     - The write or the read-data multiplexer runs in the next cycle, and
+       the response is registered, so it comes two cycles after the
+       handshake. Read-clear counters clear in that cycle.
+   * - ``COEFF_LOAD`` (either bit) and ``PATH_REF_GAIN`` writes
+     - The access offers a ``dr_loop_cmd_t`` and answers once ``dr_loop``
+       has taken it. A ``COEFF_LOAD`` with both bits sends the coefficient
+       first and the apply second. ``COEFF_ADDR`` steps after the
+       coefficient command is taken.
+   * - Capture-buffer reads
+     - The access offers the sample address on ``dr_cap``'s software port
+       and answers with its data. Buffer writes answer ``SLVERR`` at once.
+
+The settings are flops that feed ``dr_loop`` directly as ``dr_adapt_cfg_t``.
+``dr_loop`` snapshots them when it arms a capture, so they need no shadow.
+``PATH_REF_GAIN`` is the one register that does not read back what was
+written. A write becomes a command, and a read returns the loop's ``G_ref``
+from the status.
+
+The counters are ``dr_regs_counter`` instances, eight for the events of all
+paths and four per path. They count ``status.event_pulse`` as ``dr_adapt``
+registers it, and ``dr_regs`` sets the ``IRQ_STATUS`` bits from the same
+register, so the bit and the counts move at the same edge. A per-path
+counter counts an event when ``event_path`` names its path.
+
+``dv/unit/adapt_regs`` checks the block against the register table with
+stand-ins for ``dr_loop`` and ``dr_cap``: reset values, read-back of every
+settings field and its place in ``dr_adapt_cfg_t``, status fields, 300
+random events with the all-path and per-path counts and their clearing,
+coefficient and reference-gain commands under a stalling ``cmd_ready``,
+200 buffer reads with a random ``sw_ready``, and ``SLVERR`` for holes,
+buffer writes, unaligned addresses and the paths a build does not have. It
+runs with eight paths (``adapt_regs``) and two (``adapt_regs_p2``). The
+same folder holds ``dpd_arb``, which drives ``dr_dpd_arb`` with a streaming
+loop, a software source that waits for each answer, a toggling lock and an
+actuator that drops ``req_ready`` at random. It checks the refusals under
+the lock, the loop's priority and that every answer reaches its requester
+one cycle after acceptance.

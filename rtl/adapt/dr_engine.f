@@ -4,3 +4,5 @@
 -f rtl/adapt/dr_loop.f
 -f rtl/adapt/dr_cap.f
 -f rtl/adapt/dr_align.f
+rtl/regs/dr_regs_counter.sv
+rtl/adapt/dr_adapt_regs.sv
