@@ -198,6 +198,12 @@ had, so the path is reported unit by unit.
      - 9,851
      - +926
      - 0
+   * - ``dr_dpd_branch``
+     - LUTs in two macros, both banks per word
+     - 15,611
+     - 2,492
+     - -234
+     - 64
 
 Mutants
 =======

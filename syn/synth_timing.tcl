@@ -13,7 +13,7 @@ set endpoint_limit 1000000
 
 # A unit is named by the first two levels of a register's instance path
 proc unit_of_name { name } {
-  set parts [split $name .]
+  set parts [split [string map {\\ ""} $name] .]
   if { [llength $parts] > 2 } {
     return [join [lrange $parts 0 1] .]
   } elseif { [llength $parts] == 2 } {

@@ -217,6 +217,15 @@ the worst path from a LUT read address register through its buffer tree
 into the 128-entry read multiplexer (+255 ps at 2.713 ns after global
 placement). With the macros that register drives the address pins of two
 register files instead, and the read data leave the macro 218 ps after the
-clock at the slow corner, so the bank mux has most of the cycle. The
+clock at the slow corner, so the bank mux has most of the cycle.
+
+``make synth SYNTH_TOP=dr_dpd_branch`` gives one branch 15,611 cells and
+2,492 um2, of which the two macros with their write logic take 612 um2 and
+the two ``dr_cmul3`` 1,890 um2. It reports -234 ps on the write mask, where
+``lut_write_bank`` drives all 64 mask pins of both macros through one
+unbuffered inverter (2,047 ps). In the actuator that bit leaves a register
+of ``dr_dpd_bank`` and reaches 1,024 mask pins, so the net must be buffered
+by the layout or the register replicated per branch. We have not changed
+it, because a further write stage would move the LUT write by a cycle. The
 eight-branch actuator has not been synthesized on its own, and detailed
 placement and routing have not been run.
