@@ -369,8 +369,8 @@ per pass request.
      - Holds the eight sums of a pass, walks them in lag order through the
        lag metric, keeps the best lag and the 13 sums around it
    * - ``dr_align_frac``
-     - Scales the 13 sums to 16 bits and evaluates the 64 candidates tap by
-       tap, then the exact metric from 15-bit limbs
+     - Evaluates the 64 candidates tap by tap, scaling each sum to 16 bits
+       as it is fetched, then the exact metric from 15-bit limbs
    * - ``dr_align_taps``
      - The generated 64 x 12 table of 20-bit taps
    * - ``dr_align_interp``
@@ -489,7 +489,19 @@ make target) that reads the unit with ``read_slang`` and maps it with
 library, gives 170,491 cells, 11,951 of them flip-flops. About 3,000 of the
 flip-flops hold the correlation sums in ``dr_align_peak`` (one pass, the
 13-sum history and the window) and 1,040 the pair FIFO. The same run with
-``$mul`` cells kept counts the 75 multipliers.
+``$mul`` cells kept counts the 75 multipliers. That run was made before
+the fractional search fetched its sums through one shifter instead of
+scaling all 13 at once, which removed 24 of 26 barrel shifters.
+
+The same netlist mapped to the ASAP7 slow-corner RVT cells (``dfflibmap``
+and ABC with a 2,713 ps target, no buffering or sizing) and timed in
+OpenSTA at 2,713 ps with an ideal clock failed by 23.7 ns, on a 490 ps
+logic path into an unbuffered net with 2,340 loads. The largest fanout was
+the shared shift of those 26 shifters (2,688 loads on one bit), which the
+change above removes, and 17 other nets, apart from the clock, have 300 to
+2,340 loads. This run is not a make target, and the design has not been
+through the layout flow, which has to buffer these nets and confirm the
+timing.
 
 Verification
 ~~~~~~~~~~~~

@@ -69,8 +69,6 @@ module dr_align_frac
   logic [MAG_W-1:0] range_word;
   logic [SHIFT_W-1:0] top;
   logic [SHIFT_W-1:0] shift;
-  dr_real_t scaled_re[WINDOW];
-  dr_real_t scaled_im[WINDOW];
 
   logic [MAG_W-1:0] window_word;
 
@@ -91,12 +89,6 @@ module dr_align_frac
     end
     if (state == ST_SHIFT) begin
       shift <= (top > SHIFT_W'(NORM_TOP)) ? top - SHIFT_W'(NORM_TOP) : '0;
-    end
-    if (state == ST_SCALE) begin
-      for (int i = 0; i < WINDOW; i++) begin
-        scaled_re[i] <= dr_real_t'(acc_t'(window_re[i]) >>> shift);
-        scaled_im[i] <= dr_real_t'(acc_t'(window_im[i]) >>> shift);
-      end
     end
   end
 
@@ -158,8 +150,8 @@ module dr_align_frac
     f1_last <= (tap == TAP_INDEX_W'(DR_ALIGN_TAPS - 1));
     f1_candidate <= candidate;
     f1_tap <= $signed(phase_taps[tap]);
-    f1_re <= scaled_re[32'(tap)+32'(upper)];
-    f1_im <= scaled_im[32'(tap)+32'(upper)];
+    f1_re <= dr_real_t'(acc_t'(window_re[32'(tap)+32'(upper)]) >>> shift);
+    f1_im <= dr_real_t'(acc_t'(window_im[32'(tap)+32'(upper)]) >>> shift);
   end
 
   // Partial products, the tap split into a signed top and a 4-bit bottom
