@@ -18,9 +18,9 @@ PRODUCT_TOP := dr_dfe
 PRODUCT_F := rtl/dr_dfe.f
 PATH_TOP := dr_path
 SIM_F := rtl/sim/sim.f
-# The adaptation engine units that dr_dfe does not instance yet
+# The adaptation engine units, also linted and elaborated on their own
 ENGINE_F := rtl/adapt/dr_engine.f
-ENGINE_TOPS := dr_solve dr_corr dr_loop dr_cap dr_align dr_adapt_regs
+ENGINE_TOPS := dr_solve dr_corr dr_loop dr_cap dr_align dr_adapt_regs dr_adapt
 
 export TMPDIR ?= /tmp
 
@@ -123,6 +123,15 @@ pnr:
 	@test -d $(FLOW_HOME) || { echo "pnr: no flow at $(FLOW_HOME)"; exit 1; }
 	$(ORFS) DR_TOP=$(PNR_TOP) WORK_HOME=$(abspath $(BUILD)/orfs/$(PNR_TOP)) finish
 	@bash syn/check_flow.sh pnr $(abspath $(BUILD)/orfs/$(PNR_TOP)) $(PNR_TOP)
+
+# Cell area and pre-layout setup timing of one unit, outside CI
+
+AREA_TOP ?= dr_cfr
+
+.PHONY: area
+
+area:
+	@bash syn/area.sh $(AREA_TOP) $(BUILD)/area/$(AREA_TOP) $(PRODUCT_F)
 
 # One-line RTL faults, the rows of units marked for CI
 

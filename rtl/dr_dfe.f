@@ -8,6 +8,7 @@ rtl/common/dr_ram_1rw_macro.sv
 rtl/common/dr_ram_1r1w_macro.sv
 rtl/common/dr_ram_1rw.sv
 rtl/common/dr_ram_1r1w.sv
+rtl/common/dr_ram_2r1w.sv
 rtl/common/dr_rsqrt_seed.sv
 rtl/common/dr_rsqrt.sv
 rtl/duc/dr_duc_tables_pkg.sv
@@ -21,8 +22,11 @@ rtl/cfr/dr_cfr_tables_pkg.sv
 rtl/cfr/dr_cfr_pkg.sv
 rtl/cfr/dr_cfr_det.sv
 rtl/cfr/dr_cfr_gen.sv
+rtl/cfr/dr_cfr_table.sv
 rtl/cfr/dr_cfr_stage.sv
 rtl/cfr/dr_cfr_pulse.sv
+rtl/cfr/dr_clip_seed.sv
+rtl/cfr/dr_clip_rsqrt.sv
 rtl/cfr/dr_clip.sv
 rtl/cfr/dr_cfr.sv
 rtl/dpd/dr_dpd_bin.sv
@@ -41,3 +45,28 @@ rtl/tdd/dr_tdd.sv
 rtl/top/dr_path.sv
 rtl/top/dr_dpd_arb.sv
 rtl/top/dr_dfe.sv
+rtl/adapt/dr_fp_mul.sv
+rtl/adapt/dr_fp_add.sv
+rtl/adapt/dr_fp_cmac.sv
+rtl/adapt/dr_solve_intake.sv
+rtl/adapt/dr_solve_pivot.sv
+rtl/adapt/dr_solve.sv
+rtl/adapt/dr_corr_basis.sv
+rtl/adapt/dr_corr.sv
+rtl/adapt/dr_loop_ratio.sv
+rtl/adapt/dr_loop_paths.sv
+rtl/adapt/dr_loop_regen.sv
+rtl/adapt/dr_loop_sets.sv
+rtl/adapt/dr_loop.sv
+rtl/adapt/dr_cap_buffer.sv
+rtl/adapt/dr_cap.sv
+rtl/adapt/dr_align_taps.sv
+rtl/adapt/dr_align_mac.sv
+rtl/adapt/dr_align_peak.sv
+rtl/adapt/dr_align_frac.sv
+rtl/adapt/dr_align_interp.sv
+rtl/adapt/dr_align_scale.sv
+rtl/adapt/dr_align_gain.sv
+rtl/adapt/dr_align.sv
+rtl/adapt/dr_adapt_regs.sv
+rtl/adapt/dr_adapt.sv
