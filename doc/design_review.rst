@@ -51,8 +51,8 @@ First review
      - Loop commits swap at the next cycle boundary, frame-strobe swaps are
        for software loads only, a pending flag per bank, and the write port
        refuses the active and the pending bank.
-     - ``dpd_act`` (unit), ``tx_lut`` (top level). ``loop_unit`` keeps a
-       path with a pending bank out of the round robin, and
+     - ``tx_lut`` and ``tx_dpd_strobe_commit`` (top level). ``loop_unit``
+       keeps a path with a pending bank out of the round robin, and
        ``formal/loop/dr_loop.sby`` proves that the loop names only the idle
        bank (bounded, depth 24).
    * - R4
@@ -60,9 +60,9 @@ First review
        never written, so unwritten entries reach the DAC.
      - high
      - The branch structure is stored per bank and swaps with the LUTs.
-     - ``dpd_act`` (unit), ``tx_branch`` (top level). ``loop_unit`` changes
-       the structure from 6 to 32 terms and checks the remapped set in the
-       new LUTs.
+     - ``tx_branch`` and ``tx_dpd_random`` (top level). ``loop_unit``
+       changes the structure from 6 to 32 terms and checks the remapped set
+       in the new LUTs.
    * - R5
      - A drifting PA makes the last good set measure worse than its record,
        so the loop rolls back to it at every visit and never updates.
@@ -97,8 +97,8 @@ First review
      - A window sequence bit travels with the samples, generators add only to
        their own window, and the actuator memory taps read zero for samples
        before the first sample of the current window.
-     - ``cfr_windows`` and ``dpd_act`` (unit), ``tx_close_windows`` (top
-       level)
+     - ``cfr_windows`` (unit), ``tx_close_windows`` and ``tx_dpd_edges``
+       (top level)
    * - R9
      - An underflow inserts a zero and the late sample plays at the next pull,
        shifting the carrier by one sample for good.

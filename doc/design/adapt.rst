@@ -3,8 +3,52 @@ Adaptation engine design
 
 This page describes how the adaptation engine is built. The behaviour seen
 at its ports is specified in the interface document, section "Adaptation
-engine". ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and
-``dr_loop`` exist so far.
+engine".
+
+Engine top
+----------
+
+``dr_adapt`` connects the units as the hand-over table of the interface
+specification lists them and adds only flops and one multiplexer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Handling in ``dr_adapt``
+   * - ``capture_tap``, ``obs_data``, ``obs_valid``, ``obs_overrange``,
+       and ``dpd_status`` and ``protect`` for ``dr_cap``
+     - One register for all of them, so the reference, the observation and
+       the status that tags and rejects a capture keep their relative
+       timing. The taps come from eight paths and the observation from the
+       pins, so every long wire ends in a flop.
+   * - ``path_cfg``
+     - Registered once, then the TX_GAIN of every path is registered again.
+       ``gain_change`` is a registered compare of the two, and ``gain_prev``
+       holds the older value in the same cycle. A commit whose apply cycle
+       is ``X`` (the cycle in which the path copies change) gives the pulse
+       in ``X + 1``.
+   * - ``dpd_status`` and ``protect`` for ``dr_loop``
+     - Not registered. The loop reads the bank state in the cycle of an
+       actuator answer, where the actuator promises it is already updated.
+   * - ``dr_loop`` status
+     - Registered once. ``dr_adapt_regs`` counts from this copy and
+       ``event_pulse`` leaves from it, so the interrupt bit in ``dr_regs``
+       and the counters change at the same edge.
+   * - Solver requests
+     - ``dr_corr``'s entries and ``dr_loop``'s ``DR_SOLVE_RUN`` beat share
+       ``dr_solve``'s request port through a multiplexer that gives
+       ``dr_corr`` the port whenever it is valid. The loop sends the run
+       beat only after ``dr_corr`` has answered, so the two never meet, and
+       an assertion checks that.
+   * - ``obs_select``, ``obs_select_valid``
+     - Registered, because they leave the chip. The settle time of the
+       switch covers the extra cycle.
+
+The loop's actuator port goes straight out to the arbiters in ``dr_dfe``.
+We put no register slice on it, because the loop relies on the answer
+coming exactly one cycle after acceptance.
 
 dr_cap
 ------
@@ -396,8 +440,8 @@ per pass request.
      - Holds the eight sums of a pass, walks them in lag order through the
        lag metric, keeps the best lag and the 13 sums around it
    * - ``dr_align_frac``
-     - Scales the 13 sums to 16 bits and evaluates the 64 candidates tap by
-       tap, then the exact metric from 15-bit limbs
+     - Evaluates the 64 candidates tap by tap, scaling each sum to 16 bits
+       as it is fetched, then the exact metric from 15-bit limbs
    * - ``dr_align_taps``
      - The generated 64 x 12 table of 20-bit taps
    * - ``dr_align_interp``
@@ -516,7 +560,19 @@ make target) that reads the unit with ``read_slang`` and maps it with
 library, gives 170,491 cells, 11,951 of them flip-flops. About 3,000 of the
 flip-flops hold the correlation sums in ``dr_align_peak`` (one pass, the
 13-sum history and the window) and 1,040 the pair FIFO. The same run with
-``$mul`` cells kept counts the 75 multipliers.
+``$mul`` cells kept counts the 75 multipliers. That run was made before
+the fractional search fetched its sums through one shifter instead of
+scaling all 13 at once, which removed 24 of 26 barrel shifters.
+
+The same netlist mapped to the ASAP7 slow-corner RVT cells (``dfflibmap``
+and ABC with a 2,713 ps target, no buffering or sizing) and timed in
+OpenSTA at 2,713 ps with an ideal clock failed by 23.7 ns, on a 490 ps
+logic path into an unbuffered net with 2,340 loads. The largest fanout was
+the shared shift of those 26 shifters (2,688 loads on one bit), which the
+change above removes, and 17 other nets, apart from the clock, have 300 to
+2,340 loads. This run is not a make target, and the design has not been
+through the layout flow, which has to buffer these nets and confirm the
+timing.
 
 Verification
 ~~~~~~~~~~~~
