@@ -46,6 +46,7 @@ rtl/tdd/dr_tdd.sv
 rtl/top/dr_path.sv
 rtl/top/dr_dpd_arb.sv
 rtl/top/dr_dfe.sv
+rtl/adapt/dr_fp_round.sv
 rtl/adapt/dr_fp_mul.sv
 rtl/adapt/dr_fp_add.sv
 rtl/adapt/dr_fp_cmac.sv
