@@ -29,8 +29,8 @@ Blocks
      - Request decisions, active, valid and pending flags, the structure of
        both banks, the registered LUT write port
    * - ``dr_dpd_branch``
-     - Tap muxes, four 128 x 32 ``dr_ram_1r1w`` copies (bank and lane), bank
-       mux, two ``dr_cmul3``
+     - Tap muxes, two 128 x 64 ``dr_ram_1r1w_mask`` (one per lane, both
+       banks in each word), bank mux, two ``dr_cmul3``
 
 Pipeline
 --------
@@ -74,9 +74,28 @@ Stage ``s`` holds the pair that was on ``in`` ``s`` cycles earlier.
 The bank is chosen once, at stage 5, for both lanes. The bank bit then
 travels down the pipeline with the pair (one copy per branch), and the bank
 mux at stage 8 uses that copy, so a commit can never split a pair between
-banks. We read both banks every cycle rather than gating the read, because
-a flop array costs nothing extra to read and it keeps the bank decision in
-one place.
+banks. Both banks are read every cycle, which keeps the bank decision in one
+place, after the RAM.
+
+LUT storage
+-----------
+
+Each branch keeps one LUT copy per lane, because the two lanes read
+different bins in the same cycle. A copy is a ``fakeregfile_128x64``
+register file behind ``dr_ram_1r1w_mask``. Entry ``b`` of bank 0 sits in
+bits 31 to 0 of word ``b`` and entry ``b`` of bank 1 in bits 63 to 32, so one
+read returns the entry of both banks and the bank mux stays where it was.
+A LUT write goes to both lane copies of the addressed branch, with the write
+mask set to the half of the idle bank. The active half is never touched,
+because the macro writes only the masked bits.
+
+The 32 arrays of 128 x 32 bits per path (131 kbit) used to be flops. As 16
+macros they take 16 x 275 um2 of macro area (4,403 um2, 7,436 um2 with the
+2 um halo), against about 38,000 um2 for the flops alone at 0.29 um2 per
+``DFFHQNx1``, before their read multiplexers. Sharing one macro between two
+branches or two lanes is not possible, because each needs its own read
+address in every cycle. Putting the bank into the address would need a
+256-word two-port macro, which the platform does not have.
 
 The history is flat. Entry ``e`` is the sample ``2t + 1 - e`` when the pair
 of cycle ``t`` is at stage 5, so lane 1 uses entry ``m`` for delay ``m`` and
@@ -181,13 +200,20 @@ Results
      - Only ``SYNCASYNCNET`` on ``rst_n``, from the ``disable iff`` of the
        assertions
 
-Timing was checked on a one-branch build (``CFG.branches = 1``) only. It
-was synthesized by Yosys with ABC to the ASAP7 RVT cells, then globally
-placed and repaired (``repair_design`` and ``repair_timing``) by OpenROAD,
-at the slow corner with an ideal clock. The worst register-to-register slack
-is +255 ps at 2.713 ns, on the path from a LUT read address register through
-its buffer tree into the 128-entry read mux. Yosys merges the two lane
-copies of a bank into one array with two read ports, because they are
-always written together. Every branch has its own address registers, so we
-expect the same critical path in the eight-branch build, which has not been
-synthesized. Detailed placement and routing have not been run.
+An earlier timing check on a one-branch build with the LUTs in flops found
+the worst path from a LUT read address register through its buffer tree
+into the 128-entry read multiplexer (+255 ps at 2.713 ns after global
+placement). With the macros that register drives the address pins of two
+register files instead, and the read data leave the macro 218 ps after the
+clock at the slow corner, so the bank mux has most of the cycle.
+
+``make synth SYNTH_TOP=dr_dpd_branch`` gives one branch 15,611 cells and
+2,492 um2, of which the two macros with their write logic take 612 um2 and
+the two ``dr_cmul3`` 1,890 um2. It reports -234 ps on the write mask, where
+``lut_write_bank`` drives all 64 mask pins of both macros through one
+unbuffered inverter (2,047 ps). In the actuator that bit leaves a register
+of ``dr_dpd_bank`` and reaches 1,024 mask pins, so the net must be buffered
+by the layout or the register replicated per branch. We have not changed
+it, because a further write stage would move the LUT write by a cycle. The
+eight-branch actuator has not been synthesized on its own, and detailed
+placement and routing have not been run.

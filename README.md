@@ -126,10 +126,11 @@ concurrent SVA, which the simulations check.
 | Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
 | The loop names only the idle bank in a LUT or structure write, and has at most one actuator request outstanding, with software committing or making banks pending while the lock is low | `dr_loop_regen`, two paths, MAC and RAM outputs cut free | bounded, depth 24 |
 
-`make mutants` applies each of the 29 one-line faults in
+`make mutants` applies each of the 28 one-line faults in
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
-row. Thirty rows were drawn, and one left the table when the unused function
-that held its line was removed. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
+row. Thirty rows were drawn. One left the table when the unused function
+that held its line was removed, and one (m015) when the actuator's LUT write
+enable became a single line. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
 original with eqy instead. Row m017 is waived in `dv/mutants/waivers.tsv`,
 with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
@@ -140,9 +141,9 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The closed-loop targets are measured on one seed and one path only, and several engine tests had not been run against the wired engine when it was delivered (see `dv/known_failures.rst`) | Each top-level engine run takes several minutes |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
-| Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
+| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A path run did not finish on the shared machine in the time available. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
 | In `make area AREA_TOP=dr_cfr` the CFR pulse-table read select misses 2.713 ns by up to 806 ps and a path inside `dr_cfr_pulse` by 101 ps, before placement | Both are unbuffered high-fanout nets. Registering each generator's read address beside its RAM, computed from the next phase, is the planned fix |
-| Area is high. The DUC has 216 multipliers per path, the CFR pulse table is 16 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
+| Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
@@ -151,7 +152,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper's reciprocal bound is checked on every input by `scripts/gen_clip_seed.py`, but no SymbiYosys proof of the output bound is written yet, and neither is the NCO proof |
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
-| `dr_fp_add` and `dr_fp_mul` repeat their rounding code | Not yet folded into a shared function |
 | The timing of an immediate actuator swap (first pair from the new bank 20 cycles after the commit is accepted) is not checked | The model takes an actuator request when its write response arrives, not in the cycle the actuator accepts it, so the top-level tests place immediate commits in window gaps. Swaps at a strobe are checked bit-exact |
 | `regs_engine` has not been run against the wired engine (known failure) | It was written from the engine register table before the engine was in `dr_dfe` |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
