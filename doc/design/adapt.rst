@@ -218,6 +218,9 @@ and ``c`` come from and where the result goes.
    * - ``dr_fp_add``
      - Order by magnitude, align with sticky bit, add and count leading
        zeros, normalize and round. Four stages.
+   * - ``dr_fp_round``
+     - The last stage of both: round to nearest even, pack, flush to zero
+       and saturate. The valid of each unit is a ``dr_delay``.
    * - ``dr_fp_cmac``
      - Four ``dr_fp_mul`` for the real products, two ``dr_fp_add`` for the
        complex product and two for the accumulate. Twelve stages, one
@@ -227,7 +230,8 @@ and ``c`` come from and where the result goes.
        address ``{row, col}``. Holds ``G``, then ``L`` below the diagonal
        and ``1 / L_jj`` on it.
    * - Accumulator RAM
-     - ``dr_ram_1r1w``, 64 x 64 bits (flops). Entries 0 to 31 are the
+     - ``dr_ram_1r1w``, 64 x 64 bits, one ``fakeregfile_64x64``
+       (``PREFER_MACRO``). Entries 0 to 31 are the
        column accumulators of the factorization, 32 to 63 hold ``b``, which
        becomes ``y`` and then ``dc`` in place.
    * - ``dr_solve_intake``
@@ -253,8 +257,7 @@ again before the MAC. The MAC result is written back at the end of
 chosen at ``t + 15`` at the earliest. The RTL keeps one cycle of margin and
 spaces such operations by ``ROUND_MIN = 16`` cycles. This is the one hazard
 the schedule has to respect. The issue register is there for
-timing, because the read address of the accumulator RAM (flops) fans out to
-the whole read multiplexer.
+timing, so that the RAM read addresses leave a flop.
 
 Schedule
 ~~~~~~~~
@@ -346,15 +349,39 @@ keep the data far from the top of the range, and the flag is enough for
 Timing
 ~~~~~~
 
-We checked the float units with a quick synthesis (Yosys and ABC on the
-ASAP7 slow-corner RVT cells, no placement, no buffering) and OpenSTA at
-2,713 ps. The worst register-to-register path is 1,963 ps in ``dr_fp_add``
-and 1,640 ps in ``dr_fp_mul``. The same run on all of ``dr_solve`` reports a
-path of 18.5 ns, but nearly all of it is one unbuffered net with a fanout of
-about 1,600, the read select of the 64-word accumulator RAM, which is built
-from flops. The logic on that path is a few gates and the read multiplexer,
-and the layout flow is expected to buffer the net. This has to be confirmed
-by a real synthesis and layout, which has not been run for these units.
+``make synth SYNTH_TOP=dr_solve FLOW_F=rtl/adapt/dr_engine.f`` runs the
+stock flow to a mapped netlist and times it before placement (see the flow
+notes, section "Synthesis and layout"). Every endpoint meets 2,713 ps.
+
+.. list-table:: dr_solve after synthesis, slow corner, data pins only
+   :header-rows: 1
+
+   * - Figure
+     - Accumulators in flops
+     - Accumulators in ``fakeregfile_64x64``
+   * - Cells
+     - 76,799
+     - 54,568
+   * - Area (um2, macros included)
+     - 12,710
+     - 9,851
+   * - Accumulator RAM (um2)
+     - 3,144
+     - 237
+   * - Worst setup slack (ps)
+     - +926, from the ``req`` input port into ``dr_solve_intake``
+     - +926, the same path
+   * - Worst slack inside ``dr_fp_cmac`` (ps)
+     - +1,193
+     - +1,244
+
+The 18.5 ns path that an earlier quick synthesis reported (no buffering at
+all) was the read select of the accumulator RAM in flops, with about 1,600
+loads. The flow's mapping buffers that net, and its worst endpoint then has
++2,053 ps, so the path was never real. We moved the accumulators into a
+register file anyway, because that takes 2,900 um2 off the solver and
+removes the net altogether. The largest part of the solver is now the
+reciprocal square root (3,265 um2).
 
 Verification
 ~~~~~~~~~~~~
@@ -413,8 +440,8 @@ per pass request.
      - Holds the eight sums of a pass, walks them in lag order through the
        lag metric, keeps the best lag and the 13 sums around it
    * - ``dr_align_frac``
-     - Scales the 13 sums to 16 bits and evaluates the 64 candidates tap by
-       tap, then the exact metric from 15-bit limbs
+     - Evaluates the 64 candidates tap by tap, scaling each sum to 16 bits
+       as it is fetched, then the exact metric from 15-bit limbs
    * - ``dr_align_taps``
      - The generated 64 x 12 table of 20-bit taps
    * - ``dr_align_interp``
@@ -533,7 +560,19 @@ make target) that reads the unit with ``read_slang`` and maps it with
 library, gives 170,491 cells, 11,951 of them flip-flops. About 3,000 of the
 flip-flops hold the correlation sums in ``dr_align_peak`` (one pass, the
 13-sum history and the window) and 1,040 the pair FIFO. The same run with
-``$mul`` cells kept counts the 75 multipliers.
+``$mul`` cells kept counts the 75 multipliers. That run was made before
+the fractional search fetched its sums through one shifter instead of
+scaling all 13 at once, which removed 24 of 26 barrel shifters.
+
+The same netlist mapped to the ASAP7 slow-corner RVT cells (``dfflibmap``
+and ABC with a 2,713 ps target, no buffering or sizing) and timed in
+OpenSTA at 2,713 ps with an ideal clock failed by 23.7 ns, on a 490 ps
+logic path into an unbuffered net with 2,340 loads. The largest fanout was
+the shared shift of those 26 shifters (2,688 loads on one bit), which the
+change above removes, and 17 other nets, apart from the clock, have 300 to
+2,340 loads. This run is not a make target, and the design has not been
+through the layout flow, which has to buffer these nets and confirm the
+timing.
 
 Verification
 ~~~~~~~~~~~~
