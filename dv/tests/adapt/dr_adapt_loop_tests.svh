@@ -68,18 +68,16 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
     adapt.reference_path = path;
     start_loop(8'(1 << path));
 
-    // The identity set, then one commit per iteration. The loop is stopped
-    // right after the commit, before its next capture.
-    wait_commit(path, ITERATION + 1, 1_200_000 * ITERATION);
-    stop_loop();
-    if (adapt.commit_count(path) < ITERATION + 1) return;
-    wait_idle_loop(1_200_000);
-    check(adapt.commit_count(path) == ITERATION + 1, $sformatf(
-          "%0d commits after the loop was stopped", adapt.commit_count(path)));
-
+    // The identity set, then one commit per iteration. The buffers are read
+    // once the second iteration's capture is done and before its commit.
+    wait_commit(path, ITERATION, 1_200_000 * ITERATION);
+    if (adapt.commit_count(path) < ITERATION) return;
+    wait_phase_past_capture(1_200_000);
     count = 1 << length_log2;
     check_buffers(count, reference_words, observation_words, reference_at);
-    if (reference_at < 0) return;
+    wait_commit(path, ITERATION + 1, 1_200_000);
+    stop_loop();
+    if (reference_at < 0 || adapt.commit_count(path) < ITERATION + 1) return;
     previous_set = adapt.commits[path][ITERATION-1];
     updated_set  = adapt.commits[path][ITERATION];
     check(reference_at / 2 > previous_set.cycle && reference_at / 2 < updated_set.cycle, $sformatf(

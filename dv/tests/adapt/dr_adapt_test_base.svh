@@ -379,6 +379,27 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     end while (status[0]);
   endtask
 
+  // Waits until the loop works on an accepted capture (alignment or later)
+  task wait_phase_past_capture(longint max_cycles);
+    bit [31:0] status;
+    longint deadline;
+    deadline = env.sys.cycle + max_cycles;
+
+    // Past the previous update first, then past the capture
+    do begin
+      run_cycles(50);
+      adapt_read(dr_adapt_map::ADAPT_STATUS, status);
+    end while (status[6:4] > dr_adapt_map::PHASE_CAPTURE && longint'(env.sys.cycle) <= deadline);
+    do begin
+      run_cycles(200);
+      adapt_read(dr_adapt_map::ADAPT_STATUS, status);
+      if (longint'(env.sys.cycle) > deadline) begin
+        dr_report::error($sformatf("no capture accepted within %0d cycles", max_cycles));
+        return;
+      end
+    end while (status[6:4] <= dr_adapt_map::PHASE_CAPTURE);
+  endtask
+
   // Both capture buffers over AXI4-Lite
   task read_buffers(int unsigned count, output bit [31:0] reference_words[$],
                     output bit [31:0] observation_words[$]);
