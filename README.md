@@ -83,6 +83,8 @@ make lint elab mults formal test mutants
 ```
 
 `make test` prints one line per test and closes with `N passed, N failed`.
+A test named in `dv/known_failures.rst` that fails is printed as `KNOWN FAIL`
+and counted on a line of its own, so it neither fails the run nor is hidden.
 Single tests run as `make test-<name>`, and `make list-tests` lists them.
 `make synth` and `make pnr` run the OpenROAD flow with ASAP7 and are not part
 of CI. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Icarus
@@ -153,7 +155,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_fp_add` and `dr_fp_mul` repeat their rounding code | Not yet folded into a shared function |
 | The timing of an immediate actuator swap (first pair from the new bank 20 cycles after the commit is accepted) is not checked | The model takes an actuator request when its write response arrives, not in the cycle the actuator accepts it, so the top-level tests place immediate commits in window gaps. Swaps at a strobe are checked bit-exact |
-| `regs_engine` has not been run against the wired engine (known failure) | It was written from the engine register table before the engine was in `dr_dfe` |
+| `regs_engine` fails (known failure) on `ADAPT_CTRL` bits 15:8 | On the two-path build the register keeps only the enables of paths 0 and 1, while the register table makes all eight bits RW |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider or narrow-band signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate |
