@@ -7,6 +7,7 @@ rtl/common/dr_cmul3.sv
 rtl/common/dr_ram_1rw_macro.sv
 rtl/common/dr_ram_1r1w_macro.sv
 rtl/common/dr_ram_1rw.sv
+rtl/common/dr_ram_1r1w_mask.sv
 rtl/common/dr_ram_1r1w.sv
 rtl/common/dr_ram_2r1w.sv
 rtl/common/dr_rsqrt_seed.sv
@@ -45,6 +46,7 @@ rtl/tdd/dr_tdd.sv
 rtl/top/dr_path.sv
 rtl/top/dr_dpd_arb.sv
 rtl/top/dr_dfe.sv
+rtl/adapt/dr_fp_round.sv
 rtl/adapt/dr_fp_mul.sv
 rtl/adapt/dr_fp_add.sv
 rtl/adapt/dr_fp_cmac.sv
