@@ -204,6 +204,12 @@ had, so the path is reported unit by unit.
      - 2,492
      - -234
      - 64
+   * - ``dr_duc_x3``
+     - datapaths tied to coefficient sets
+     - 117,816
+     - 14,942
+     - +908
+     - 0
 
 Mutants
 =======
