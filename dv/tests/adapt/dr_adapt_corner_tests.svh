@@ -71,6 +71,10 @@ class dr_adapt_low_drive_test extends dr_adapt_test_base;
     small_basis();
     carrier_gain_shift = 6;
     power_floor = 0;
+
+    // The regularization lifts every pivot by rho times the mean diagonal,
+    // so the floor must sit above rho for a vanished column to fail
+    pivot_floor = 1.0e-4;
   endfunction
 
   virtual task run();
