@@ -97,6 +97,25 @@ on all eight paths.
      - Partial write to every access type, a partial write that would have
        been refused by the actuator, partial writes inside a queue
 
+   * - ``regs_engine``
+     - Every register of the adaptation engine: reset value, RW read-back
+       of all ones, zeros and a random value inside the field's range,
+       reserved bits reading zero, RO ignoring writes, RC clearing, and
+       ``COEFF_LOAD`` reading zero while it moves ``COEFF_ADDR`` to the next
+       index. Every other address of the engine range answers ``SLVERR``
+       with zero data. The loop then runs on path 0 with the observation
+       receiver off, so every capture is rejected: ``IRQ_STATUS`` bits 19
+       and 22 set and no other engine bit, ``ADAPT_LAST_REJECT``, ``irq``
+       following ``IRQ_ENABLE`` bit by bit, the write-one clear, and
+       ``CNT_EVENT`` and ``CNT_CAP_REJECT`` agreeing, then reading zero
+     - Every engine register, every hole, an engine interrupt enabled and
+       masked, a read-clear counter
+
+The per-path engine registers of paths that a build lacks are not
+specified, so ``regs_engine`` leaves them out on the two-path build. The
+loop enable bit of ``ADAPT_CTRL`` is written only by the event part of the
+test, because it starts the loop.
+
 The carrier stream cannot take a beat in the first cycle after reset,
 because reset disables every carrier and a disabled carrier accepts
 nothing. ``regs_reset`` therefore checks that it takes none.
@@ -155,11 +174,149 @@ build unless named otherwise.
    * - ``tx_bin_edges``
      - Actuator inputs exactly on magnitude-bin edges and one code below,
        with LUT entries that differ from bin to bin
+   * - ``tx_dpd_first_load``
+     - Refused writes and commits with both banks invalid, bypass with DPD
+       enabled and no valid bank, the identity set loaded into bank 1, a
+       commit refused because a LUT write followed the structure, and DPD
+       enables swapped between paths at a commit
+   * - ``tx_dpd_saturation``
+     - Entries near 2.0 on two branches with full-scale carriers, and
+       ``CNT_DPD_SAT`` against the model
+   * - ``tx_dpd_edges``
+     - Four windows one cycle apart with a 15-sample memory tap, so every
+       window starts from zero taps
+   * - ``tx_dpd_strobe_commit``
+     - A commit with ``at_strobe`` whose request reaches the actuator in the
+       strobe cycle stays pending for a frame, and the swap at the next
+       strobe falls inside a window that runs through the strobe
+   * - ``tx_dpd_random``
+     - 250 random LUT, structure and commit requests on both paths, with
+       DPD enables changed at shadow commits, after both banks are fully
+       loaded
+   * - ``tx_dpd_reset``
+     - Reset with a commit pending and LUT writes in flight, then a reload
+   * - ``tx_ramps``
+     - A new window table every frame with ``TDD_RAMP`` from 0 to 8 and 12
+       (used as 8), four random windows of 1 to 600 cycles, some too short
+       for their ramps, and two frames at a gain above unity with
+       ``CNT_TX_SAT`` against the model
+   * - ``tx_protect_edge``
+     - A constant carrier whose largest 16-sample power sum is a multiple of
+       16. Protection at exactly that mean power holds, one code lower it
+       trips, and after a clear in the gap it holds again
+   * - ``tx_meters``
+     - ``METER_AVG`` read at random times and compared with the model away
+       from its updates, ``METER_PEAK`` read in every gap, with
+       ``METER_CFG`` from 0 to 7, random gains, and protection on path 0
+       tripping and cleared in every gap
    * - ``tx_random``, ``tx_random_p8``
      - Random configurations, carrier mixes, retunes and windows over
        several frames, also on all eight paths
    * - ``model_selftest``
      - The reference model's own checks, without RTL
+
+Adaptation tests
+================
+
+These run on a two-path build (``adapt_p2``) from ``dv/tests/adapt``. Path 0
+carries the four OFDM carriers that ``dv/py/cfr.py`` writes, with both CFR
+stages on, and the loop adapts it against its own ``dr_pa_model`` through
+the receiver model. The scoreboard keeps comparing every DAC sample of both
+paths with the reference model while the loop writes LUTs and commits.
+
+The model learns every set from the actuator port of each path. A monitor
+is bound into every ``dr_path`` instance and logs each request that the
+port accepts (``req_valid`` and ``req_ready`` high) with its cycle, and each
+response. The listener applies an accepted request to that path's actuator
+model right after the model has stepped the request's cycle, because the
+actuator section puts its effect in the next cycle, and it expects the
+response one cycle later with the refusal that the model predicts. Loop and
+software requests take the same route, so the model learns every LUT
+entry, structure and commit whoever sends it, and a software write that the
+lock refuses never reaches it. Register writes then only move the model's
+LUT address. Each accepted commit also keeps a copy of the committed bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_port_loads``
+     - Software loads and immediate commits in the middle of windows on
+       both paths, a strobe commit and writes refused while it is pending,
+       all scored through the port monitor alone
+   * - ``adapt_closed_loop``
+     - The loop on path 0 with 32 coefficients (branches 0 to 5 with
+       orders 8, 6, 6, 4, 4 and 4, delays up to 3) and 8,192-sample
+       captures, four iterations, no divergence, the iteration interrupt,
+       every DAC sample bit-exact. It dumps the amplifier input and output
+       and the actuator input of one window before the loop starts and one
+       after each iteration, and ``dv/py/adapt.py`` prints the figures
+   * - ``adapt_targets``, ``make adapt-metrics``
+     - The same run, then ACLR of the amplifier output by Welch PSD (the
+       bands of the CFR measurement), NMSE between the actuator input and
+       the amplifier output after alignment to 1/64 sample and a
+       least-squares gain, and ``ITER_CYCLES``. The targets are an ACLR
+       gain of at least 15 dB and an NMSE below -35 dB after the fourth
+       iteration, and at most 600,000 cycles per iteration.
+       ``adapt_targets`` fails on a miss, ``make adapt-metrics`` only when
+       a figure cannot be computed
+   * - ``adapt_lstsq``
+     - The loop is stopped right after its second update, both capture
+       buffers are read over AXI4-Lite and found, word for word, in the
+       testbench's record of the actuator input and of the observation
+       port, with the observation starting ``CAP_LOOP_DELAY`` samples after
+       the reference and the reference inside one window and past its
+       ramp. ``dv/py/adapt.py lstsq`` then aligns the capture itself, forms
+       the error with the programmed ``PATH_REF_GAIN`` and solves the basis
+       fit with ``numpy.linalg.lstsq``. The hardware's update is the
+       difference of the two committed LUT sets divided by the step. Its
+       residual NMSE must be within 0.5 dB of that of ``lstsq``
+   * - ``adapt_overrange``
+     - ``obs_overrange`` for 64 cycles in the middle of a capture. The
+       capture is rejected (``ADAPT_LAST_REJECT`` reads overrange on path
+       0, ``CNT_CAP_REJECT`` and ``CNT_EVENT[6]`` count it, ``IRQ_STATUS``
+       bit 22 is set), the retry succeeds and the iteration completes
+       without the retries being exhausted
+   * - ``adapt_low_drive``
+     - Carriers 36 dB down, so nearly every sample falls in bin 0 and the
+       higher basis powers vanish. Every solve fails on the pivot floor
+       (``CNT_SOLVE_FAIL``, ``IRQ_STATUS`` bit 18), no iteration completes
+       and only the identity set is ever committed
+   * - ``adapt_drift``
+     - After four iterations the amplifier gets more compression, more
+       phase shift and another input filter. Within six more iterations
+       there is at most one divergence and one rollback, no identity
+       reload, and the NMSE of a dumped window is below -35 dB again
+   * - ``adapt_long``
+     - 24 iterations, the last 20 after convergence. After each one the
+       gain from the actuator input to the amplifier output over a window
+       must stay within 0.1 dB of the gain after the fourth
+   * - ``adapt_structure``
+     - After two iterations branch 3 is enabled and branch 1 gets another
+       bin delay. Every later commit carries either the old structure or,
+       from some commit on, exactly the new one, and no divergence occurs
+   * - ``adapt_pending``
+     - A software ``LUT_DATA`` write while the loop loads the path answers
+       ``SLVERR`` and sets ``DPD_REFUSED``. After the next loop commit a
+       software set is committed for the strobe, and 16 strobes are held
+       back. Meanwhile no loop request is accepted and nothing is
+       committed. The strobe then swaps the software set in, and the
+       loop's next commit restores exactly its own last set
+   * - ``adapt_empty_symbol``
+     - After convergence the carriers go silent for 150,000 cycles. The
+       captures are rejected on the power floor (``ADAPT_LAST_REJECT``
+       reads low power), nothing is committed, the active bank stays and
+       no divergence is counted. With the carriers back the loop completes
+       another iteration
+
+The corner cases keep simulation time down with 16 coefficients (branches
+0 to 2 with orders 8, 4 and 4) and 2,048-sample captures. ``adapt_long``
+uses eight coefficients, 1,024-sample captures and 8,192-cycle frames.
+Only ``adapt_closed_loop``, ``adapt_targets`` and ``adapt_lstsq`` use the
+full 32 coefficients and 8,192 samples. Every test adapts path 0 of the
+two-path build, and path 1 is compared with the model throughout.
 
 Measurements and model checks
 =============================
@@ -184,7 +341,12 @@ Unit tests
 
 Only the hardest units and the shared blocks have a testbench of their own.
 Each compares its unit with a model written from the specification, or with
-NumPy, in every cycle.
+NumPy, in every cycle. The DUC bench steps the upconverter class of the
+transaction-level model, so the unit and the top level are checked against
+one model. The shared blocks keep their benches because their
+corner cases (every seed-table boundary of ``dr_rsqrt``, a full and an
+empty FIFO, a read and a write of one RAM address in one cycle) are reached
+only by chance through a path.
 
 .. list-table::
    :header-rows: 1
@@ -205,26 +367,99 @@ NumPy, in every cycle.
        ``cfr_stages``, ``cfr_restart``, ``cfr_reset``
      - ``dr_cfr`` bit-exact, generator exhaustion, window edges, stage
        counts, pulse rebuilds and reset
-   * - ``dpd_act``, ``txout_unit``
-     - Actuator banking, refusals, swaps and arithmetic, and output-stage
-       ramps, gain and protection timing
    * - ``regs_tdd``
      - Every sideband field of the TDD timer against the TDD section
    * - ``solve_numpy``, ``solve_fp``
      - ``dr_solve`` against ``numpy.linalg.solve`` and ``lstsq``,
        near-singular and failing cases, the top of the exponent range, and
        the floating-point MAC bit-exact
+   * - ``align_numpy``
+     - ``dr_align`` bit-exact against NumPy (response and every pair of
+       every pass), the delay within 1/64 sample of the truth, the gain
+       against a float computation, both cycle budgets, backpressure, a
+       silent observation and a reset in the middle of the lag passes
    * - ``corr_numpy``, ``corr_solve_lstsq``
      - ``dr_corr`` bit-exact against NumPy, and the coefficients of
        ``dr_corr`` and ``dr_solve`` together within 0.5 dB NMSE of
        ``lstsq``
+   * - ``loop_unit``
+     - ``dr_loop`` against models of the other engine units and the
+       actuator banks: identity load, updates, rollback, convergence,
+       solve failure, gain change, capture retries, software set, identity
+       reload and a structure change with remap, the LUTs of the active
+       bank within one LSB of a real-arithmetic model, and the 30,000-cycle
+       update budget
+
+Actuator and output-stage cases
+-------------------------------
+
+The actuator and the output stage are tested at the top level only. Each
+case of their former unit benches is run by the test below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Test
+   * - Bypass out of reset with both banks invalid
+     - ``tx_dpd_first_load``
+   * - Refusals with nothing loaded
+     - ``tx_dpd_first_load``
+   * - Identity set into bank 1, immediate commit
+     - ``tx_dpd_first_load``
+   * - Bypass changes while a bank is valid
+     - ``tx_dpd_first_load``, ``tx_dpd_random``
+   * - Set committed at a strobe, with refused writes and commits while it
+       is pending
+     - ``tx_lut``
+   * - Swap at a strobe, wholly from one bank and on time
+     - ``tx_dpd_strobe_commit``
+   * - Immediate swap, wholly from one bank and on time
+     - ``tx_lut``, ``tx_dpd_random``, in window gaps only (see Known issues
+       in the README)
+   * - Saturation from large entries and full-scale input
+     - ``tx_dpd_saturation``
+   * - Structure changes through the idle bank, short gaps
+     - ``tx_branch``, ``tx_dpd_random``
+   * - Memory taps at an on-edge after a one-cycle gap
+     - ``tx_dpd_edges``
+   * - Commit in the cycle of a strobe
+     - ``tx_dpd_strobe_commit``
+   * - Random requests of every kind, with strobes
+     - ``tx_dpd_random``
+   * - Reset with a commit pending, then a reload
+     - ``tx_dpd_reset``
+   * - Inputs on magnitude-bin edges and one code below
+     - ``tx_bin_edges``
+   * - Ramps of every length, short windows and gaps
+     - ``tx_ramps``
+   * - Gain above unity saturating the output
+     - ``tx_ramps``
+   * - Ramp length above 8
+     - ``tx_ramps``
+   * - Threshold exactly at the mean power and one code below
+     - ``tx_protect_edge``
+   * - Backoff within 16 cycles of the completing sample
+     - ``tx_protect_edge``, ``tx_protect``, bit-exact against the model
+   * - Random protection trips and clears
+     - ``tx_meters``, ``tx_protect``
+   * - Every meter window, peak clears
+     - ``tx_meters``
+   * - Reset in mid-traffic
+     - ``tx_reset``, ``tx_dpd_reset``
+
+Two cases of the former benches cannot be made at the ports of ``dr_dfe``.
+A request with an operation other than LUT write, structure write or
+commit is never issued, because the registers produce only those three.
+Ramp fields outside the table's range other than a ramp length above 8 are
+never produced by the TDD timer.
 
 Planned tests
 =============
 
-These cases need ``dr_cap``, ``dr_align`` and ``dr_loop``, which are not
-built yet. Their rules are in the interface specification, section
-"Adaptation engine".
+These cases have no test yet. Their rules are in the interface
+specification, section "Adaptation engine".
 
 .. list-table::
    :header-rows: 1
@@ -232,28 +467,20 @@ built yet. Their rules are in the interface specification, section
 
    * - Planned test
      - What it will check
-   * - Closed loop on one path
-     - ACLR improves by at least 15 dB and NMSE falls below -35 dB within
-       four iterations, and one iteration takes at most 600,000 cycles from
-       end of capture to commit
-   * - Capture readback
-     - Both buffers read over AXI4-Lite after a capture match the
-       testbench's own record
-   * - Observation saturation
-     - Overrange in mid-capture rejects the capture and the loop retries
-   * - Near-singular Gram matrix at low drive
-     - The solve fails on the pivot floor and no update is made
-   * - Drifting PA after convergence
-     - The loop recovers without repeated rollbacks
-   * - Long run of 20 iterations
-     - Output power holds within 0.1 dB after convergence
-   * - Structure change while the loop runs
-     - The sets are remapped and the next solve matches NumPy
-   * - Software frame-strobe load pending while the loop runs
-     - The path is skipped until the swap, and the swap is hitless
-   * - Empty symbol in a capture
-     - A capture below the reference power floor is rejected before it can
-       judge a set, fix the reference gain or start a solve
+   * - Solve after a structure change
+     - The first update with the new structure matches ``numpy.linalg.lstsq``
+       on its capture, as in ``adapt_lstsq``
+   * - Capture trigger and alignment
+     - The first sample follows the ramp-up by the trigger offset, and both
+       buffers hold the samples that the specification names, for even and
+       odd loop delays and every length
+   * - Capture reject rules
+     - Each cause rejects in the first cycle of its range and not one cycle
+       outside it, two causes in one cycle give the lower status code, and
+       the response comes at the specified cycle
+   * - Capture and reset
+     - A reset during a capture gives no response, and a request offered in
+       the first cycle after the reset is taken in the next one
    * - Path gain change after convergence
      - The reference gain is rescaled, a capture that spans the change is
        rejected, and the commanded power holds

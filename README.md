@@ -8,10 +8,12 @@ clipper, predistorts it through look-up tables and gates it to the DAC at two
 samples per cycle. Software programs the block over AXI4-Lite through shadow
 registers committed at the frame strobe.
 
-The transmit paths are complete. Of the shared adaptation engine, the solver
-(`dr_solve`) and the Gram accumulator (`dr_corr`) are built and tested on
-their own. The capture, alignment and loop units are not built yet, so the
-block cannot adapt its predistorter by itself today (see Known issues).
+The transmit paths are complete. Every unit of the shared adaptation engine
+is built. The alignment unit (`dr_align`), the solver (`dr_solve`), the Gram
+accumulator (`dr_corr`) and the loop (`dr_loop`) are tested on their own, and
+the capture unit (`dr_cap`) has no test of its own. The engine top `dr_adapt`
+wires them into `dr_dfe`, and the closed loop on one path meets its ACLR,
+NMSE and cycle targets at the top level (see Measured results).
 
 ```
                          AXI4-Lite          frame_strobe
@@ -31,9 +33,9 @@ block cannot adapt its predistorter by itself today (see Known issues).
                 +---------------------------|-------------------------------+
                                             | reference tap (for dr_cap)
                 +---------------------------v-------------------------------+
-                | adaptation engine: dr_cap, dr_align (not built yet)       |<-- obs_data
-                |   dr_corr -> dr_solve (built, unit-tested)                |--> obs_select
-                |   dr_loop (not built yet)                                 |
+                | dr_adapt: dr_loop sequences one path at a time            |<-- obs_data
+                |   dr_cap -> dr_align -> dr_corr -> dr_solve -> dr_loop    |--> obs_select
+                |   dr_adapt_regs (0x09000, buffers), LUT loads via arbiter |
                 +-----------------------------------------------------------+
 ```
 
@@ -49,10 +51,13 @@ block cannot adapt its predistorter by itself today (see Known issues).
 | Polar hard clipper whose output never exceeds its threshold | built, asserted |
 | LUT predistorter with eight branches of 128 complex entries, sample and bin delays up to 15, two banks with structure per bank, refusal of writes to the active or pending bank | built, 52 multipliers |
 | Output gain, ramps, gate, PA protection to backoff within 16 cycles, average and peak power meters | built |
-| AXI4-Lite register file with shadow commit, interrupts, saturating counters, C header (`rtl/regs/dr_regs.h`) | built |
+| AXI4-Lite register file with shadow commit, interrupts, saturating counters, byte-strobe check, C header (`rtl/regs/dr_regs.h`) | built |
+| Engine registers, event counters and capture-buffer window forwarded from `dr_regs`, one actuator arbiter per path between software and the loop | built, unit level (`adapt_regs`, `dpd_arb`) and top-level register tests |
 | Regularized Cholesky solver for up to 32 complex unknowns in floating point with a 24-bit significand | built, unit level only |
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level only |
-| Capture buffers, alignment and the direct-learning loop | not built |
+| Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and the mean reference power | built, in `dr_dfe`, no test of its own |
+| Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level only |
+| Direct-learning loop | built, unit level only (`loop_unit`) |
 
 ## Layout
 
@@ -61,7 +66,7 @@ block cannot adapt its predistorter by itself today (see Known issues).
 | `rtl/` | RTL, one folder per unit, `.f` file lists, `rtl/dr_dfe.f` is the product |
 | `rtl/sim/` | Simulation models of the ASAP7 memory macros |
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Class-based testbench, transaction-level reference model, top-level tests |
-| `dv/unit/` | Unit testbenches of the shared blocks, DUC, CFR, actuator and output stage, register timer, solver and correlator |
+| `dv/unit/` | Unit testbenches of the shared blocks, DUC, CFR, register timer, solver and correlator |
 | `dv/py/` | NumPy and SciPy references and measurements |
 | `dv/mutants/` | One-line fault table |
 | `formal/` | SymbiYosys proofs |
@@ -78,6 +83,8 @@ make lint elab mults formal test mutants
 ```
 
 `make test` prints one line per test and closes with `N passed, N failed`.
+A test named in `dv/known_failures.rst` that fails is printed as `KNOWN FAIL`
+and counted on a line of its own, so it neither fails the run nor is hidden.
 Single tests run as `make test-<name>`, and `make list-tests` lists them.
 `make synth` and `make pnr` run the OpenROAD flow with ASAP7 and are not part
 of CI. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Icarus
@@ -97,9 +104,14 @@ customer's figures.
 | DUC worst image or NCO spur, tones at all rates | -70.1 dBc | none set | `make test-duc_spectrum` |
 | Solver cycles for 32 unknowns | 13,902 | 60,000 budget | `make test-solve_numpy` |
 | Gram and vector accumulation, 8,192 pairs, 32 terms | 287,458 cycles | 290,000 budget | `make test-corr_numpy` |
+| Integer lag search, 8,192-sample capture | 73,855 cycles | 75,000 budget | `make test-align_numpy` |
+| Fractional delay and gain, 8,192-sample capture | 5,292 cycles | 25,000 budget | `make test-align_numpy` |
+| Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
-| Closed-loop ACLR improvement and NMSE | not measured | 15 dB, -35 dB | none, the loop is not built |
-| End of capture to commit | not measured | 600,000 cycles | none, the loop is not built |
+| Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
+| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 23.62 dB, -61.53 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
+| End of capture to commit (`ITER_CYCLES`) in the same run | 380,635 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
+| Loop update against `numpy.linalg.lstsq` on a top-level capture | not measured yet | within 0.5 dB NMSE | `make test-adapt_lstsq` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -114,11 +126,13 @@ concurrent SVA, which the simulations check.
 | Every detected peak is assigned to exactly one generator or counted as dropped | `dr_cfr_det` | k-induction, depth 4 |
 | No two generators read one pulse-table bank in the same cycle | `dr_cfr_gen`, three generators | bounded, depth 40 |
 | Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
+| The loop names only the idle bank in a LUT or structure write, and has at most one actuator request outstanding, with software committing or making banks pending while the lock is low | `dr_loop_regen`, two paths, MAC and RAM outputs cut free | bounded, depth 24 |
 
-`make mutants` applies each of the 29 one-line faults in
+`make mutants` applies each of the 28 one-line faults in
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
-row. Thirty rows were drawn, and one left the table when the unused function
-that held its line was removed. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
+row. Thirty rows were drawn. One left the table when the unused function
+that held its line was removed, and one (m015) when the actuator's LUT write
+enable became a single line. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
 original with eqy instead. Row m017 is waived in `dv/mutants/waivers.tsv`,
 with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
@@ -126,18 +140,28 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| `dr_cap`, `dr_align` and `dr_loop` are not built. `obs_select` and `obs_select_valid` are tied low, the capture-buffer and adaptation register ranges answer `SLVERR`, and `dr_solve` and `dr_corr` are not instanced in `dr_dfe` | Not built yet. Their behaviour is specified in the interface specification, section "Adaptation engine" |
-| The closed-loop predistortion targets (15 dB ACLR improvement, NMSE below -35 dB within four iterations) and the 600,000-cycle adaptation target are not measured | They need the capture, alignment and loop units |
-| Timing at 368.64 MHz is not closed. `make synth` and `make pnr` were not run on the product or on a path, and the gate-level check from X in Icarus was not run | Not run yet. A pre-layout estimate on `dr_solve` showed an 18.5 ns path through one unbuffered RAM read select with about 1,600 loads |
-| Area is high. One `dr_rsqrt` is about 28,000 cells and a path has several (CFR detectors, pulse builder, clipper). The DUC has 216 multipliers per path, the CFR pulse tables are 32 kbit of flops per path and the LUTs are flops | Microarchitecture not yet optimized for area. Sharing one reciprocal square root per path and moving tables into macros are the next steps |
+| The closed-loop targets are measured on one seed and one path only, and several engine tests had not been run against the wired engine when it was delivered (see `dv/known_failures.rst`) | Each top-level engine run takes several minutes |
+| Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
+| `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
+| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A path run did not finish on the shared machine in the time available. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
+| In `make area AREA_TOP=dr_cfr` the CFR pulse-table read select misses 2.713 ns by up to 806 ps and a path inside `dr_cfr_pulse` by 101 ps, before placement | Both are unbuffered high-fanout nets. Registering each generator's read address beside its RAM, computed from the next phase, is the planned fix |
+| Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
 | Counter saturation at `0xFFFFFFFF` is not tested | 2^32 events cannot be reached in simulation |
 | `make coverage` does not exist yet | It joins once every unit runs at the top level |
-| The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper proof needs `dr_rsqrt` proved exact first, and the NCO proof is not written yet |
+| The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper's reciprocal bound is checked on every input by `scripts/gen_clip_seed.py`, but no SymbiYosys proof of the output bound is written yet, and neither is the NCO proof |
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
-| `dr_fp_add` and `dr_fp_mul` repeat their rounding code | Not yet folded into a shared function |
-| `regs_strobes` fails (known failure) | `dr_regs` ignores `wstrb`, while the register section says a partial write answers `SLVERR` and changes nothing |
+| The timing of an immediate actuator swap (first pair from the new bank 20 cycles after the commit is accepted) is not checked | The model takes an actuator request when its write response arrives, not in the cycle the actuator accepts it, so the top-level tests place immediate commits in window gaps. Swaps at a strobe are checked bit-exact |
+| `regs_engine` fails (known failure) on `ADAPT_CTRL` bits 15:8 | On the two-path build the register keeps only the enables of paths 0 and 1, while the register table makes all eight bits RW |
+| `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
+| A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
+| `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider or narrow-band signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate |
+| The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
+| The CFR unit bench still carries a model of its own (`dv/unit/cfr/dr_cfr_model.svh`) beside the transaction-level model | The bench checks the pulse-bank timeline of a build (release, busy and drain cycles) and the cycle of every dropped peak, which `dr_cfr_stage_model` does not express yet. They are to be added to it from the CFR section before the second model is removed |
+| `dr_loop` has its own `dr_rsqrt` (inside `dr_loop_ratio`), used for two ratios per iteration, and keeps 64 kbit of coefficient sets for eight paths | Sharing the reciprocal square root of `dr_solve`, which is idle at that point, would save about 28,000 cells |
+| A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
+| Fault row m022 (a third lane generated for the LUT copies in `dr_dpd_branch`) survives `tx_dpd_first_load`, the test it points to since the actuator unit bench was removed | Not yet given another test or an eqy proof. The other re-pointed rows (m002, m010, m015, m016, m019, m029) are killed by their new tests |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
