@@ -5,16 +5,19 @@ Registers
 address. It accepts a new read and a new write in every cycle when its
 responses are taken, and the read and write channels are independent. Only
 aligned 32-bit accesses are defined. A write with any ``wstrb`` bit low
-answers ``SLVERR`` and changes nothing, whatever its address. An address that maps to no register answers
-``SLVERR`` (read data zero, a write changes nothing). Registers live below
-``0x10000`` and the two capture buffers above it.
+answers ``SLVERR`` and changes nothing, whatever its address. An address
+that maps to no register answers ``SLVERR`` (read data zero, a write changes
+nothing). Registers live below ``0x10000`` and the two capture buffers
+above it.
 
 Access types: ``RW`` read-write, ``RO`` read-only (a write is ignored and
 answers ``OKAY``), ``W1C`` write one to clear, ``W1P`` write one to pulse
 (reads zero), ``RC`` read clears. Shadowed registers (``S`` in the tables)
 read back the shadow value and reach the logic only through a commit. Every
 register resets to zero except ``ID`` and ``BUILD``. Bits not named in the
-tables read zero and ignore writes.
+tables read zero and ignore writes. A per-path bit of a path that the build
+does not have (in ``PATH_ENABLE`` and in ``ADAPT_CTRL`` bits 15:8) reads
+zero and ignores writes.
 
 Transfer timing
 ---------------
