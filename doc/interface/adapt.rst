@@ -1110,7 +1110,8 @@ roundoff of the exact ratio. The comparisons are made on these floats.
 
    * - Case
      - Outcome
-   * - ``newer`` set, and ``m > L`` or ``m >= NMSE_CEILING``
+   * - ``newer`` set, and either ``m >= NMSE_CEILING`` or both ``m > L``
+       and ``m >= NMSE_TARGET``
      - Rollback. The last good set becomes the active set and is loaded,
        ``newer`` clears, run and ``converged`` clear. ``diverged`` and
        ``rolled_back`` are raised. No solve.
@@ -1127,6 +1128,16 @@ clear. When the run reaches ``CONVERGE_COUNT`` (or 1, if it is zero) and the
 path is not converged yet, ``converged`` sets and ``converged`` is raised.
 The identity set is never reloaded over itself, so a PA whose identity NMSE
 is above the ceiling still adapts.
+
+A newer set whose NMSE is below ``NMSE_TARGET`` is accepted even when it
+measures worse than ``L``. Near the receiver noise floor the NMSE of one set
+varies from capture to capture by more than any useful margin, because each
+capture holds different symbols and peaks. In ``make
+test-adapt_empty_symbol`` (2,048-sample captures, target -35 dB), for
+example, one converged set measured -49 dB on one capture and -44 dB on a
+later one, so a margin of 2 against the lucky capture would call the set
+diverged. A set that meets the target
+needs no rollback, and the margin still guards every set above it.
 
 Loads
 ~~~~~
@@ -1304,7 +1315,8 @@ also counts in its ``CNT_EVENT`` counter.
    * - ``0x0902C``
      - ``NMSE_MARGIN``
      - RW
-     - Float ratio by which a new set can be worse than the last good one
+     - Float ratio by which a new set above ``NMSE_TARGET`` can be worse
+       than the last good one
    * - ``0x09030``
      - ``NMSE_CEILING``
      - RW

@@ -343,7 +343,9 @@ module dr_loop
     above_ceiling = !float_below(measured, snap.nmse_ceiling);
     within_margin = !float_below(limit, measured);
     below_target = float_below(measured, snap.nmse_target);
-    diverged = judged_newer && (!within_margin || above_ceiling);
+    // Accept a set below the target whatever the margin says, because the
+    // NMSE spread between captures near the noise floor exceeds the margin.
+    diverged = judged_newer && ((!within_margin && !below_target) || above_ceiling);
     reload = !judged_newer && above_ceiling && !identity_set[current];
     run_next = (below_run[current] == '1) ? below_run[current] : below_run[current] + RUN_W'(1);
     run_needed = (snap.converge_count == '0) ? RUN_W'(1) : snap.converge_count;
