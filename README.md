@@ -157,6 +157,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The timing of an immediate actuator swap (first pair from the new bank 20 cycles after the commit is accepted) is not checked | The model takes an actuator request when its write response arrives, not in the cycle the actuator accepts it, so the top-level tests place immediate commits in window gaps. Swaps at a strobe are checked bit-exact |
 | `regs_engine` fails (known failure) on `ADAPT_CTRL` bits 15:8 | On the two-path build the register keeps only the enables of paths 0 and 1, while the register table makes all eight bits RW |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
+| The capture power floor is judged on the mean of the whole capture, so a capture that straddles the end of an empty symbol passes as long as its loaded part lifts the mean above `CAP_POWER_FLOOR`. Its NMSE then carries the receiver noise of the empty part, and alignment may see an empty middle half | Found by reading `dr_cap`, not seen in a test. Judging each quarter of the capture against the floor would bound the empty part to under a quarter |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider or narrow-band signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
