@@ -263,10 +263,11 @@ LUT address. Each accepted commit also keeps a copy of the committed bank.
        ``adapt_targets`` fails on a miss, ``make adapt-metrics`` only when
        a figure cannot be computed
    * - ``adapt_lstsq``
-     - The loop is stopped right after its second update, both capture
-       buffers are read over AXI4-Lite and found, word for word, in the
-       testbench's record of the actuator input and of the observation
-       port, with the observation starting ``CAP_LOOP_DELAY`` samples after
+     - The loop enable is cleared while the second iteration loads its
+       update, so that update commits and no further capture is taken. With
+       the loop idle, both capture buffers are read over AXI4-Lite and
+       found, word for word, in the testbench's record of the actuator
+       input and of the observation port, with the observation starting ``CAP_LOOP_DELAY`` samples after
        the reference and the reference inside one window and past its
        ramp. ``dv/py/adapt.py lstsq`` then aligns the capture itself, forms
        the error with the programmed ``PATH_REF_GAIN`` and solves the basis

@@ -1033,6 +1033,15 @@ visit ended. The loop picks the next such path in round robin, starting from
 the path after the one it visited last. With no such path the loop stays
 idle, and it lowers ``obs_select_valid`` while the loop enable is clear.
 
+Clearing the loop enable or a path's adaptation enable never cuts a visit
+short. The loop looks at both in two places only: at the idle point, where
+they decide whether a visit starts, and at the last beat of the solve, where
+they decide whether the update is loaded. A visit whose solve ends while
+the path can no longer be visited runs on with no update and no commit. Once
+the update has started, its load and commit go ahead. No further visit
+starts while the enable stays clear, so the buffers of ``dr_cap`` keep the
+capture of that visit.
+
 At the idle point between two visits the loop first applies any pending
 ``G_ref`` rescale (`Gain changes`_), then any rollback that PA protection
 asked for (`PA protection`_), and only then starts the next visit. Settings,
@@ -1429,3 +1438,9 @@ A read of ``0x10000 + 4n`` returns reference sample ``n`` and a read of
 described in the ``dr_cap`` section, so it waits while ``dr_align`` reads
 in every cycle. A sample at or above the capture depth of the build answers
 ``SLVERR``, and so does every write to the window.
+
+A capture stays in the buffers until the next capture writes them, which
+starts soon after a commit while the loop runs. To read one capture whole,
+clear the loop enable while the update of that visit is running (``ADAPT_STATUS``
+phase 6 after phase 5) and wait for ``busy`` to clear. The update is then
+committed and the buffers hold the capture that it was solved from.

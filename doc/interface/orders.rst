@@ -61,6 +61,11 @@ the table says so.
    * - Software coefficient load while the loop runs
      - Applied between iterations.
      - Adaptation engine
+   * - Loop enable cleared during a visit
+     - The visit runs to its end. Its update is loaded and committed only if
+       the enable was still set at the last beat of the solve. No further
+       visit starts.
+     - Adaptation engine, Visiting the paths
    * - Capture readback during a capture
      - While the capture waits for its window the read returns the previous
        content. Once a buffer is being written, a read of it waits until its

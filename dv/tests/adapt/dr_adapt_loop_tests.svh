@@ -58,6 +58,7 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
     longint reference_at;
     int file;
     int unsigned count;
+    bit updating;
     dr_adapt_listener::set_t previous_set;
     dr_adapt_listener::set_t updated_set;
 
@@ -68,16 +69,26 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
     adapt.reference_path = path;
     start_loop(8'(1 << path));
 
-    // The identity set, then one commit per iteration. The buffers are read
-    // once the second iteration's capture is done and before its commit.
+    // The identity set, then one commit per iteration. The loop enable is
+    // cleared once the second iteration has solved, so its update still
+    // commits and no later capture overwrites the buffers.
     wait_commit(path, ITERATION, 1_200_000 * ITERATION);
     if (adapt.commit_count(path) < ITERATION) return;
     wait_phase_past_capture(1_200_000);
+    wait_update_phase(600_000, updating);
+    if (!updating) return;
+    stop_loop();
+    wait_commit(path, ITERATION + 1, 100_000);
+    wait_idle_loop(100_000);
+    check(adapt.commit_count(path) == ITERATION + 1, $sformatf(
+          "%0d commits on path %0d after the loop was disabled", adapt.commit_count(path), path));
+    if (adapt.commit_count(path) != ITERATION + 1) return;
+
     count = 1 << length_log2;
     check_buffers(count, reference_words, observation_words, reference_at);
-    wait_commit(path, ITERATION + 1, 1_200_000);
-    stop_loop();
-    if (reference_at < 0 || adapt.commit_count(path) < ITERATION + 1) return;
+    check(adapt.commit_count(path) == ITERATION + 1, $sformatf(
+          "a commit on path %0d during the buffer reads", path));
+    if (reference_at < 0) return;
     previous_set = adapt.commits[path][ITERATION-1];
     updated_set  = adapt.commits[path][ITERATION];
     check(reference_at / 2 > previous_set.cycle && reference_at / 2 < updated_set.cycle, $sformatf(

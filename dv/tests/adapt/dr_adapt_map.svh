@@ -58,6 +58,7 @@ class dr_adapt_map;
   // ADAPT_STATUS phases
   localparam int unsigned PHASE_IDLE = 0;
   localparam int unsigned PHASE_CAPTURE = 2;
+  localparam int unsigned PHASE_SOLVE = 5;
   localparam int unsigned PHASE_UPDATE = 6;
 
   static function bit [17:0] path_reg(bit [17:0] offset, int path);

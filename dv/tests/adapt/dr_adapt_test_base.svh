@@ -400,6 +400,37 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     end while (status[6:4] <= dr_adapt_map::PHASE_CAPTURE);
   endtask
 
+  // Waits through the solve of the current visit into its update. Clears
+  // found if the visit ends without a solve or the solve without an update.
+  task wait_update_phase(input longint max_cycles, output bit found);
+    bit [31:0] status;
+    longint deadline;
+    deadline = env.sys.cycle + max_cycles;
+    found = 0;
+
+    // Into the solve
+    do begin
+      run_cycles(50);
+      adapt_read(dr_adapt_map::ADAPT_STATUS, status);
+      if (status[6:4] <= dr_adapt_map::PHASE_CAPTURE || longint'(env.sys.cycle) > deadline) begin
+        dr_report::error($sformatf("the visit reached no solve, status 0x%08h", status));
+        return;
+      end
+    end while (status[6:4] != dr_adapt_map::PHASE_SOLVE);
+
+    // Out of it
+    do begin
+      run_cycles(50);
+      adapt_read(dr_adapt_map::ADAPT_STATUS, status);
+      if (longint'(env.sys.cycle) > deadline) begin
+        dr_report::error($sformatf("the solve took more than %0d cycles", max_cycles));
+        return;
+      end
+    end while (status[6:4] == dr_adapt_map::PHASE_SOLVE);
+    found = status[6:4] == dr_adapt_map::PHASE_UPDATE;
+    check(found, $sformatf("the solve ended without an update, status 0x%08h", status));
+  endtask
+
   // Both capture buffers over AXI4-Lite
   task read_buffers(int unsigned count, output bit [31:0] reference_words[$],
                     output bit [31:0] observation_words[$]);
