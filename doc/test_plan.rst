@@ -263,17 +263,20 @@ LUT address. Each accepted commit also keeps a copy of the committed bank.
        ``adapt_targets`` fails on a miss, ``make adapt-metrics`` only when
        a figure cannot be computed
    * - ``adapt_lstsq``
-     - The loop enable is cleared while the second iteration loads its
-       update, so that update commits and no further capture is taken. With
-       the loop idle, both capture buffers are read over AXI4-Lite and
-       found, word for word, in the testbench's record of the actuator
-       input and of the observation port, with the observation starting ``CAP_LOOP_DELAY`` samples after
-       the reference and the reference inside one window and past its
-       ramp. ``dv/py/adapt.py lstsq`` then aligns the capture itself, forms
-       the error with the programmed ``PATH_REF_GAIN`` and solves the basis
-       fit with ``numpy.linalg.lstsq``. The hardware's update is the
-       difference of the two committed LUT sets divided by the step. Its
-       residual NMSE must be within 0.5 dB of that of ``lstsq``
+     - ``PATH_REF_GAIN`` is written after the first ``TX_GAIN`` commit,
+       whose rescale would clear it. The loop enable is cleared while
+       the second iteration loads its update, so that update commits and
+       no further capture is taken. With the loop idle, both capture
+       buffers are read over AXI4-Lite and found, word for word, in the
+       testbench's record of the actuator input and of the observation
+       port, with the observation starting ``CAP_LOOP_DELAY`` samples
+       after the reference and the reference inside one window and past
+       its ramp. ``dv/py/adapt.py lstsq`` then aligns the capture
+       itself, forms the error with the programmed ``PATH_REF_GAIN`` and
+       solves the basis fit with ``numpy.linalg.lstsq``. The hardware's
+       update is the difference of the two committed LUT sets divided by
+       the step. Its residual NMSE must be within 0.5 dB of that of
+       ``lstsq``
    * - ``adapt_overrange``
      - ``obs_overrange`` for 64 cycles in the middle of a capture. The
        capture is rejected (``ADAPT_LAST_REJECT`` reads overrange on path

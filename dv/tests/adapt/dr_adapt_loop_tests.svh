@@ -59,13 +59,17 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
     int file;
     int unsigned count;
     bit updating;
+    bit [31:0] gain_bits;
     dr_adapt_listener::set_t previous_set;
     dr_adapt_listener::set_t updated_set;
 
     configure_transmit(path);
     configure_engine(path);
-    path_write(dr_adapt_map::PATH_REF_GAIN, path, dr_adapt_map::to_float(reference_gain));
     start_transmit();
+
+    // The first TX_GAIN commit rescales G_ref from a zero gain, which clears
+    // it, so the reference gain is written only after that commit.
+    path_write(dr_adapt_map::PATH_REF_GAIN, path, dr_adapt_map::to_float(reference_gain));
     adapt.reference_path = path;
     start_loop(8'(1 << path));
 
@@ -99,6 +103,12 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
           ));
     check(previous_set.structure == updated_set.structure,
           "the structure changed between the two sets");
+    path_read(dr_adapt_map::PATH_REF_GAIN, path, gain_bits);
+    check(gain_bits == dr_adapt_map::to_float(reference_gain), $sformatf(
+          "PATH_REF_GAIN reads 0x%08h, 0x%08h was written",
+          gain_bits,
+          dr_adapt_map::to_float(reference_gain)
+          ));
 
     file = $fopen({folder, "/lstsq.txt"}, "w");
     if (file == 0) $fatal(1, "cannot write %s/lstsq.txt", folder);
