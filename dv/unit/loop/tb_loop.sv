@@ -506,6 +506,7 @@ module tb_loop;
   dr_corr_req_t basis0;
   dr_corr_req_t basis32;
   int captures_before;
+  int requests_at_refusal;
 
   initial begin
     cfg = '0;
@@ -709,6 +710,58 @@ module tb_loop;
     act_active[0] = ~act_active[0];
     checkpoint();
     check_luts(0, basis32, "reload after a software swap");
+
+    // A refused LUT write abandons the update load
+    events_seen = '0;
+    nmse_script.push_back(0.0004);
+    @(negedge clk);
+    while (!dpd_lock[0]) @(negedge clk);
+    requests_at_refusal = act_requests[0] + 3;
+    while (act_requests[0] < requests_at_refusal) @(negedge clk);
+    act_pending[0][~act_active[0]] = 1'b1;
+    while (!(dpd_rsp_valid[0] && dpd_rsp[0].refused)) @(negedge clk);
+    act_pending[0] = '0;
+    requests_at_refusal = act_requests[0];
+    while (dpd_lock[0]) @(negedge clk);
+    if (act_requests[0] != requests_at_refusal) fail("requests after a refused response");
+    if (events_seen.iter_done) fail("update made from a refused load");
+    checkpoint();
+    check_luts(0, basis32, "reload after a refused load");
+
+    // A bank made pending as the load starts abandons it before any request
+    events_seen = '0;
+    nmse_script.push_back(0.0004);
+    @(negedge clk);
+    while (!dpd_lock[0]) @(negedge clk);
+    act_pending[0][~act_active[0]] = 1'b1;
+    requests_at_refusal = act_requests[0];
+    while (dpd_lock[0]) @(negedge clk);
+    if (act_requests[0] != requests_at_refusal) fail("requests to a path with a pending bank");
+    if (events_seen.iter_done) fail("update made while a bank was pending");
+    act_pending[0] = '0;
+    act_active[0] = ~act_active[0];
+    checkpoint();
+    check_luts(0, basis32, "reload after a pending bank");
+
+    // Software set beyond the LUT range saturates every part
+    for (int t = 0; t < DR_COEFF_MAX; t++) begin
+      set_re[t] = 0.0;
+      set_im[t] = 0.0;
+    end
+    set_re[0] = 3.0;
+    set_re[1] = 3.0;
+    set_im[0] = -3.0;
+    set_im[1] = -3.0;
+    set_re[4] = 4.0;
+    set_im[4] = -4.0;
+    set_re[8] = 200.0;
+    set_im[8] = -200.0;
+    set_re[12] = 2.5;
+    set_im[12] = -6.0;
+    for (int t = 0; t < DR_COEFF_MAX; t++) send_command(DR_LOOP_CMD_COEFF, t, set_re[t], set_im[t]);
+    send_command(DR_LOOP_CMD_APPLY, 0, 0.0, 0.0);
+    step(0.0004);
+    check_luts(0, basis32, "saturated software set");
 
     if (errors == 0) $display("PASS");
     else begin
