@@ -53,7 +53,8 @@ First review
        refuses the active and the pending bank.
      - ``tx_lut`` and ``tx_dpd_strobe_commit`` (top level). ``loop_unit``
        keeps a path with a pending bank out of the round robin, and
-       ``formal/loop/dr_loop.sby`` proves that the loop names only the idle
+       abandons a load when a write is refused or a bank goes pending as
+       the load starts. ``formal/loop/dr_loop.sby`` proves that the loop names only the idle
        bank (bounded, depth 24).
    * - R4
      - Branch enables and delays take effect while a new branch's LUT was

@@ -387,8 +387,10 @@ only by chance through a path.
      - ``dr_loop`` against models of the other engine units and the
        actuator banks: identity load, updates, rollback, convergence,
        solve failure, gain change, capture retries, software set, identity
-       reload and a structure change with remap, the LUTs of the active
-       bank within one LSB of a real-arithmetic model, and the 30,000-cycle
+       reload and a structure change with remap, loads abandoned after a
+       refused LUT write and when a bank is pending at the first request,
+       a software set whose LUT codes saturate, the LUTs of the active bank
+       within one LSB of a real-arithmetic model, and the 30,000-cycle
        update budget
 
 Actuator and output-stage cases

@@ -835,8 +835,14 @@ retries, a software set with ``COEFF_LOAD``, an identity reload from the
 ceiling, a structure change from 6 to 32 terms that remaps both sets, a
 protection trip on a converged path with a newer set, a pending bank that
 keeps the path out, and a software bank swap that makes the loop reload its
-set. The assertions in the loop modules check the handshakes, that only the idle
-bank is written and that at most one actuator request is outstanding.
+set. Two update loads are then abandoned, one by a refused LUT write and one
+by a bank that software made pending just as the load started. We check that
+no request follows the refusal or reaches the pending path, that no update is
+made, and that the next visit reloads the active set. The last case is a
+software set whose values reach 200 (for example 3 + 3r on branch 0), so
+every LUT code of branches 0 to 3 saturates at -32,768 or 32,767. The
+assertions in the loop modules check the handshakes, that only the idle bank
+is written and that at most one actuator request is outstanding.
 
 ``formal/loop/dr_loop.sby`` proves the idle-bank rule on ``dr_loop_regen``
 with two paths, by bounded model checking to depth 24. The harness models
