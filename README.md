@@ -157,7 +157,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | The timing of an immediate actuator swap (first pair from the new bank 20 cycles after the commit is accepted) is not checked | The model takes an actuator request when its write response arrives, not in the cycle the actuator accepts it, so the top-level tests place immediate commits in window gaps. Swaps at a strobe are checked bit-exact |
 | `regs_engine` fails (known failure) on `ADAPT_CTRL` bits 15:8 | On the two-path build the register keeps only the enables of paths 0 and 1, while the register table makes all eight bits RW |
-| `adapt_lstsq` misses its limit. The residual after the loop's update is 0.57 dB above that of `numpy.linalg.lstsq`, against 0.5 dB allowed (known failure) | Regularization and LUT rounding explain 0.07 dB of it, the rest is not yet explained (Known failures, section "Adaptation engine tests"). The capture readback in the same test passes |
+| `adapt_lstsq` misses its limit. The residual after the loop's update is 0.57 dB above that of `numpy.linalg.lstsq`, against 0.5 dB allowed (known failure) | Regularization and LUT rounding explain 0.07 dB. The rest is the error of the 12-tap interpolator of `dr_align`, -71 dB against an exact delay on this capture, which the basis cannot fit (Known failures, section "Adaptation engine tests"). The capture readback in the same test passes |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider or narrow-band signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate |
