@@ -107,7 +107,9 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
     check(gain_bits == dr_adapt_map::to_float(reference_gain), $sformatf(
           "PATH_REF_GAIN reads 0x%08h, 0x%08h was written",
           gain_bits,
-          dr_adapt_map::to_float(reference_gain)
+          dr_adapt_map::to_float(
+              reference_gain
+          )
           ));
 
     file = $fopen({folder, "/lstsq.txt"}, "w");
