@@ -58,26 +58,41 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
     longint reference_at;
     int file;
     int unsigned count;
+    bit updating;
+    bit [31:0] gain_bits;
     dr_adapt_listener::set_t previous_set;
     dr_adapt_listener::set_t updated_set;
 
     configure_transmit(path);
     configure_engine(path);
-    path_write(dr_adapt_map::PATH_REF_GAIN, path, dr_adapt_map::to_float(reference_gain));
     start_transmit();
+
+    // The first TX_GAIN commit rescales G_ref from a zero gain, which clears
+    // it, so the reference gain is written only after that commit.
+    path_write(dr_adapt_map::PATH_REF_GAIN, path, dr_adapt_map::to_float(reference_gain));
     adapt.reference_path = path;
     start_loop(8'(1 << path));
 
-    // The identity set, then one commit per iteration. The buffers are read
-    // once the second iteration's capture is done and before its commit.
+    // The identity set, then one commit per iteration. The loop enable is
+    // cleared once the second iteration has solved, so its update still
+    // commits and no later capture overwrites the buffers.
     wait_commit(path, ITERATION, 1_200_000 * ITERATION);
     if (adapt.commit_count(path) < ITERATION) return;
     wait_phase_past_capture(1_200_000);
+    wait_update_phase(600_000, updating);
+    if (!updating) return;
+    stop_loop();
+    wait_commit(path, ITERATION + 1, 100_000);
+    wait_idle_loop(100_000);
+    check(adapt.commit_count(path) == ITERATION + 1, $sformatf(
+          "%0d commits on path %0d after the loop was disabled", adapt.commit_count(path), path));
+    if (adapt.commit_count(path) != ITERATION + 1) return;
+
     count = 1 << length_log2;
     check_buffers(count, reference_words, observation_words, reference_at);
-    wait_commit(path, ITERATION + 1, 1_200_000);
-    stop_loop();
-    if (reference_at < 0 || adapt.commit_count(path) < ITERATION + 1) return;
+    check(adapt.commit_count(path) == ITERATION + 1, $sformatf(
+          "a commit on path %0d during the buffer reads", path));
+    if (reference_at < 0) return;
     previous_set = adapt.commits[path][ITERATION-1];
     updated_set  = adapt.commits[path][ITERATION];
     check(reference_at / 2 > previous_set.cycle && reference_at / 2 < updated_set.cycle, $sformatf(
@@ -88,6 +103,14 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
           ));
     check(previous_set.structure == updated_set.structure,
           "the structure changed between the two sets");
+    path_read(dr_adapt_map::PATH_REF_GAIN, path, gain_bits);
+    check(gain_bits == dr_adapt_map::to_float(reference_gain), $sformatf(
+          "PATH_REF_GAIN reads 0x%08h, 0x%08h was written",
+          gain_bits,
+          dr_adapt_map::to_float(
+              reference_gain
+          )
+          ));
 
     file = $fopen({folder, "/lstsq.txt"}, "w");
     if (file == 0) $fatal(1, "cannot write %s/lstsq.txt", folder);

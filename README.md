@@ -111,7 +111,7 @@ customer's figures.
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
 | Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 23.62 dB, -61.53 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
 | End of capture to commit (`ITER_CYCLES`) in the same run | 380,635 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
-| Loop update against `numpy.linalg.lstsq` on a top-level capture | not measured yet | within 0.5 dB NMSE | `make test-adapt_lstsq` |
+| Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -60.89 dB against -61.46 dB (missed by 0.07 dB) | within 0.5 dB | `make test-adapt_lstsq` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -128,9 +128,9 @@ concurrent SVA, which the simulations check.
 | Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
 | The loop names only the idle bank in a LUT or structure write, and has at most one actuator request outstanding, with software committing or making banks pending while the lock is low | `dr_loop_regen`, two paths, MAC and RAM outputs cut free | bounded, depth 24 |
 
-`make mutants` applies each of the 28 one-line faults in
+`make mutants` applies each of the 34 one-line faults in
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
-row. Thirty rows were drawn. One left the table when the unused function
+row. Thirty-six rows were drawn. One left the table when the unused function
 that held its line was removed, and one (m015) when the actuator's LUT write
 enable became a single line. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
 original with eqy instead. Row m017 is waived in `dv/mutants/waivers.tsv`,
@@ -153,9 +153,11 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | `make coverage` does not exist yet | It joins once every unit runs at the top level |
 | The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper's reciprocal bound is checked on every input by `scripts/gen_clip_seed.py`, but no SymbiYosys proof of the output bound is written yet, and neither is the NCO proof |
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
+| Fault row m033 (reset value of `build_read_source` in `dr_loop_regen`) is open. It is equivalent by reading, because `build_read_valid` resets low and the register is overwritten in every clock before it is read | No simulation can see it, and the eqy flow cannot elaborate `dr_loop_regen` on its own because `dr_fp_cmac` and the RAM macro models are outside the loop file lists. With those files added by hand the proof did not finish in 10 minutes |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | The timing of an immediate actuator swap (first pair from the new bank 20 cycles after the commit is accepted) is not checked | The model takes an actuator request when its write response arrives, not in the cycle the actuator accepts it, so the top-level tests place immediate commits in window gaps. Swaps at a strobe are checked bit-exact |
 | `regs_engine` fails (known failure) on `ADAPT_CTRL` bits 15:8 | On the two-path build the register keeps only the enables of paths 0 and 1, while the register table makes all eight bits RW |
+| `adapt_lstsq` misses its limit. The residual after the loop's update is 0.57 dB above that of `numpy.linalg.lstsq`, against 0.5 dB allowed (known failure) | Regularization and LUT rounding explain 0.07 dB. The rest is the error of the 12-tap interpolator of `dr_align`, -71 dB against an exact delay on this capture, which the basis cannot fit (Known failures, section "Adaptation engine tests"). The capture readback in the same test passes |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | The capture power floor is judged on the mean of the whole capture, so a capture that straddles the end of an empty symbol passes as long as its loaded part lifts the mean above `CAP_POWER_FLOOR`. Its NMSE then carries the receiver noise of the empty part, and alignment may see an empty middle half | Found by reading `dr_cap`, not seen in a test. Judging each quarter of the capture against the floor would bound the empty part to under a quarter |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
