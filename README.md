@@ -109,7 +109,7 @@ customer's figures.
 | Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 23.62 dB, -61.53 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
+| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 23.65 dB, -61.55 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
 | End of capture to commit (`ITER_CYCLES`) in the same run | 380,635 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -60.89 dB against -61.46 dB (missed by 0.07 dB) | within 0.5 dB | `make test-adapt_lstsq` |
 
