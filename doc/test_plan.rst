@@ -236,6 +236,12 @@ entry, structure and commit whoever sends it, and a software write that the
 lock refuses never reaches it. Register writes then only move the model's
 LUT address. Each accepted commit also keeps a copy of the committed bank.
 
+The transmit tests in ``dv/tests/tx`` apply an actuator request to the
+model when its register write is answered, which is later than the cycle in
+which the actuator accepted it. They can therefore check an immediate swap
+only in a window gap, where both banks give zero. ``tx_dpd_immediate_swap`` is built
+here instead, so that its swaps inside windows are scored from the port.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -246,6 +252,14 @@ LUT address. Each accepted commit also keeps a copy of the committed bank.
      - Software loads and immediate commits in the middle of windows on
        both paths, a strobe commit and writes refused while it is pending,
        all scored through the port monitor alone
+   * - ``tx_dpd_immediate_swap``
+     - Eleven immediate commits per path, each accepted between frame
+       positions 1,000 and 6,300 of a window that spans almost the whole
+       frame, with random sets of up to eight branches and memory taps on
+       alternating banks. Every DAC sample is compared across each swap, so
+       a first pair from the new bank one cycle early or late fails. The
+       test also checks from the recorded actuator input that 32 cycles on
+       either side of every first new pair lie in one window
    * - ``adapt_closed_loop``
      - The loop on path 0 with 32 coefficients (branches 0 to 5 with
        orders 8, 6, 6, 4, 4 and 4, delays up to 3) and 8,192-sample
@@ -416,8 +430,8 @@ case of their former unit benches is run by the test below.
    * - Swap at a strobe, wholly from one bank and on time
      - ``tx_dpd_strobe_commit``
    * - Immediate swap, wholly from one bank and on time
-     - ``tx_lut``, ``tx_dpd_random``, in window gaps only (see Known issues
-       in the README)
+     - ``tx_dpd_immediate_swap`` inside windows, ``tx_lut`` and
+       ``tx_dpd_random`` in window gaps
    * - Saturation from large entries and full-scale input
      - ``tx_dpd_saturation``
    * - Structure changes through the idle bank, short gaps

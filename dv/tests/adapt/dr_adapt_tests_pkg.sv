@@ -29,6 +29,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_structure", dr_adapt_structure_test)
     `DR_ADAPT_TEST("adapt_pending", dr_adapt_pending_test)
     `DR_ADAPT_TEST("adapt_empty_symbol", dr_adapt_empty_symbol_test)
+    `DR_ADAPT_TEST("tx_dpd_immediate_swap", dr_tx_dpd_immediate_swap_test)
   endfunction
 
   `undef DR_ADAPT_TEST

@@ -154,7 +154,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper's reciprocal bound is checked on every input by `scripts/gen_clip_seed.py`, but no SymbiYosys proof of the output bound is written yet, and neither is the NCO proof |
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
-| The timing of an immediate actuator swap (first pair from the new bank 20 cycles after the commit is accepted) is not checked | The model takes an actuator request when its write response arrives, not in the cycle the actuator accepts it, so the top-level tests place immediate commits in window gaps. Swaps at a strobe are checked bit-exact |
 | `regs_engine` fails (known failure) on `ADAPT_CTRL` bits 15:8 | On the two-path build the register keeps only the enables of paths 0 and 1, while the register table makes all eight bits RW |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
