@@ -277,10 +277,11 @@ here instead, so that its swaps inside windows are scored from the port.
        ``adapt_targets`` fails on a miss, ``make adapt-metrics`` only when
        a figure cannot be computed
    * - ``adapt_lstsq``
-     - The loop is stopped right after its second update, both capture
-       buffers are read over AXI4-Lite and found, word for word, in the
-       testbench's record of the actuator input and of the observation
-       port, with the observation starting ``CAP_LOOP_DELAY`` samples after
+     - The loop enable is cleared while the second iteration loads its
+       update, so that update commits and no further capture is taken. With
+       the loop idle, both capture buffers are read over AXI4-Lite and
+       found, word for word, in the testbench's record of the actuator
+       input and of the observation port, with the observation starting ``CAP_LOOP_DELAY`` samples after
        the reference and the reference inside one window and past its
        ramp. ``dv/py/adapt.py lstsq`` then aligns the capture itself, forms
        the error with the programmed ``PATH_REF_GAIN`` and solves the basis
@@ -400,8 +401,10 @@ only by chance through a path.
      - ``dr_loop`` against models of the other engine units and the
        actuator banks: identity load, updates, rollback, convergence,
        solve failure, gain change, capture retries, software set, identity
-       reload and a structure change with remap, the LUTs of the active
-       bank within one LSB of a real-arithmetic model, and the 30,000-cycle
+       reload and a structure change with remap, loads abandoned after a
+       refused LUT write and when a bank is pending at the first request,
+       a software set whose LUT codes saturate, the LUTs of the active bank
+       within one LSB of a real-arithmetic model, and the 30,000-cycle
        update budget
 
 Actuator and output-stage cases
