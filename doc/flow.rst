@@ -242,14 +242,19 @@ Some faults cannot change the design, for example a loop bound that writes one
 element past the end of an array, which the elaboration drops. We prove such a
 row equivalent instead of testing it. ``dv/mutants/equivalent.tsv`` names the
 row, the module to compare and, where the defaults would leave the line out,
-parameter overrides (``-G RESET=1``). The run reads that module twice with
+parameter overrides (``-G RESET=1``). That column also takes other
+``read_slang`` options and extra files. Row m022 needs both, because its
+third lane indexes two-element arrays at 2, which slang rejects unless
+``-Wno-index-oob`` is given, and because ``dr_dpd_branch`` instantiates the
+``fakeregfile_128x64`` macro, whose simulation model in ``rtl/sim`` is read
+with it. The run reads that module twice with
 ``read_slang -DSYNTHESIS``, once with the original line and once with the new
 one, and gives both to ``eqy`` with the settings in
 ``dv/mutants/equivalent.eqy``. The row is ``equivalent`` only when ``eqy``
 proves every partition, and it then counts as killed. A failed, undecided or
 timed out proof is reported as ``error``. The proofs on
-``dr_duc_halfband``, ``dr_duc_x3`` and ``dr_cfr_pulse`` do not yet finish
-within the time limit. Their rows are listed with a reason in
+``dr_duc_halfband``, ``dr_duc_x3``, ``dr_cfr_pulse`` and ``dr_dpd_branch``
+do not yet finish within the time limit. Their rows are listed with a reason in
 ``dv/mutants/open.tsv``. They still run every time, and the summary reports
 them as ``open`` known issues, which do not fail the target. At most two
 surviving rows may be waived, each with its reason in
