@@ -188,6 +188,9 @@ Results
    * - ``make test-tx_dpd_strobe_commit``
      - PASS, a commit taken in a strobe cycle stays pending, and the swap at
        the next strobe is bit-exact inside a window
+   * - ``make test-tx_dpd_immediate_swap``
+     - PASS, 11 immediate swaps per path inside windows, 393,066 DAC values
+       bit-exact against the port-fed model
    * - ``make test-tx_dpd_edges``
      - PASS, windows one cycle apart with a 15-sample tap, bit-exact
    * - ``sby -f dr_dpd.sby bank``
