@@ -164,5 +164,5 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The CFR unit bench still carries a model of its own (`dv/unit/cfr/dr_cfr_model.svh`) beside the transaction-level model | The bench checks the pulse-bank timeline of a build (release, busy and drain cycles) and the cycle of every dropped peak, which `dr_cfr_stage_model` does not express yet. They are to be added to it from the CFR section before the second model is removed |
 | `dr_loop` has its own `dr_rsqrt` (inside `dr_loop_ratio`), used for two ratios per iteration, and keeps 64 kbit of coefficient sets for eight paths | Sharing the reciprocal square root of `dr_solve`, which is idle at that point, would save about 28,000 cells |
 | A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
-| Fault row m022 (a third lane generated for the LUT copies in `dr_dpd_branch`) is open. It looks equivalent to the original, because the extra lane only indexes two-element arrays at 2, but `tx_dpd_first_load` does not kill it and its eqy proof does not finish | The proof on `dr_dpd_branch`, read with `-Wno-index-oob` and the register-file model, ran past the 600-second limit of a row. It runs in every `make mutants` and is reported as open |
+| Fault row m022 (a third lane generated for the LUT copies in `dr_dpd_branch`) is open. It looks equivalent to the original, because the extra lane only indexes two-element arrays at 2, but `tx_dpd_first_load` does not kill it and its eqy proof does not finish | The proof on `dr_dpd_branch`, read with `-Wno-index-oob` and the register-file model, did not finish in 20 minutes of pdr (the limit of a row is 600 seconds). It runs in every `make mutants` and is reported as open |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
