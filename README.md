@@ -155,7 +155,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
 | Fault row m033 (reset value of `build_read_source` in `dr_loop_regen`) is open. It is equivalent by reading, because `build_read_valid` resets low and the register is overwritten in every clock before it is read | No simulation can see it, and the eqy flow cannot elaborate `dr_loop_regen` on its own because `dr_fp_cmac` and the RAM macro models are outside the loop file lists. With those files added by hand the proof did not finish in 10 minutes |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
-| The timing of an immediate actuator swap (first pair from the new bank 20 cycles after the commit is accepted) is not checked | The model takes an actuator request when its write response arrives, not in the cycle the actuator accepts it, so the top-level tests place immediate commits in window gaps. Swaps at a strobe are checked bit-exact |
 | `regs_engine` fails (known failure) on `ADAPT_CTRL` bits 15:8 | On the two-path build the register keeps only the enables of paths 0 and 1, while the register table makes all eight bits RW |
 | `adapt_lstsq` misses its limit. The residual after the loop's update is 0.57 dB above that of `numpy.linalg.lstsq`, against 0.5 dB allowed (known failure) | Regularization and LUT rounding explain 0.07 dB. The rest is the error of the 12-tap interpolator of `dr_align`, -71 dB against an exact delay on this capture, which the basis cannot fit (Known failures, section "Adaptation engine tests"). The capture readback in the same test passes |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
@@ -165,5 +164,5 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The CFR unit bench still carries a model of its own (`dv/unit/cfr/dr_cfr_model.svh`) beside the transaction-level model | The bench checks the pulse-bank timeline of a build (release, busy and drain cycles) and the cycle of every dropped peak, which `dr_cfr_stage_model` does not express yet. They are to be added to it from the CFR section before the second model is removed |
 | `dr_loop` has its own `dr_rsqrt` (inside `dr_loop_ratio`), used for two ratios per iteration, and keeps 64 kbit of coefficient sets for eight paths | Sharing the reciprocal square root of `dr_solve`, which is idle at that point, would save about 28,000 cells |
 | A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
-| Fault row m022 (a third lane generated for the LUT copies in `dr_dpd_branch`) survives `tx_dpd_first_load`, the test it points to since the actuator unit bench was removed | Not yet given another test or an eqy proof. The other re-pointed rows (m002, m010, m015, m016, m019, m029) are killed by their new tests |
+| Fault row m022 (a third lane generated for the LUT copies in `dr_dpd_branch`) is open. It looks equivalent to the original, because the extra lane only indexes two-element arrays at 2, but `tx_dpd_first_load` does not kill it and its eqy proof does not finish | The proof on `dr_dpd_branch`, read with `-Wno-index-oob` and the register-file model, ran past the 600-second limit of a row. It runs in every `make mutants` and is reported as open |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
