@@ -74,8 +74,8 @@ class dr_regs_model;
     return decode(addr, def, path, element) ? 2'b00 : 2'b10;
   endfunction
 
-  // Bits of a register that hold what is written. PATH_ENABLE keeps only the
-  // bits of paths that the build has.
+  // Bits of a register that hold what is written. PATH_ENABLE and the path
+  // bits of ADAPT_CTRL exist only for the paths that the build has.
   function bit [31:0] field_mask(dr_reg_def_t def);
     if (def.name == "PATH_ENABLE") return def.fields & ((32'h1 << paths) - 1);
     if (def.name == "ADAPT_CTRL") return def.fields & (32'h1 | (((32'h1 << paths) - 1) << 8));

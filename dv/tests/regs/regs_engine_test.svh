@@ -69,11 +69,12 @@ class regs_engine_test extends dr_regs_test_base;
           value = round == 0 ? 32'hffff_ffff : round == 1 ? 32'h0 : $urandom();
           value = legal_value(def.name, value);
           reg_write(def.name, value, 0, element);
-          reg_check(def.name, value, def.fields, 0, element);
+          reg_check(def.name, value, model.field_mask(def), 0, element);
         end
         reg_read(def.name, data, 0, element);
-        if ((data & ~def.fields) != 0)
-          dr_report::error($sformatf("%s: reserved bits read 0x%08h", what, data & ~def.fields));
+        if ((data & ~model.field_mask(def)) != 0)
+          dr_report::error($sformatf("%s: reserved bits read 0x%08h", what,
+                                     data & ~model.field_mask(def)));
         reg_write(def.name, 32'h0, 0, element);
       end
       DR_ACCESS_RO: begin
