@@ -45,13 +45,21 @@ list-tests:
 
 # Each test runs in its own make with -k semantics. A result counts as a pass
 # only when the target exits 0 and the last PASS or FAIL line of its log is PASS.
+# The shared top-level binaries are built first, so that a test's time limit
+# covers its run and not a build it happened to wait for. A binary that fails
+# to build fails every test that needs it.
 test:
 	@if [ -z "$(strip $(TESTS))" ]; then echo "no tests in TESTS"; echo "0 passed, 0 failed"; exit 1; fi
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
+	@echo "building $(words $(DR_TB_BINARIES)) top-level testbench binaries"
+	@$(MAKE) --no-print-directory -k -j $(JOBS) tb-binaries || true
 	@$(MAKE) --no-print-directory -k -j $(JOBS) \
 	  $(addprefix $(RESULTS)/,$(addsuffix .result,$(TESTS))) || true
 	@bash scripts/run_tests.sh summary $(RESULTS) $(TESTS)
+
+.PHONY: tb-binaries
+tb-binaries: $(DR_TB_BINARIES)
 
 $(RESULTS)/%.result:
 	@mkdir -p $(RESULTS)

@@ -4,6 +4,7 @@
 # here instead of calling dr_tb_binary, whose sources are not known yet.
 
 DR_ADAPT_BIN = $(BUILD)/tb/adapt_p2/Vtb_top
+DR_TB_BINARIES += $(DR_ADAPT_BIN)
 DR_ADAPT_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.sv dv/tb/*.svh \
   dv/model/*.sv dv/model/*.svh dv/tests/tx/*.sv dv/tests/tx/*.svh dv/tests/adapt/*.sv \
   dv/tests/adapt/*.svh)

@@ -11,6 +11,7 @@ DR_TB_FLAGS = --timescale 1ps/1ps --top-module tb_top -Idv/tb \
 # $(call dr_tb_binary,BUILD_NAME,PATHS,EXTRA_FLAGS,EXTRA_SOURCES)
 # EXTRA_FLAGS holds the group's define and file lists, EXTRA_SOURCES its files
 define dr_tb_binary
+DR_TB_BINARIES += $(BUILD)/tb/$(1)/Vtb_top
 $(BUILD)/tb/$(1)/Vtb_top: $(DR_TB_SOURCES) $(4)
 	@mkdir -p $(BUILD)/tb/$(1)
 	$(VERILATOR) $(VL_TEST_FLAGS) $(DR_TB_FLAGS) -GPATHS=$(2) $(3) \
