@@ -38,31 +38,26 @@ module dr_align_scale
   endfunction
 
   // Valid and tag
-  logic valid_pipe[LATENCY];
-  tag_t tag_pipe  [LATENCY];
+  dr_delay #(
+      .T    (logic),
+      .DEPTH(LATENCY),
+      .RESET(1'b1)
+  ) u_valid_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_valid),
+      .out_data(out_valid)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < LATENCY; i++) begin
-        valid_pipe[i] <= 1'b0;
-      end
-    end else begin
-      valid_pipe[0] <= in_valid;
-      for (int i = 1; i < LATENCY; i++) begin
-        valid_pipe[i] <= valid_pipe[i-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_pipe[0] <= in_tag;
-    for (int i = 1; i < LATENCY; i++) begin
-      tag_pipe[i] <= tag_pipe[i-1];
-    end
-  end
-
-  assign out_valid = valid_pipe[LATENCY-1];
-  assign out_tag   = tag_pipe[LATENCY-1];
+  dr_delay #(
+      .T    (tag_t),
+      .DEPTH(LATENCY)
+  ) u_tag_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_tag),
+      .out_data(out_tag)
+  );
 
   // Complex product
   logic signed [PROD_W-1:0] product_re;
