@@ -112,8 +112,9 @@ First review
        capture buffers.
      - medium
      - 18-bit byte address, buffers mapped above the registers.
-     - ``regs_access`` checks the map. Readback of the buffers waits for
-       ``dr_cap``.
+     - ``regs_access`` and ``regs_engine`` check the map. ``adapt_lstsq``
+       reads both buffers back with the loop idle and finds them word for
+       word in the testbench's records.
 
 Second review
 =============
@@ -183,3 +184,21 @@ Second review
      - A carrier enabled with NCO sync loads its accumulator from the same
        carrier of a chosen running path.
      - ``duc_control`` (unit), ``tx_nco_sync`` (top level)
+   * - S7
+     - Near the noise floor the NMSE of one set varies between captures by
+       more than any useful margin. A set judged against a record from a
+       lucky capture is rolled back although it meets the target, and the
+       loop keeps rolling back good sets after a drift or an empty symbol.
+     - high
+     - A newer set is diverged only at or above ``NMSE_CEILING``, or when it
+       is worse than the margin allows and also at or above ``NMSE_TARGET``.
+     - ``adapt_drift`` and ``adapt_empty_symbol`` (top level)
+   * - S8
+     - ``TX_GAIN`` resets to zero, so the first gain commit after reset
+       rescales ``G_ref`` by zero over the new gain and clears a reference
+       gain that software wrote before it.
+     - low
+     - None yet. Software writes ``PATH_REF_GAIN`` after the first gain
+       commit, and the case is a known issue.
+     - ``adapt_lstsq`` writes the reference gain after that commit and reads
+       it back
