@@ -1,10 +1,8 @@
-# Adaptation engine tests at the top level, on a two-path build
+# Adaptation engine tests at the top level, on two-path and eight-path builds
 #
 # Make reads this fragment before top.mk, so the binary rule is written out
 # here instead of calling dr_tb_binary, whose sources are not known yet.
 
-DR_ADAPT_BIN = $(BUILD)/tb/adapt_p2/Vtb_top
-DR_TB_BINARIES += $(DR_ADAPT_BIN)
 DR_ADAPT_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.sv dv/tb/*.svh \
   dv/model/*.sv dv/model/*.svh dv/tests/tx/*.sv dv/tests/tx/*.svh dv/tests/adapt/*.sv \
   dv/tests/adapt/*.svh)
@@ -13,25 +11,34 @@ DR_ADAPT_FLAGS = +define+DR_TESTS_ADAPT -Idv/model -Idv/tests/tx -Idv/tests/adap
   dv/tests/adapt/dr_adapt_tests_pkg.sv
 DR_ADAPT_PLUSARGS = +CFR_PROTO=$(abspath doc/interface/cfr_proto.rst) +ADAPT_DIR=.
 
-$(DR_ADAPT_BIN): $(DR_ADAPT_SOURCES)
-	@mkdir -p $(BUILD)/tb/adapt_p2
-	$(VERILATOR) $(VL_TEST_FLAGS) $(DR_TB_FLAGS) -GPATHS=2 $(DR_ADAPT_FLAGS) \
-	  -Mdir $(BUILD)/tb/adapt_p2 -o Vtb_top dv/tb/tb_top.sv >$(BUILD)/tb/adapt_p2/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/tb/adapt_p2/build.log; exit 1; }
+# One binary for two paths and one for eight
+DR_ADAPT_BIN = $(BUILD)/tb/adapt_p2/Vtb_top
+DR_ADAPT8_BIN = $(BUILD)/tb/adapt_p8/Vtb_top
+DR_TB_BINARIES += $(DR_ADAPT_BIN) $(DR_ADAPT8_BIN)
 
-# $(call dr_adapt_run,FOLDER,TEST) builds under the lock, writes the carrier
-# stimulus into the folder and runs the test there
+$(BUILD)/tb/adapt_p%/Vtb_top: $(DR_ADAPT_SOURCES)
+	@mkdir -p $(BUILD)/tb/adapt_p$*
+	$(VERILATOR) $(VL_TEST_FLAGS) $(DR_TB_FLAGS) -GPATHS=$* $(DR_ADAPT_FLAGS) \
+	  -Mdir $(BUILD)/tb/adapt_p$* -o Vtb_top dv/tb/tb_top.sv >$(BUILD)/tb/adapt_p$*/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/tb/adapt_p$*/build.log; exit 1; }
+
+# $(call dr_adapt_run,FOLDER,TEST[,PATHS]) builds under the lock, writes the
+# carrier stimulus into the folder and runs the test there. PATHS is 2 when
+# it is left out.
 define dr_adapt_run
 	@mkdir -p $(1) $(BUILD)/tb
-	flock $(BUILD)/tb/adapt_p2.lock $(MAKE) --no-print-directory $(DR_ADAPT_BIN)
+	flock $(BUILD)/tb/adapt_p$(or $(3),2).lock $(MAKE) --no-print-directory \
+	  $(BUILD)/tb/adapt_p$(or $(3),2)/Vtb_top
 	$(PYTHON) dv/py/cfr.py generate $(1)
-	cd $(1) && $(abspath $(DR_ADAPT_BIN)) +TEST=$(2) $(VL_RUN_FLAGS) $(DR_ADAPT_PLUSARGS)
+	cd $(1) && $(abspath $(BUILD))/tb/adapt_p$(or $(3),2)/Vtb_top +TEST=$(2) $(VL_RUN_FLAGS) \
+	  $(DR_ADAPT_PLUSARGS)
 endef
 
+# $(call dr_adapt_test,TEST[,PATHS])
 define dr_adapt_test
 .PHONY: test-$(1)
 test-$(1):
-	$$(call dr_adapt_run,$(BUILD)/$(1),$(1))
+	$$(call dr_adapt_run,$(BUILD)/$(1),$(1),$(2))
 endef
 
 DR_ADAPT_TESTS := adapt_port_loads adapt_overrange adapt_low_drive adapt_long adapt_structure \
