@@ -234,9 +234,14 @@ and ``c`` come from and where the result goes.
        (``PREFER_MACRO``). Entries 0 to 31 are the
        column accumulators of the factorization, 32 to 63 hold ``b``, which
        becomes ``y`` and then ``dc`` in place.
+   * - ``dr_fp_from_int``
+     - Signed integer to float in three stages (absolute value, leading
+       zeros and shift, rounding to nearest even), with the width and the
+       number of lanes as parameters. The solver intake, the gain sequencer
+       of ``dr_align`` and the ratio unit of ``dr_loop`` all use it.
    * - ``dr_solve_intake``
-     - Three stages turn each 32-bit mantissa into a float (absolute value,
-       leading zeros and shift, rounding).
+     - Drops the imaginary part of a diagonal entry and turns both 32-bit
+       mantissas into floats on a two-lane ``dr_fp_from_int``.
    * - ``dr_solve_pivot``
      - Floor test of the pivot and its reciprocal square root through
        ``dr_rsqrt`` (20 cycles).
@@ -447,7 +452,8 @@ per pass request.
    * - ``dr_align_interp``
      - 12-tap complex interpolator with 16-bit taps, four stages
    * - ``dr_align_gain``
-     - Integer to float conversion, then ``g``, ``|g|`` and ``g_hat`` on
+     - Integer to float on one ``dr_fp_from_int`` lane (the power and the
+       two correlation sums in turn), then ``g``, ``|g|`` and ``g_hat`` on
        one ``dr_fp_mul`` and one ``dr_fp_add``, with Newton reciprocal
        square roots seeded from ``dr_rsqrt_seed``
    * - ``dr_align_scale``
@@ -738,8 +744,8 @@ computes the NMSE and the ``G_ref`` rescale.
      - One ``dr_solve_pivot`` (``dr_rsqrt`` inside) in ``dr_loop_ratio``,
        for ``1 / E_u`` and ``1 / gain``
    * - Integer to float
-     - Two stages in ``dr_loop_ratio``: leading-zero count and shift, then
-       rounding
+     - One ``dr_fp_from_int`` lane in ``dr_loop_ratio``, 49 bits wide with
+       a zero on top, because the energies are unsigned
    * - LUT converter
      - Two stages: shift to Q2.14 with a rounding bit, then round,
        negate and saturate

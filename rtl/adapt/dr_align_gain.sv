@@ -26,7 +26,6 @@ module dr_align_gain
 );
 
   localparam int unsigned SIG_W = DR_FLOAT_FRAC_W + 1;
-  localparam int unsigned LZ_W = $clog2(ACC_W + 1);
   localparam int unsigned FIXED_DROP = SIG_W - DR_SAMPLE_W + 2;
   localparam int unsigned SHIFT_BASE = DR_FLOAT_BIAS + DR_FLOAT_FRAC_W - FIXED_DROP;
   localparam int unsigned SHIFT_MAX = 2 * DR_SAMPLE_W;
@@ -39,17 +38,9 @@ module dr_align_gain
   typedef logic [DR_FLOAT_EXP_W-1:0] exponent_t;
   typedef logic signed [DR_FLOAT_EXP_W+1:0] wide_exponent_t;
 
-  typedef struct packed {
-    logic             sign;
-    logic             zero;
-    logic [LZ_W-1:0]  leading_zeros;
-    logic [ACC_W-1:0] normalized;
-  } normal_t;
-
   typedef enum logic [4:0] {
     ST_IDLE,
-    ST_NORMALIZE,
-    ST_ROUND,
+    ST_CONVERT,
     ST_SEED,
     ST_ROOT_SQUARE,
     ST_ROOT_SCALE,
@@ -68,34 +59,6 @@ module dr_align_gain
     ST_ALIGN,
     ST_FIXED
   } state_e;
-
-  // Integer to float, rounded to nearest even
-  function automatic normal_t normalize(logic [ACC_W-1:0] value);
-    logic [ACC_W-1:0] magnitude_bits;
-    magnitude_bits = value[ACC_W-1] ? -value : value;
-    normalize.sign = value[ACC_W-1];
-    normalize.zero = (value == '0);
-    normalize.leading_zeros = LZ_W'(ACC_W);
-    for (int i = 0; i < ACC_W; i++) begin
-      if (magnitude_bits[i]) normalize.leading_zeros = LZ_W'(ACC_W - 1 - i);
-    end
-    normalize.normalized = magnitude_bits << normalize.leading_zeros;
-  endfunction
-
-  function automatic dr_float_t round_float(normal_t value);
-    logic [SIG_W:0] rounded;
-    logic round_bit;
-    logic sticky_bit;
-    round_bit = value.normalized[ACC_W-1-SIG_W];
-    sticky_bit = |value.normalized[ACC_W-2-SIG_W:0];
-    rounded = {1'b0, value.normalized[ACC_W-1-:SIG_W]}
-        + (SIG_W + 1)'(round_bit && (sticky_bit || value.normalized[ACC_W-SIG_W]));
-    round_float.sign = value.sign;
-    round_float.exponent = exponent_t'(DR_FLOAT_BIAS + ACC_W - 1 - 32'(value.leading_zeros)
-        + 32'(rounded[SIG_W]));
-    round_float.fraction = rounded[SIG_W] ? '0 : rounded[DR_FLOAT_FRAC_W-1:0];
-    if (value.zero) round_float = '0;
-  endfunction
 
   // Fixed-point part: sign * floor((floor(sig / 2^drop) + 2^9) / 2^10)
   function automatic dr_real_t fixed_part(dr_float_t value, exponent_t top);
@@ -126,9 +89,6 @@ module dr_align_gain
   dr_float_t add_result;
   logic add_overflow;
 
-  normal_t norm_power;
-  normal_t norm_re;
-  normal_t norm_im;
   dr_float_t float_power;
   dr_float_t float_re;
   dr_float_t float_im;
@@ -153,6 +113,35 @@ module dr_align_gain
   assign fixed_fail = failed || top >= exponent_t'(SHIFT_BASE) || top == '0;
   assign root_in = second_root ? square_sum : float_power;
   assign root_fail = (root_in.exponent == '0) || root_in.sign;
+
+  // Integer to float, one sum per cycle in the order power, real, imaginary
+  logic [1:0] convert_issue;
+  logic [1:0] convert_take;
+  logic convert_valid;
+  logic [ACC_W-1:0] convert_in;
+  dr_float_t convert_out;
+  logic convert_busy;
+
+  always_comb begin
+    unique case (convert_issue)
+      2'd0: convert_in = power;
+      2'd1: convert_in = corr_re;
+      default: convert_in = corr_im;
+    endcase
+  end
+
+  dr_fp_from_int #(
+      .IN_W (ACC_W),
+      .LANES(1)
+  ) u_convert (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (state == ST_CONVERT && convert_issue != 2'd3),
+      .in_value (convert_in),
+      .out_valid(convert_valid),
+      .out_value(convert_out),
+      .busy     (convert_busy)
+  );
 
   // Seed: the float is taken as p * 2^(E - 158) or p * 2^(E - 157) with p in
   // [2^30, 2^32), as dr_rsqrt normalizes its input, and the table gives
@@ -282,13 +271,15 @@ module dr_align_gain
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= ST_IDLE;
-      issued      <= 1'b0;
-      overflow    <= 1'b0;
-      failed      <= 1'b0;
-      done        <= 1'b0;
-      second_root <= 1'b0;
-      step        <= '0;
+      state         <= ST_IDLE;
+      issued        <= 1'b0;
+      overflow      <= 1'b0;
+      failed        <= 1'b0;
+      done          <= 1'b0;
+      second_root   <= 1'b0;
+      step          <= '0;
+      convert_issue <= '0;
+      convert_take  <= '0;
     end else begin
       done <= 1'b0;
       if (mul_issue || add_issue) issued <= 1'b1;
@@ -297,15 +288,20 @@ module dr_align_gain
       case (state)
         ST_IDLE: begin
           if (start) begin
-            state       <= ST_NORMALIZE;
-            issued      <= 1'b0;
-            overflow    <= 1'b0;
-            failed      <= 1'b0;
-            second_root <= 1'b0;
+            state         <= ST_CONVERT;
+            convert_issue <= '0;
+            convert_take  <= '0;
+            issued        <= 1'b0;
+            overflow      <= 1'b0;
+            failed        <= 1'b0;
+            second_root   <= 1'b0;
           end
         end
-        ST_NORMALIZE:   state <= ST_ROUND;
-        ST_ROUND:       state <= ST_SEED;
+        ST_CONVERT: begin
+          if (convert_issue != 2'd3) convert_issue <= convert_issue + 1'b1;
+          if (convert_valid) convert_take <= convert_take + 1'b1;
+          if (convert_valid && convert_take == 2'd2) state <= ST_SEED;
+        end
         ST_SEED: begin
           step <= '0;
           if (root_fail) begin
@@ -361,18 +357,17 @@ module dr_align_gain
   // gain for the pair stream is made last.
   always_ff @(posedge clk) begin
     case (state)
-      ST_NORMALIZE: begin
-        norm_power <= normalize(power);
-        norm_re    <= normalize(corr_re);
-        norm_im    <= normalize(corr_im);
-      end
-      ST_ROUND: begin
-        float_power <= round_float(norm_power);
-        float_re    <= round_float(norm_re);
-        float_im    <= round_float(norm_im);
-        gain        <= '0;
-        magnitude   <= '0;
-        target      <= '0;
+      ST_CONVERT: begin
+        gain      <= '0;
+        magnitude <= '0;
+        target    <= '0;
+        if (convert_valid) begin
+          unique case (convert_take)
+            2'd0: float_power <= convert_out;
+            2'd1: float_re <= convert_out;
+            default: float_im <= convert_out;
+          endcase
+        end
       end
       ST_SEED:        root <= seed;
       ST_ROOT_SQUARE: if (mul_valid) root_square <= mul_result;
@@ -416,6 +411,8 @@ module dr_align_gain
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state == ST_IDLE);
+  // The three sums come back before the converter could be reused
+  assert property (@(posedge clk) disable iff (!rst_n) state != ST_CONVERT |-> !convert_busy);
   // One float operation is in flight at a time
   assert property (@(posedge clk) disable iff (!rst_n) !(mul_issue && add_issue));
   assert property (@(posedge clk) disable iff (!rst_n) issued |-> !(mul_issue || add_issue));

@@ -29,8 +29,6 @@ module dr_loop_ratio
 );
 
   localparam int unsigned WIDE_W = DR_ENERGY_W;
-  localparam int unsigned LZ_W = $clog2(WIDE_W + 1);
-  localparam int unsigned SIG_W = DR_FLOAT_FRAC_W + 1;
 
   typedef enum logic [2:0] {
     R_IDLE,
@@ -52,57 +50,25 @@ module dr_loop_ratio
 
   assign busy = (state != R_IDLE);
 
-  // Integer to float, two stages, round to nearest even
+  // Integer to float, with a zero on top because the energies are unsigned
   logic convert_start;
   logic [WIDE_W-1:0] convert_in;
-  logic convert_valid;
   logic convert_done;
-  logic [WIDE_W-1:0] convert_norm;
-  logic [LZ_W-1:0] convert_lz;
-  logic convert_zero;
   dr_float_t convert_out;
-  logic [LZ_W-1:0] zeros;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SIG_W:0] rounded;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic round_bit;
-  logic sticky;
+  logic convert_busy;
 
-  always_comb begin
-    zeros = LZ_W'(WIDE_W);
-    for (int i = 0; i < WIDE_W; i++) begin
-      if (convert_in[i]) begin
-        zeros = LZ_W'(WIDE_W - 1 - i);
-      end
-    end
-    round_bit = convert_norm[WIDE_W-SIG_W-1];
-    sticky = |convert_norm[WIDE_W-SIG_W-2:0];
-    rounded = {1'b0, convert_norm[WIDE_W-1-:SIG_W]}
-        + (SIG_W + 1)'(round_bit && (sticky || convert_norm[WIDE_W-SIG_W]));
-  end
-
-  always_ff @(posedge clk) begin
-    convert_lz <= zeros;
-    convert_zero <= (convert_in == '0);
-    convert_norm <= convert_in << zeros;
-    convert_out.sign <= 1'b0;
-    convert_out.exponent <= DR_FLOAT_EXP_W'(DR_FLOAT_BIAS + WIDE_W - 1) - DR_FLOAT_EXP_W'(convert_lz)
-        + DR_FLOAT_EXP_W'(rounded[SIG_W]);
-    convert_out.fraction <= rounded[SIG_W] ? '0 : rounded[DR_FLOAT_FRAC_W-1:0];
-    if (convert_zero) begin
-      convert_out <= '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      convert_valid <= 1'b0;
-      convert_done  <= 1'b0;
-    end else begin
-      convert_valid <= convert_start;
-      convert_done  <= convert_valid;
-    end
-  end
+  dr_fp_from_int #(
+      .IN_W (WIDE_W + 1),
+      .LANES(1)
+  ) u_convert (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (convert_start),
+      .in_value ({1'b0, convert_in}),
+      .out_valid(convert_done),
+      .out_value(convert_out),
+      .busy     (convert_busy)
+  );
 
   // Reciprocal square root of a positive float
   logic root_start;
@@ -226,6 +192,9 @@ module dr_loop_ratio
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  a_convert_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) convert_start |-> !convert_busy);
 
   a_one_scalar :
   assert property (@(posedge clk) disable iff (!rst_n) scalar_valid |=> !scalar_valid);
