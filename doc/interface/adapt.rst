@@ -551,8 +551,8 @@ Each cause is checked in every cycle of its range.
      - ``dpd_status[path].active_bank`` differs from its value in ``S``
    * - ``DR_CAP_LOW_POWER``
      - after ``C``
-     - No other cause was found and the mean reference power is below
-       ``power_floor``
+     - No other cause was found and the mean reference power of one of the
+       four quarters of the capture is below ``power_floor``
 
 The capture is rejected in the first cycle ``c`` in which any cause holds.
 When several hold in that cycle, the lowest status code wins, which is the
@@ -576,6 +576,21 @@ the rule the loop would call the good set diverged and roll it back, or fix
 the reference gain from noise. With the floor, the capture is rejected and
 retried.
 
+The floor is applied to each quarter on its own, because a capture can
+straddle the end of an empty symbol and a mean over the whole capture would
+let its loaded part lift the empty part above the floor. Quarter ``q``, for
+``q`` from 0 to 3, holds reference samples ``q N / 4`` to
+``(q + 1) N / 4 - 1``, and its mean is ``floor(sum (I^2 + Q^2) / (N / 4))``
+over those samples. The capture is rejected when any of the four means is
+below ``power_floor``. For example, with ``N = 1,024``, samples 0 to 199 at
+zero, the rest at the power code 400,000 and a floor of 300,000, the whole
+mean is 321,875 but quarter 0 has 56 loaded samples and a mean of 87,500, so
+the capture is rejected. With the first 25 samples at zero instead, quarter 0
+has a mean of 360,937 and the capture is accepted. An empty stretch at
+either end of the capture therefore passes only while it covers at most a
+fraction ``1 - power_floor / P`` of a quarter, where ``P`` is the power of
+the loaded part.
+
 Response
 ~~~~~~~~
 
@@ -592,7 +607,7 @@ Response
        capture was rejected before ``S``
    * - ``reference_power``
      - For ``DR_CAP_OK`` and ``DR_CAP_LOW_POWER``,
-       ``floor(sum (I^2 + Q^2) / N)`` over the ``N`` reference samples, in
+       ``floor(sum (I^2 + Q^2) / N)`` over all ``N`` reference samples, in
        the power code (units of ``2^-30``). Zero for every other status
 
 The mean is truncated. It is at most ``2^31``, reached when every sample is
