@@ -38,7 +38,7 @@ module dr_corr
   localparam int unsigned ACC_W = DR_ENERGY_W;
   localparam int unsigned OPERAND_W = DR_SAMPLE_W + 1;
   localparam int unsigned PRODUCT_W = 2 * OPERAND_W + 1;
-  localparam int unsigned ENTRY_DEPTH = 1 << (2 * INDEX_W);
+  localparam int unsigned ENTRY_DEPTH = SLOTS * (SLOTS + 1) / 2 + SLOTS;
   localparam int unsigned ENTRY_W = $clog2(ENTRY_DEPTH);
   localparam int unsigned COUNT_W = $clog2(CFG.capture_depth) + 1;
   localparam int unsigned HISTORY = 1 << DR_DELAY_W;
