@@ -123,7 +123,11 @@ endclass
 // One peak-cancellation stage
 class dr_cfr_stage_model;
 
-  localparam int unsigned LATENCY = DR_LAT_CFR_STAGE;
+  // The 264 cycles of dr_cfr split as 119 per stage and 26 in the clipper.
+  // Only the total is seen at the ports, but stage 1 swaps banks and drops
+  // peaks on its own timeline.
+  localparam int unsigned LATENCY = 119;
+  localparam int unsigned DROP_DELAY = 48;
   localparam int unsigned RING = 512;
   localparam int unsigned DECIDE_LAG = 17;
   localparam int unsigned GENERATORS = 6;
@@ -160,9 +164,14 @@ class dr_cfr_stage_model;
   // Settings copy and pulse banks
   dr_cfr_cfg_t settings;
   bit          epoch;
-  dr_cfr_pulse bank_pulse;
-  dr_cfr_pulse ready_pulse;
+  dr_cfr_pulse bank[2];
+  bit          bank_valid[2];
+  bit          active_bank;
   bit          ready;
+  longint      swapped_at;
+
+  // Cycles of dropped[index], counted from the first step after reset
+  longint      drop_cycles[$];
 
   function new(int unsigned stage_index, int unsigned generator_count = GENERATORS);
     index = stage_index;
@@ -188,19 +197,41 @@ class dr_cfr_stage_model;
     edge_peaks = 0;
     settings = '0;
     epoch = 0;
-    bank_pulse = null;
-    ready_pulse = null;
+    bank = '{null, null};
+    bank_valid = '{0, 0};
+    active_bank = 0;
+    ready = 0;
+    swapped_at = -1000;
+    drop_cycles.delete();
+  endfunction
+
+  // First tap of a build written into bank b
+  function void clear_bank(bit b);
+    bank_valid[b] = 0;
     ready = 0;
   endfunction
 
-  // A finished build waiting for the next epoch
-  function void build_done(dr_cfr_pulse pulse);
-    ready_pulse = pulse;
+  // Last tap written, the pulse waits for the next epoch
+  function void fill_bank(bit b, dr_cfr_pulse pulse);
+    bank[b] = pulse;
+    bank_valid[b] = pulse.valid;
     ready = 1;
   endfunction
 
+  // A whole build into the idle bank at once, for callers without a build timeline
+  function void build_done(dr_cfr_pulse pulse);
+    clear_bank(!active_bank);
+    fill_bank(!active_bank, pulse);
+  endfunction
+
   function bit pulse_valid();
-    return bank_pulse != null && bank_pulse.valid;
+    return bank_valid[active_bank];
+  endfunction
+
+  // True when dropped[index] is high in this cycle. Cycles must be asked in order.
+  function bit dropped_in(longint cycle);
+    while (drop_cycles.size() > 0 && drop_cycles[0] < cycle) void'(drop_cycles.pop_front());
+    return drop_cycles.size() > 0 && drop_cycles[0] == cycle;
   endfunction
 
   local function longint power_at(longint sample);
@@ -256,6 +287,7 @@ class dr_cfr_stage_model;
         end
       if (chosen < 0) begin
         dropped++;
+        drop_cycles.push_back(pair_number + DROP_DELAY);
         continue;
       end
       assigned++;
@@ -312,16 +344,17 @@ class dr_cfr_stage_model;
       epoch = in.side.epoch;
       settings = cfg;
       if (ready) begin
-        bank_pulse = ready_pulse;
+        active_bank = !active_bank;
         ready = 0;
+        swapped_at = next_pair;
       end
     end
 
     stages = (settings.stages == 3) ? 2 : settings.stages;
     e.pair = in;
     for (int lane = 0; lane < DR_LANES; lane++) e.power[lane] = dr_model_math::power(in.lane[lane]);
-    e.pulse = bank_pulse;
-    e.enabled = index < stages && bank_pulse != null && bank_pulse.valid;
+    e.pulse = bank[active_bank];
+    e.enabled = index < stages && bank_valid[active_bank];
     e.threshold = settings.stage[index].threshold;
     e.half_window = settings.stage[index].half_window;
     if (e.half_window < 16) e.half_window = 16;
@@ -329,6 +362,7 @@ class dr_cfr_stage_model;
     n = next_pair;
     ring[n % RING] = e;
     next_pair++;
+    while (drop_cycles.size() > 0 && drop_cycles[0] < n - RING) void'(drop_cycles.pop_front());
 
     // Peaks of the pair whose look-ahead is complete
     if (n >= DECIDE_LAG) decide(n - DECIDE_LAG);
@@ -348,7 +382,8 @@ endclass
 // Polar hard clipper
 class dr_clip_model;
 
-  localparam int unsigned LATENCY = DR_LAT_CLIP;
+  localparam int unsigned LATENCY =
+      DR_CFR_STAGES * DR_LAT_CFR_STAGE + DR_LAT_CLIP - DR_CFR_STAGES * dr_cfr_stage_model::LATENCY;
 
   dr_pair_t    delay[$];
   logic [15:0] threshold;
@@ -416,6 +451,109 @@ class dr_clip_model;
     for (int lane = 0; lane < DR_LANES; lane++) out.lane[lane] = clip(in.lane[lane], threshold);
     delay.push_back(out);
     return delay.pop_front();
+  endfunction
+
+endclass
+
+// dr_cfr at its ports: both stages, the clipper and the pulse builder, one cycle per step
+class dr_cfr_model;
+
+  localparam longint FIRST_WRITE = 33;
+  localparam longint LAST_WRITE = 550 - FIRST_WRITE;
+  localparam longint DRAIN = 178;
+
+  dr_cfr_stage_model stage[DR_CFR_STAGES];
+  dr_clip_model      clipper;
+  longint            cycle;
+
+  // Build in progress
+  bit                building;
+  bit                writing;
+  longint            write_from;
+  longint            last_write;
+  dr_cfr_pulse       pulse;
+
+  // First write of every build since reset, -1 for a build restarted before it wrote
+  longint            build_start_cycle[$];
+  longint            first_write_cycle[$];
+
+  function new(int unsigned generators = 6);
+    foreach (stage[s]) stage[s] = new(s, generators);
+    clipper = new();
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (stage[s]) stage[s].reset();
+    clipper.reset();
+    cycle = 0;
+    building = 0;
+    writing = 0;
+    write_from = 0;
+    last_write = 0;
+    pulse = null;
+    build_start_cycle.delete();
+    first_write_cycle.delete();
+  endfunction
+
+  // Inputs of one cycle, outputs as seen in the same cycle. build_busy is
+  // also high in a build_start cycle.
+  function void step(input dr_pair_t in, input dr_cfr_cfg_t cfg, input dr_duc_cfg_t shadow,
+                     input bit build_start, output dr_pair_t out,
+                     output logic [DR_CFR_STAGES-1:0] dropped, output bit build_busy,
+                     output logic [DR_CFR_STAGES-1:0] pulse_valid);
+    bit     ready_before[DR_CFR_STAGES];
+    bit     active_before[DR_CFR_STAGES];
+    longint swapped_before[DR_CFR_STAGES];
+    bit     clear;
+    bit     done;
+    dr_pair_t pair;
+
+    // Registered outputs
+    foreach (stage[s]) pulse_valid[s] = stage[s].pulse_valid();
+    build_busy = building || build_start;
+
+    foreach (stage[s]) begin
+      ready_before[s] = stage[s].ready;
+      active_before[s] = stage[s].active_bank;
+      swapped_before[s] = stage[s].swapped_at;
+    end
+
+    // Samples
+    pair = in;
+    foreach (stage[s]) pair = stage[s].step(pair, cfg);
+    out = clipper.step(pair, cfg);
+    foreach (stage[s]) dropped[s] = stage[s].dropped_in(cycle);
+
+    // Builder, held off the banks that peaks may still read
+    clear = 0;
+    done = 0;
+    if (building && !writing && cycle >= write_from && !(ready_before[1] && !ready_before[0]) &&
+        cycle >= swapped_before[0] + DRAIN && cycle >= swapped_before[1] + DRAIN) begin
+      writing = 1;
+      clear = 1;
+      last_write = cycle + LAST_WRITE;
+      first_write_cycle[first_write_cycle.size()-1] = cycle;
+    end
+    if (building && writing && cycle == last_write) done = 1;
+
+    // Start or restart
+    if (build_start) begin
+      pulse = dr_cfr_builder::build(shadow);
+      building = 1;
+      writing = 0;
+      write_from = cycle + FIRST_WRITE;
+      done = 0;
+      build_start_cycle.push_back(cycle);
+      first_write_cycle.push_back(-1);
+    end
+
+    foreach (stage[s]) begin
+      if (clear) stage[s].clear_bank(!active_before[s]);
+      if (done) stage[s].fill_bank(!active_before[s], pulse);
+    end
+    if (done) building = 0;
+    cycle++;
   endfunction
 
 endclass

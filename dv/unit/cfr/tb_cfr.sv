@@ -1,15 +1,12 @@
-// Unit testbench of dr_cfr against its own bit-exact model
+// dr_cfr against the CFR classes of the transaction-level model
 module tb_cfr;
   import dr_pkg::*;
+  import dr_model_pkg::*;
 
-  localparam int CFG_GENERATORS = 6;
   localparam int LATENCY = 2 * DR_LAT_CFR_STAGE + DR_LAT_CLIP;
   localparam longint WATCHDOG = 200000;
-  // Pairs this close to the end of the record may still have peaks pending
-  localparam int TAIL_MARGIN = 250;
+  localparam int SHOWN = 30;
   localparam real PI = 3.14159265358979323846;
-
-  `include "dr_cfr_model.svh"
 
   logic                            clk = 1'b0;
   logic                            rst_n;
@@ -45,27 +42,37 @@ module tb_cfr;
     SIGNAL_SPIKES
   } signal_e;
 
-  dr_cfr_model            model;
-  string                  scenario;
-  longint                 cycle;
-  int                     errors;
-  signal_e                signal_mode;
-  real                    tone_frequency  [6];
-  real                    tone_phase      [6];
-  real                    tone_amplitude;
-  int                     spike_period;
-  int                     spike_amplitude;
-  dr_side_t               side;
-  cfr_pair_t              record          [$];
-  dr_pair_t               seen            [$];
-  logic             [1:0] seen_dropped    [$];
-  logic                   seen_busy       [$];
-  logic             [1:0] seen_valid      [$];
-  cfr_build_event_t       builds          [$];
-  int                     spike_map       [longint];
+  typedef struct {
+    dr_pair_t    pair;
+    logic [15:0] clip_threshold;
+  } record_t;
 
-  function automatic cfr_iq_t make_sample(longint n);
-    cfr_iq_t sample;
+  dr_cfr_model model;
+  string       scenario;
+  longint      cycle;
+  int          errors;
+  int          shown;
+  longint      compared;
+  signal_e     signal_mode;
+  real         tone_frequency  [            6];
+  real         tone_phase      [            6];
+  real         tone_amplitude;
+  int          spike_period;
+  int          spike_amplitude;
+  dr_side_t    side;
+  record_t     record          [            $];
+  int          spike_map       [longint];
+
+  // Results of the run
+  int          drops_seen      [DR_CFR_STAGES];
+  int          drops_expected  [DR_CFR_STAGES];
+  real         peak_in;
+  real         peak_out;
+  real         sum_in;
+  real         sum_out;
+  int          counted;
+
+  function automatic dr_iq_t make_sample(longint n);
     real i_value;
     real q_value;
     i_value = 0.0;
@@ -91,9 +98,13 @@ module tb_cfr;
         q_value = spike_amplitude * $sin(angle);
       end
     end
-    sample.i = dr_cfr_model::sat16(longint'($rtoi(i_value)));
-    sample.q = dr_cfr_model::sat16(longint'($rtoi(q_value)));
-    return sample;
+    return dr_model_math::make_iq(
+        dr_model_math::sat16(
+            longint'($rtoi(i_value))
+        ),
+        dr_model_math::sat16(
+            longint'($rtoi(q_value)))
+    );
   endfunction
 
   function automatic void new_tones(real amplitude);
@@ -104,29 +115,80 @@ module tb_cfr;
     end
   endfunction
 
-  // One cycle, called at a falling edge: sample the outputs, drive the inputs
+  function automatic void report(string message);
+    errors++;
+    if (shown < SHOWN) begin
+      shown++;
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // Checks on the output alone: the clip bound, nothing outside a window,
+  // and the crest factor for information
+  function automatic void check_output(dr_pair_t seen);
+    record_t source;
+    if (cycle < LATENCY) return;
+    source = record[cycle-LATENCY];
+    for (int l = 0; l < DR_LANES; l++) begin
+      longint power_out;
+      longint power_in;
+      power_out = dr_model_math::power(seen.lane[l]);
+      power_in  = dr_model_math::power(source.pair.lane[l]);
+      if (source.clip_threshold != 0 &&
+          power_out > longint'(source.clip_threshold) * source.clip_threshold)
+        report($sformatf("lane %0d power %0d above clip %0d", l, power_out, source.clip_threshold));
+      if (source.pair.side.window) begin
+        if (real'(power_in) > peak_in) peak_in = real'(power_in);
+        if (real'(power_out) > peak_out) peak_out = real'(power_out);
+        sum_in += real'(power_in);
+        sum_out += real'(power_out);
+        counted++;
+      end
+    end
+    if (!source.pair.side.window && seen.lane != '0) report("nonzero output outside the window");
+  endfunction
+
+  // One cycle, called at a falling edge: compare the outputs of this cycle,
+  // then drive its inputs and step the model with them
   task automatic step();
-    cfr_pair_t pair;
-    seen.push_back(out);
-    seen_dropped.push_back(dropped);
-    seen_busy.push_back(build_busy);
-    seen_valid.push_back(pulse_valid);
-    if ($isunknown(out)) begin
-      errors++;
-      $display("ERROR cycle %0d: output has unknown bits", cycle);
-    end
+    dr_pair_t                     pair;
+    dr_pair_t                     seen;
+    logic     [DR_CFR_STAGES-1:0] seen_dropped;
+    logic                         seen_busy;
+    logic     [DR_CFR_STAGES-1:0] seen_valid;
+    dr_pair_t                     want;
+    logic     [DR_CFR_STAGES-1:0] want_dropped;
+    bit                           want_busy;
+    logic     [DR_CFR_STAGES-1:0] want_valid;
+
+    seen = out;
+    seen_dropped = dropped;
+    seen_busy = build_busy;
+    seen_valid = pulse_valid;
+
     pair.side = side;
-    pair.cfg  = cfg;
-    for (int l = 0; l < 2; l++) begin
-      if (side.window) pair.lane[l] = make_sample(2 * cycle + l);
-      else pair.lane[l] = '{i: 0, q: 0};
+    for (int l = 0; l < DR_LANES; l++) pair.lane[l] = side.window ? make_sample(2 * cycle + l) : '0;
+    record.push_back('{pair: pair, clip_threshold: cfg.clip_threshold});
+    in = pair;
+    model.step(pair, cfg, shadow, build_start, want, want_dropped, want_busy, want_valid);
+
+    compared++;
+    if (seen !== want) report($sformatf("out %h expected %h", seen, want));
+    if ($isunknown(seen)) report("output has unknown bits");
+    for (int s = 0; s < DR_CFR_STAGES; s++) begin
+      if (seen_dropped[s] === 1'b1) drops_seen[s]++;
+      if (want_dropped[s]) drops_expected[s]++;
+      if (seen_dropped[s] !== want_dropped[s])
+        report($sformatf("dropped[%0d] %b expected %0d", s, seen_dropped[s], want_dropped[s]));
+      if (seen_valid[s] !== want_valid[s])
+        report($sformatf("pulse_valid[%0d] %b expected %0d", s, seen_valid[s], want_valid[s]));
     end
-    record.push_back(pair);
-    in.side = side;
-    for (int l = 0; l < 2; l++) begin
-      in.lane[l].i = dr_real_t'(pair.lane[l].i);
-      in.lane[l].q = dr_real_t'(pair.lane[l].q);
-    end
+    // The bench samples before it drives, so build_busy in a build_start
+    // cycle still shows the previous cycle
+    if (!build_start && seen_busy !== want_busy)
+      report($sformatf("build_busy %b expected %0d", seen_busy, want_busy));
+    check_output(seen);
+
     cycle++;
     if (cycle > WATCHDOG) begin
       $display("ERROR watchdog: %0d cycles", cycle);
@@ -159,7 +221,6 @@ module tb_cfr;
     shadow = carriers;
     build_start = 1'b1;
     $display("build at cycle %0d", cycle);
-    builds.push_back('{start: cycle, result: dr_cfr_model::build(carriers, 4), cancelled: 0});
     step();
   endtask
 
@@ -339,13 +400,9 @@ module tb_cfr;
     run(100);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
-    seen.delete();
-    seen_dropped.delete();
-    seen_busy.delete();
-    seen_valid.delete();
     record.delete();
-    builds.delete();
     spike_map.delete();
+    model.reset();
     cycle = 0;
     side  = '0;
     cfg   = '0;
@@ -353,177 +410,42 @@ module tb_cfr;
     scenario_random();
   endtask
 
-  // Checks
-  task automatic check_all(output int compared);
-    cfr_pair_t expected[];
-    cfr_pair_t inputs[];
-    int limit;
-    int shown;
-    int drops_seen[2];
-    int drops_model[2];
-    longint compare_end;
-
-    inputs = new[record.size()];
-    foreach (record[t]) inputs[t] = record[t];
-    model.run(inputs, builds, expected);
-
-    compared = 0;
-    shown = 0;
-    compare_end = record.size() - TAIL_MARGIN;
-    foreach (seen[c]) begin
-      dr_pair_t want;
-      if (c < LATENCY) begin
-        want = '0;
-      end else if (c - LATENCY < compare_end) begin
-        want.side = expected[c-LATENCY].side;
-        for (int l = 0; l < 2; l++) begin
-          want.lane[l].i = dr_real_t'(expected[c-LATENCY].lane[l].i);
-          want.lane[l].q = dr_real_t'(expected[c-LATENCY].lane[l].q);
-        end
-      end else begin
-        continue;
-      end
-      compared++;
-      if (seen[c] !== want) begin
-        errors++;
-        if (shown < 10) begin
-          shown++;
-          $display("ERROR cycle %0d: out %h expected %h", c, seen[c], want);
-        end
-      end
+  // Totals of the run
+  task automatic summarize();
+    foreach (model.build_start_cycle[b]) begin
+      longint wait_cycles;
+      wait_cycles = model.first_write_cycle[b] - model.build_start_cycle[b] - model.FIRST_WRITE;
+      if (model.first_write_cycle[b] >= 0 && wait_cycles > 0)
+        $display("build %0d waited %0d cycles", b, wait_cycles);
     end
-
-    // Clip bound, checked on the output alone
-    foreach (seen[c]) begin
-      if (c < LATENCY) continue;
-      limit = record[c-LATENCY].cfg.clip_threshold;
-      if (limit == 0) continue;
-      for (int l = 0; l < 2; l++) begin
-        longint power;
-        power = longint'(seen[c].lane[l].i) * seen[c].lane[l].i +
-            longint'(seen[c].lane[l].q) * seen[c].lane[l].q;
-        if (power > longint'(limit) * limit) begin
-          errors++;
-          $display("ERROR cycle %0d lane %0d: power %0d above clip %0d", c, l, power, limit);
-        end
-      end
-    end
-
-    // Crest factor before and after, for information only
-    begin
-      real peak_in;
-      real peak_out;
-      real sum_in;
-      real sum_out;
-      int  counted;
-      peak_in  = 0.0;
-      peak_out = 0.0;
-      sum_in   = 0.0;
-      sum_out  = 0.0;
-      counted  = 0;
-      foreach (seen[c]) begin
-        if (c < LATENCY || c - LATENCY >= compare_end || !record[c-LATENCY].side.window) continue;
-        for (int l = 0; l < 2; l++) begin
-          real power_in;
-          real power_out;
-          power_in = real'(record[c-LATENCY].lane[l].i) ** 2 + real'(record[c-LATENCY].lane[l].q) ** 2;
-          power_out = real'(seen[c].lane[l].i) ** 2 + real'(seen[c].lane[l].q) ** 2;
-          if (power_in > peak_in) peak_in = power_in;
-          if (power_out > peak_out) peak_out = power_out;
-          sum_in += power_in;
-          sum_out += power_out;
-          counted++;
-        end
-      end
-      if (counted > 0 && sum_in > 0.0 && sum_out > 0.0) begin
-        $display("peak to average %.2f dB in, %.2f dB out", 10.0 * $log10
-                 (peak_in * counted / sum_in), 10.0 * $log10(peak_out * counted / sum_out));
-      end
-    end
-
-    // Nothing is added outside a window
-    foreach (seen[c]) begin
-      if (c < LATENCY || record[c-LATENCY].side.window) continue;
-      if (seen[c].lane != '0) begin
-        errors++;
-        $display("ERROR cycle %0d: nonzero output outside the window", c);
-      end
-    end
-
-    // Dropped peaks, cycle by cycle
-    drops_seen  = '{0, 0};
-    drops_model = '{0, 0};
-    foreach (seen_dropped[c]) begin
-      for (int s = 0; s < 2; s++) begin
-        bit want;
-        if (c >= compare_end) continue;
-        want = 0;
-        foreach (model.drops[d]) begin
-          if (model.drops[d].cycle == c && model.drops[d].stage == s) want = 1;
-        end
-        if (seen_dropped[c][s]) drops_seen[s]++;
-        if (want) drops_model[s]++;
-        if (seen_dropped[c][s] !== want) begin
-          errors++;
-          if (shown < 20) begin
-            shown++;
-            $display("ERROR cycle %0d: dropped[%0d] %0d expected %0d", c, s, seen_dropped[c][s],
-                     want);
-          end
-        end
-      end
-    end
-    $display("peaks %0d/%0d, assigned %0d/%0d, dropped %0d/%0d (model %0d/%0d)", model.peaks[0],
-             model.peaks[1], model.assigned[0], model.assigned[1], drops_seen[0], drops_seen[1],
-             drops_model[0], drops_model[1]);
-
-    // Active bank valid flags
-    foreach (seen_valid[c]) begin
-      for (int s = 0; s < 2; s++) begin
-        bit want;
-        want = c == 0 ? 1'b0 : model.valid_after[s][c-1];
-        if (c - 1 >= model.valid_after[s].size()) continue;
-        if (seen_valid[c][s] !== want) begin
-          errors++;
-          if (shown < 30) begin
-            shown++;
-            $display("ERROR cycle %0d: pulse_valid[%0d] %0d expected %0d", c, s, seen_valid[c][s],
-                     want);
-          end
-        end
-      end
-    end
-
-    // Build timing
-    foreach (builds[b]) begin
-      longint start;
-      longint next;
-      longint low;
-      start = builds[b].start;
-      next  = (b + 1 < builds.size()) ? builds[b+1].start : 64'h7fff_ffff;
-      if (start + 1 < seen_busy.size() && seen_busy[start+1] !== 1'b1) begin
-        errors++;
-        $display("ERROR build %0d: build_busy low in the cycle after build_start", b);
-      end
-      if (model.release_cycle[b] < 0) continue;
-      if (model.release_cycle[b] != start + model.clear_delay - 1) begin
-        $display("build %0d waited %0d cycles for stage 1", b,
-                 model.release_cycle[b] - start - model.clear_delay + 1);
-      end
-      low = model.release_cycle[b] + model.build_cycles - model.clear_delay + 1;
-      if (next > low && low < seen_busy.size()) begin
-        if (seen_busy[low-1] !== 1'b1 || seen_busy[low] !== 1'b0) begin
-          errors++;
-          $display("ERROR build %0d: build_busy does not fall in cycle %0d", b, low);
-        end
-      end
-    end
+    $display("peaks assigned %0d/%0d, dropped %0d/%0d (model %0d/%0d)", model.stage[0].assigned,
+             model.stage[1].assigned, drops_seen[0], drops_seen[1], drops_expected[0],
+             drops_expected[1]);
+    if (counted > 0 && sum_in > 0.0 && sum_out > 0.0)
+      $display(
+          "peak to average %.2f dB in, %.2f dB out",
+          10.0 * $log10(
+              peak_in * counted / sum_in
+          ),
+          10.0 * $log10(
+              peak_out * counted / sum_out
+          )
+      );
   endtask
 
   initial begin
-    int compared;
+    string proto_file;
     model = new();
     errors = 0;
+    shown = 0;
+    compared = 0;
+    drops_seen = '{0, 0};
+    drops_expected = '{0, 0};
+    peak_in = 0.0;
+    peak_out = 0.0;
+    sum_in = 0.0;
+    sum_out = 0.0;
+    counted = 0;
     cycle = 0;
     signal_mode = SIGNAL_TONES;
     side = '0;
@@ -532,6 +454,15 @@ module tb_cfr;
     build_start = 1'b0;
     in = '0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    if (!$value$plusargs(
+            "CFR_PROTO=%s", proto_file
+        ) || !dr_cfr_builder::load_prototypes(
+            proto_file
+        )) begin
+      $display("ERROR no pulse prototypes, give +CFR_PROTO=<listing>");
+      $display("FAIL");
+      $finish;
+    end
 
     // Cycle 0 is the first cycle after reset, its inputs are driven at the
     // falling edge that releases reset
@@ -553,10 +484,10 @@ module tb_cfr;
       end
     endcase
     run(LATENCY + 20);
+    summarize();
 
-    check_all(compared);
-
-    if (scenario == "burst" && (model.drops.size() == 0 || model.assigned[0] < 6)) begin
+    if (scenario == "burst" &&
+        (model.stage[0].dropped + model.stage[1].dropped == 0 || model.stage[0].assigned < 6)) begin
       errors++;
       $display("ERROR burst: the generators were never exhausted");
     end
