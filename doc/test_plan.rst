@@ -359,12 +359,25 @@ Unit tests
 
 Only the hardest units and the shared blocks have a testbench of their own.
 Each compares its unit with a model written from the specification, or with
-NumPy, in every cycle. The DUC bench steps the upconverter class of the
-transaction-level model, so the unit and the top level are checked against
-one model. The shared blocks keep their benches because their
-corner cases (every seed-table boundary of ``dr_rsqrt``, a full and an
-empty FIFO, a read and a write of one RAM address in one cycle) are reached
-only by chance through a path.
+NumPy, in every cycle. The DUC and CFR benches step the classes of the
+transaction-level model in ``dv/model`` (``dr_duc_model``, and
+``dr_cfr_model`` with the stage and clipper classes of the path model), so
+the unit and the top level are checked against one model.
+
+A unit keeps its bench when the top level cannot reach its cases in a
+reasonable run time:
+
+* The DUC and CFR benches set every rate mix, retune, stage count and
+  pulse build directly and see ``dropped``, ``pulse_valid`` and
+  ``build_busy`` in every cycle, which the top level sees only as counters
+  and status bits.
+* The engine benches (solver, correlator, alignment, loop) check numerics
+  and cycle budgets on thousands of cases, each of which costs a capture
+  at the top level.
+* The shared blocks hit corner cases (every seed-table boundary of
+  ``dr_rsqrt``, a full and an empty FIFO, a read and a write of one RAM
+  address in one cycle) that a path reaches only by chance.
+* The engine register block and the actuator arbiter are discussed below.
 
 .. list-table::
    :header-rows: 1
@@ -384,7 +397,7 @@ only by chance through a path.
    * - ``cfr_random``, ``cfr_burst``, ``cfr_windows``, ``cfr_edges``,
        ``cfr_stages``, ``cfr_restart``, ``cfr_reset``
      - ``dr_cfr`` bit-exact, generator exhaustion, window edges, stage
-       counts, pulse rebuilds and reset
+       counts, pulse rebuilds and reset (see CFR bench checks)
    * - ``regs_tdd``
      - Every sideband field of the TDD timer against the TDD section
    * - ``solve_numpy``, ``solve_fp``
@@ -409,6 +422,72 @@ only by chance through a path.
        a software set whose LUT codes saturate, the LUTs of the active bank
        within one LSB of a real-arithmetic model, and the 30,000-cycle
        update budget
+   * - ``adapt_regs``, ``adapt_regs_p2``, ``dpd_arb``
+     - ``dr_adapt_regs`` on eight and two paths against the register table,
+       with stand-ins for ``dr_loop`` and ``dr_cap`` (settings and their
+       place in ``dr_adapt_cfg_t``, random status, 300 random events,
+       commands under a stalling ``cmd_ready``, buffer reads, holes), and
+       ``dr_dpd_arb`` with a streaming loop, a toggling lock and a stalling
+       actuator
+
+CFR bench checks
+----------------
+
+The CFR bench used to replay its record through a model of its own. It now
+steps ``dr_cfr_model`` of ``dv/model`` in every cycle, with the same seven
+scenarios and the same stimulus. Every check it made is kept, and four are
+wider.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Check
+     - Own model
+     - ``dv/model``
+   * - ``out`` bit-exact, including the first 264 zero cycles
+     - Every cycle except the last 250 pairs of the record
+     - Every cycle
+   * - ``dropped[k]`` in the cycle of each dropped peak, and never
+       otherwise
+     - Every cycle except the last 250 pairs
+     - Every cycle
+   * - ``pulse_valid[k]`` against the bank flags
+     - Every cycle
+     - Every cycle
+   * - ``build_busy``
+     - High in the cycle after ``build_start``, falling in the cycle after
+       the last tap
+     - Every cycle except ``build_start`` cycles, which the bench samples
+       before it drives them
+   * - Build hold behind a swap still travelling to stage 1, and the
+       178-cycle drain
+     - Through ``build_busy`` and ``pulse_valid``
+     - Through ``build_busy`` and ``pulse_valid``, and the wait is printed
+   * - No output outside the clip circle, zero outside a window, no
+       unknown bits
+     - Every cycle
+     - Every cycle
+   * - All twelve generators exhausted (``cfr_burst``), at least 1,000
+       cycles compared
+     - Once per run
+     - Once per run
+   * - Reset in mid-traffic (``cfr_reset``)
+     - Checked from the new reset on
+     - Checked before the reset and from the new reset on
+
+Engine register and arbiter benches
+-----------------------------------
+
+``adapt_regs``, ``adapt_regs_p2`` and ``dpd_arb`` keep their benches. At
+the top level the status that ``dr_adapt_regs`` forwards and the events it
+counts come from a running loop, so random status values, every event kind
+on every path and a loop that stalls its command port would each need long
+closed-loop runs. ``dr_dpd_arb`` sees software and loop requests in one
+cycle only in its bench, because the loop requests only while its lock is
+high, and only the bench stalls and refuses actuator requests at random.
+``regs_engine`` covers the register table, the holes and one event path at
+the top level.
 
 Actuator and output-stage cases
 -------------------------------
