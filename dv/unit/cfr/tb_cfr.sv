@@ -54,12 +54,13 @@ module tb_cfr;
   int          shown;
   longint      compared;
   signal_e     signal_mode;
-  real         tone_frequency  [            6];
-  real         tone_phase      [            6];
   real         tone_amplitude;
   int          spike_period;
   int          spike_amplitude;
   dr_side_t    side;
+
+  real         tone_frequency  [            6];
+  real         tone_phase      [            6];
   record_t     record          [            $];
   int          spike_map       [longint];
 
@@ -73,6 +74,7 @@ module tb_cfr;
   int          counted;
 
   function automatic dr_iq_t make_sample(longint n);
+    dr_iq_t sample;
     real i_value;
     real q_value;
     i_value = 0.0;
@@ -98,13 +100,9 @@ module tb_cfr;
         q_value = spike_amplitude * $sin(angle);
       end
     end
-    return dr_model_math::make_iq(
-        dr_model_math::sat16(
-            longint'($rtoi(i_value))
-        ),
-        dr_model_math::sat16(
-            longint'($rtoi(q_value)))
-    );
+    sample.i = dr_real_t'(dr_model_math::sat16(longint'($rtoi(i_value))));
+    sample.q = dr_real_t'(dr_model_math::sat16(longint'($rtoi(q_value))));
+    return sample;
   endfunction
 
   function automatic void new_tones(real amplitude);
