@@ -445,7 +445,7 @@ wider.
    * - Check
      - Own model
      - ``dv/model``
-   * - ``out`` bit-exact, including the first 264 zero cycles
+   * - ``out`` bit-exact, including the zero output after reset
      - Every cycle except the last 250 pairs of the record
      - Every cycle
    * - ``dropped[k]`` in the cycle of each dropped peak, and never
@@ -461,7 +461,7 @@ wider.
      - Every cycle except ``build_start`` cycles, which the bench samples
        before it drives them
    * - Build hold behind a swap still travelling to stage 1, and the
-       178-cycle drain
+       drain after a swap
      - Through ``build_busy`` and ``pulse_valid``
      - Through ``build_busy`` and ``pulse_valid``, and the wait is printed
    * - No output outside the clip circle, zero outside a window, no

@@ -232,26 +232,29 @@ receiver codes and overrange flags exactly.
 Unit testbenches
 ================
 
-The benches in ``dv/unit`` drive one unit at its own ports. The DUC and
-CFR benches use the classes of ``dv/model``, so the unit and the top level
-are checked against the same model. The DUC bench steps ``dr_duc_model`` in
+The benches in ``dv/unit`` drive one unit at its own ports. The DUC and CFR
+benches use the classes of ``dv/model``, so the unit and the top level are
+checked against the same model. The DUC bench steps ``dr_duc_model`` in
 every cycle and compares the composite, ``s_axis_tready``, ``underflow``,
 ``combiner_sat`` and ``nco_phase``. The CFR bench steps ``dr_cfr_model``,
 which holds the two ``dr_cfr_stage_model`` instances and the
 ``dr_clip_model`` that the path model uses, together with the pulse
-builder's timeline: the first write 33 cycles after ``build_start``, the
-hold behind a swap that has not reached stage 1, the 178-cycle drain after
-a swap and the last write 517 cycles after the first. It compares ``out``,
-``dropped``, ``pulse_valid`` and ``build_busy`` in every cycle. At the top
-level the path model's stages take each finished pulse at the commit
-instead, because the register model keeps commits clear of running
-builds. Which units keep a bench, and why, is given in the test plan,
-section "Unit tests". The correlator and solver benches read their cases from files that
-NumPy writes and write back what the unit produced, which NumPy then
-checks. ``tb_corr``, ``tb_chain`` and ``tb_solve`` share the clock,
-watchdog and file handling of ``dv/unit/case_files.svh``, and their Python
-checkers share ``dv/py/engine_files.py`` for the case format, the solver
-float and the verdict. The shared blocks have small self-checking benches
+builder's timeline from the CFR section of the specification (the first
+write, the hold behind a swap that has not reached stage 1, the drain after
+a swap and the last write). It compares ``out``, ``dropped``,
+``pulse_valid`` and ``build_busy`` in every cycle. At the top level the path
+model's stages take each finished pulse at the commit instead, because the
+register model keeps commits clear of running builds. Which units keep a
+bench, and why, is given in the test plan, section "Unit tests".
+
+The correlator and solver benches read their cases from files that NumPy
+writes and write back what the unit produced, which NumPy then checks.
+``tb_corr``, ``tb_chain`` and ``tb_solve`` share the clock, watchdog and
+file handling of ``dv/unit/case_files.svh``, and their Python checkers share
+``dv/py/engine_files.py`` for the case format, the solver float and the
+verdict. The engine register block and the actuator arbiter are checked
+against the register table and the arbitration rules, with stand-ins for
+the units around them. The shared blocks have small self-checking benches
 of their own.
 
 Running
