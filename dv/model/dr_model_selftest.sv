@@ -258,6 +258,38 @@ module dr_model_selftest;
     expect_true(!pulse.valid, "pulse with zero gain is invalid");
   endtask
 
+  // Two builds around one epoch change, with the times worked out from the
+  // pulse-bank rules of the CFR section. The second build waits for the
+  // stage 1 swap at 719 plus the drain, so its first write is at 897.
+  task automatic check_build_timeline();
+    dr_cfr_model cfr;
+    dr_duc_cfg_t carriers;
+    dr_cfr_cfg_t settings;
+    dr_pair_t pair;
+    dr_pair_t out;
+    logic [1:0] dropped;
+    bit busy;
+    logic [1:0] valid;
+    cfr = new();
+    carriers = '0;
+    carriers.carrier[0].enable = 1;
+    carriers.carrier[0].gain = 16'h4000;
+    settings = '0;
+    settings.stages = 2;
+    pair = '0;
+    for (longint t = 0; t < 1500; t++) begin
+      pair.side.epoch = t >= 600;
+      cfr.step(pair, settings, carriers, t == 10 || t == 605, out, dropped, busy, valid);
+      expect_equal(busy, (t >= 10 && t < 561) || (t >= 605 && t < 1415),
+                   $sformatf("build_busy in cycle %0d", t));
+      expect_equal(valid[0], t > 600, $sformatf("pulse_valid[0] in cycle %0d", t));
+      expect_equal(valid[1], t > 719, $sformatf("pulse_valid[1] in cycle %0d", t));
+      expect_equal(dropped, 0, "no drop without a signal");
+    end
+    expect_equal(cfr.first_write_cycle[0], 43, "first write of the first build");
+    expect_equal(cfr.first_write_cycle[1], 897, "first write of the held build");
+  endtask
+
   // The window example of the TDD section
   task automatic check_window(longint stop, bit opens);
     dr_tdd_model tdd;
@@ -315,7 +347,10 @@ module dr_model_selftest;
     check_tables();
     check_identity();
     check_clipper();
-    if (dr_cfr_builder::prototype_ready) check_pulse();
+    if (dr_cfr_builder::prototype_ready) begin
+      check_pulse();
+      check_build_timeline();
+    end
     check_window(110, 1);
     check_window(107, 0);
     $display("%0d checks, %0d errors", checks, errors);
