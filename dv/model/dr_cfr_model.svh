@@ -473,7 +473,8 @@ class dr_cfr_model;
   longint            last_write;
   dr_cfr_pulse       pulse;
 
-  // First write of every build since reset, -1 for a build restarted before it wrote
+  // Start and first write of every build since reset. A build restarted
+  // before its first write keeps -1.
   longint            build_start_cycle[$];
   longint            first_write_cycle[$];
 
