@@ -632,6 +632,12 @@ Every slot picks its sample tap ``m_k`` and its power tap ``l_k, p`` from
 the histories, multiplies (two 16 x 17 products) and rounds. All 32 slots
 are formed every pair, whether a pass uses them or not.
 
+The power select is the widest multiplexer of the unit (240 inputs of 16
+bits per slot). Slots are filled branch by branch from power 0, so slot
+``t`` never holds a power above ``t``, and slots 0 to 13 only get the
+powers they can reach. That removes 105 of the 480 power inputs, and an
+assertion checks that no slot asks for more.
+
 The histories are never cleared. Instead the first 15 pairs of every pass
 are not accumulated, so every tap that reaches a sum belongs to the same
 pass. This is also why a pass needs at least 16 pairs.
@@ -653,7 +659,8 @@ Each MAC is a ``dr_cmul3`` on 17-bit operands (the conjugate of ``phi_s``
 can be ``+2^15``) and a 48-bit accumulator. The pass tag that marks the
 sixteenth pair clears the accumulator, and the one that marks the last pair
 copies the 16 sums into a hold register. From there they are written to the
-entry RAM (``dr_ram_1r1w``, 1,024 x 96 bits) one per cycle, while the next
+entry RAM (``dr_ram_1r1w``, 560 x 96 bits for the 528 matrix and 32 vector
+entries, ten ``fakeregfile_128x64``) one per cycle, while the next
 pass runs, and their magnitudes are ORed into one word for the matrix and
 one for the vector.
 

@@ -194,9 +194,30 @@ module dr_corr_basis
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       tap_reference[slot] <= reference_history[sample_delay[slot_branch[slot]]];
-      tap_power[slot] <= power_history[bin_delay[slot_branch[slot]]][slot_power[slot]];
     end
     sample_tap <= sample_now;
+  end
+
+  // Slots are filled branch by branch from power 0, so slot t never holds a
+  // power above t. The power select of each low slot is cut to that reach.
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_tap
+    localparam int unsigned REACH = (slot + 1 < POWERS) ? slot + 1 : POWERS;
+
+    power_vector_t delayed;
+    power_t picked;
+
+    assign delayed = power_history[bin_delay[slot_branch[slot]]];
+
+    always_comb begin
+      picked = '0;
+      for (int power = 0; power < REACH; power++) begin
+        if (slot_power[slot] == DR_ORDER_W'(power)) picked = delayed[power];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      tap_power[slot] <= picked;
+    end
   end
 
   // Products
@@ -254,6 +275,12 @@ module dr_corr_basis
       LATENCY + 1
   ) + 1)'(LATENCY));
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> pending != '0 || in_valid);
+
+  // No slot asks for a power beyond its reach
+  for (genvar slot = 0; slot + 1 < POWERS; slot++) begin : g_reach_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_history |-> slot_power[slot] <= DR_ORDER_W'(slot));
+  end
 `endif
 
 endmodule
