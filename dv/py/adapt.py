@@ -138,6 +138,38 @@ def measure(folder):
     return met
 
 
+def measure_eight(folder, paths=8):
+    """ACLR gain and NMSE of every path after its own four iterations."""
+    loop = read_loop(folder / "loop.txt")
+    iterations = loop.get("iterations", {})
+    print(f"closed loop on {paths} paths, {int(loop.get('coefficients', 0))} coefficients, "
+          f"{int(loop.get('capture_samples', 0))}-sample captures")
+    print(f"  {'path':<6}{'iter':>6}{'ACLR 0':>10}{'ACLR 4':>10}{'gain dB':>10}"
+          f"{'NMSE dB':>10}{'NMSE reg':>10}  verdict")
+    met = True
+    for p in range(paths):
+        figures = []
+        for tag in ("set0", "set4"):
+            pa_file, ref_file = folder / f"pa_p{p}_{tag}.txt", folder / f"ref_p{p}_{tag}.txt"
+            if not pa_file.exists() or not ref_file.exists():
+                raise ValueError(f"path {p}: {tag} was not dumped ({pa_file.name}, {ref_file.name})")
+            _, output = load_amplifier(pa_file)
+            figures.append((aclr_db(output), nmse_db(load_reference(ref_file), output)))
+        count = int(iterations.get(p, -1))
+        if count < 0:
+            raise ValueError(f"loop.txt gives no iteration count for path {p}")
+        gain = figures[1][0] - figures[0][0]
+        nmse = figures[1][1]
+        ok = gain >= TARGET_ACLR_GAIN_DB and nmse <= TARGET_NMSE_DB and 0 < count <= ITERATIONS
+        met &= ok
+        register = loop.get("path_nmse_db", {}).get(p, float("nan"))
+        print(f"  {p:<6}{count:>6}{figures[0][0]:>10.2f}{figures[1][0]:>10.2f}{gain:>10.2f}"
+              f"{nmse:>10.2f}{register:>10.2f}  {'met' if ok else 'missed'}")
+    print(f"  targets: ACLR gain >= {TARGET_ACLR_GAIN_DB} dB and NMSE <= {TARGET_NMSE_DB} dB "
+          f"after at most {ITERATIONS} iterations of the path")
+    return met
+
+
 LSTSQ_MARGIN_DB = 0.5
 ALIGN_LAGS = 64
 ALIGN_WINDOW = 4096
@@ -254,7 +286,7 @@ def self_check():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["measure", "lstsq", "nmse", "selfcheck"])
+    parser.add_argument("mode", choices=["measure", "lstsq", "nmse", "selfcheck", "eight"])
     parser.add_argument("--tag", default="after", help="dump to check in nmse mode")
     parser.add_argument("folder", type=Path, nargs="?", default=Path("build/adapt_metrics"))
     parser.add_argument("--strict", action="store_true", help="fail when a target is missed")
@@ -283,7 +315,7 @@ def main():
     try:
         if not self_check():
             raise ValueError("the measurement failed its own check")
-        met = measure(args.folder)
+        met = measure_eight(args.folder) if args.mode == "eight" else measure(args.folder)
     except (OSError, ValueError, KeyError) as error:
         print(f"adapt metrics could not be computed: {error}")
         print("FAIL")

@@ -74,3 +74,17 @@ TESTS += adapt_lstsq adapt_drift
 $(RESULTS)/adapt_closed_loop.result $(RESULTS)/adapt_targets.result: TEST_TIMEOUT = 1800
 $(RESULTS)/adapt_lstsq.result $(RESULTS)/adapt_long.result $(RESULTS)/adapt_drift.result: \
   TEST_TIMEOUT = 1800
+
+# Closed loop on every path of the eight-path build, one amplifier per path.
+# adapt-metrics-8 prints the figures of every path and fails only when one
+# cannot be computed.
+.PHONY: test-adapt_eight adapt-metrics-8
+test-adapt_eight:
+	$(call dr_adapt_run,$(BUILD)/adapt_eight,adapt_eight,8)
+	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_eight --strict
+
+adapt-metrics-8:
+	$(call dr_adapt_run,$(BUILD)/adapt_metrics_8,adapt_eight,8)
+	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_metrics_8
+TESTS += adapt_eight
+$(RESULTS)/adapt_eight.result: TEST_TIMEOUT = 2400
