@@ -148,22 +148,22 @@ def measure_eight(folder, paths=8):
           f"{'NMSE dB':>10}{'NMSE reg':>10}  verdict")
     met = True
     for p in range(paths):
-        figures = []
+        outputs = {}
         for tag in ("set0", "set4"):
             pa_file, ref_file = folder / f"pa_p{p}_{tag}.txt", folder / f"ref_p{p}_{tag}.txt"
             if not pa_file.exists() or not ref_file.exists():
                 raise ValueError(f"path {p}: {tag} was not dumped ({pa_file.name}, {ref_file.name})")
-            _, output = load_amplifier(pa_file)
-            figures.append((aclr_db(output), nmse_db(load_reference(ref_file), output)))
+            outputs[tag] = load_amplifier(pa_file)[1]
         count = int(iterations.get(p, -1))
         if count < 0:
             raise ValueError(f"loop.txt gives no iteration count for path {p}")
-        gain = figures[1][0] - figures[0][0]
-        nmse = figures[1][1]
+        before, after = aclr_db(outputs["set0"]), aclr_db(outputs["set4"])
+        gain = after - before
+        nmse = nmse_db(load_reference(folder / f"ref_p{p}_set4.txt"), outputs["set4"])
         ok = gain >= TARGET_ACLR_GAIN_DB and nmse <= TARGET_NMSE_DB and 0 < count <= ITERATIONS
         met &= ok
         register = loop.get("path_nmse_db", {}).get(p, float("nan"))
-        print(f"  {p:<6}{count:>6}{figures[0][0]:>10.2f}{figures[1][0]:>10.2f}{gain:>10.2f}"
+        print(f"  {p:<6}{count:>6}{before:>10.2f}{after:>10.2f}{gain:>10.2f}"
               f"{nmse:>10.2f}{register:>10.2f}  {'met' if ok else 'missed'}")
     print(f"  targets: ACLR gain >= {TARGET_ACLR_GAIN_DB} dB and NMSE <= {TARGET_NMSE_DB} dB "
           f"after at most {ITERATIONS} iterations of the path")
