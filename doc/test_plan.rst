@@ -333,8 +333,107 @@ The corner cases keep simulation time down with 16 coefficients (branches
 0 to 2 with orders 8, 4 and 4) and 2,048-sample captures. ``adapt_long``
 uses eight coefficients, 1,024-sample captures and 8,192-cycle frames.
 Only ``adapt_closed_loop``, ``adapt_targets`` and ``adapt_lstsq`` use the
-full 32 coefficients and 8,192 samples. Every test adapts path 0 of the
+full 32 coefficients and 8,192 samples. Every test above adapts path 0 of the
 two-path build, and path 1 is compared with the model throughout.
+
+Eight paths
+-----------
+
+``adapt_eight`` runs on the eight-path build (``adapt_p8``). Every path
+carries the same four carriers, rotated by 1,500 carrier samples per path so
+that no two composites are alike, and every path has DPD and adaptation
+enabled. Each path drives its own amplifier, listed in the table below. The
+filters reach two or three samples back and their inverses are IIR, and the
+Saleh curves are not polynomials, so no path's basis can fit its amplifier
+exactly.
+
+.. list-table:: Amplifier of each path in ``adapt_eight``
+   :header-rows: 1
+   :widths: 8 34 34 12 12
+
+   * - Path
+     - Input filter taps
+     - Output filter taps
+     - AM/AM alpha, beta
+     - AM/PM alpha, beta
+   * - 0
+     - 0.93, 0.10 - 0.05j, -0.04 + 0.02j
+     - 0.96, -0.07 + 0.04j, 0.02 - 0.01j
+     - 1.00, 0.60
+     - 0.35, 0.60
+   * - 1
+     - 0.90, 0.14 - 0.03j, -0.06 + 0.04j, 0.02j
+     - 0.95, -0.05 + 0.06j, 0.03
+     - 1.00, 0.45
+     - 0.25, 0.80
+   * - 2
+     - 0.96, -0.08 + 0.06j, 0.03
+     - 0.92, 0.09 - 0.05j, -0.04 + 0.03j
+     - 1.00, 0.75
+     - 0.45, 0.50
+   * - 3
+     - 0.88, 0.16 + 0.02j, -0.05 - 0.03j
+     - 0.97, -0.04 - 0.03j, 0.02 + 0.02j, -0.01
+     - 0.95, 0.55
+     - 0.20, 1.00
+   * - 4
+     - 0.94, 0.06 - 0.08j, -0.03 + 0.01j
+     - 0.94, -0.09 + 0.02j, 0.04 - 0.02j
+     - 1.05, 0.85
+     - 0.30, 0.40
+   * - 5
+     - 0.91, 0.12 + 0.05j, 0.03 - 0.05j, -0.02
+     - 0.98, -0.06, 0.01 + 0.03j
+     - 1.00, 0.50
+     - 0.50, 0.90
+   * - 6
+     - 0.97, -0.05 - 0.04j, 0.04 + 0.02j
+     - 0.90, 0.11 + 0.03j, -0.05 - 0.02j
+     - 0.98, 0.70
+     - 0.15, 0.30
+   * - 7
+     - 0.89, 0.13 - 0.07j, -0.02 + 0.05j
+     - 0.95, -0.08 - 0.04j, 0.03 + 0.02j
+     - 1.02, 0.65
+     - 0.40, 0.70
+
+The middle block maps a magnitude ``r`` to ``alpha_a r / (1 + beta_a r^2)``
+and adds the phase ``alpha_p r^2 / (1 + beta_p r^2)``, as in
+``dr_pa_model``. With no predistortion the ACLR of the eight amplifier
+outputs lies between 31.7 and 36.0 dBc.
+
+The test dumps one window of every path before the loop starts, with every
+actuator in bypass. It then enables the loop on all eight paths and polls
+``CNT_ITER``. A path whose count reaches four has its adaptation enable
+cleared, so its next visit ends without an update, and once all eight are
+done the loop is stopped and a second window of every path is dumped.
+``make test-adapt_eight`` then checks:
+
+* the order of visits, taken from every change of ``obs_select`` while
+  ``obs_select_valid`` is high, against the round robin of the
+  specification over the paths whose adaptation enable is set (the first
+  visit after reset is not checked, because the specification does not name
+  it),
+* that every loop commit is an immediate one inside a visit of its own path
+  (the identity load may also come just before the first visit of its path,
+  in the housekeeping),
+* exactly four iterations, five commits and no divergence per path, and
+  ``CNT_EVENT[5]`` at 32,
+* every DAC sample of all eight paths against the model, which learns each
+  loaded set from the actuator port, so a commit that is not hitless on any
+  path fails,
+* per path, by ``dv/py/adapt.py eight``, an ACLR gain of at least 15 dB over
+  the window without predistortion and an NMSE below -35 dB, measured as in
+  ``adapt_targets``.
+
+The eight-path build simulates about 1,200 cycles per second on the shared
+machine, a few times slower than the two-path build. To keep the run near
+30 minutes the test uses 16 coefficients and 2,048-sample captures, as the
+corner cases do. One visit then takes about 49,000 cycles, and the whole
+run 1.85 million cycles and 29.6 minutes, of which the NumPy measurement
+takes about two. The iteration-cycle target is measured on 8,192 samples
+and 32 coefficients by ``adapt_closed_loop``. ``make adapt-metrics-8`` runs
+the same simulation and prints the figures without failing on a miss.
 
 Measurements and model checks
 =============================

@@ -12,8 +12,9 @@ The transmit paths are complete. Every unit of the shared adaptation engine
 is built. The alignment unit (`dr_align`), the solver (`dr_solve`), the Gram
 accumulator (`dr_corr`) and the loop (`dr_loop`) are tested on their own, and
 the capture unit (`dr_cap`) has no test of its own. The engine top `dr_adapt`
-wires them into `dr_dfe`, and the closed loop on one path meets its ACLR,
-NMSE and cycle targets at the top level (see Measured results).
+wires them into `dr_dfe`, and the closed loop meets its ACLR,
+NMSE and cycle targets at the top level on one path, and its ACLR and NMSE
+targets on all eight paths at once (see Measured results).
 
 ```
                          AXI4-Lite          frame_strobe
@@ -57,7 +58,7 @@ NMSE and cycle targets at the top level (see Measured results).
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level and in the closed loop |
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and the mean reference power | built, tested through the top-level engine tests |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
-| Direct-learning loop over eight paths in round robin: damped update, NMSE judgement, rollback, identity reload, convergence and tracking, reference-gain rescale at a gain change, rollback at PA protection, software sets and structure changes between iterations | built; unit level (`loop_unit`) and closed loop on one path of a two-path build; no eight-path adaptation test yet |
+| Direct-learning loop over eight paths in round robin: damped update, NMSE judgement, rollback, identity reload, convergence and tracking, reference-gain rescale at a gain change, rollback at PA protection, software sets and structure changes between iterations | built; unit level (`loop_unit`), closed loop on one path of a two-path build, and on all eight paths with eight different amplifiers (`adapt_eight`) |
 
 ## Layout
 
@@ -111,6 +112,8 @@ customer's figures.
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
 | Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 23.65 dB, -61.55 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
 | End of capture to commit (`ITER_CYCLES`) in the same run | 380,635 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
+| Closed-loop ACLR improvement per path, all eight paths adapting in round robin, each with its own amplifier, 16 coefficients, 2,048-sample captures, four iterations per path (paths 0 to 7) | 24.06, 21.27, 23.32, 20.75, 21.25, 24.13, 21.76, 22.04 dB | 15 dB | `make test-adapt_eight` (`make adapt-metrics-8` runs the same simulation) |
+| NMSE per path in the same run (paths 0 to 7) | -59.06, -48.93, -56.58, -52.90, -55.32, -53.84, -58.91, -48.89 dB | -35 dB | `make test-adapt_eight` |
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.009 dB | within 0.1 dB | `make test-adapt_long` (the test fails on its divergence check, see Known issues) |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -60.89 dB against -61.46 dB (missed by 0.07 dB) | within 0.5 dB | `make test-adapt_lstsq` |
 
@@ -165,9 +168,9 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| The closed-loop targets are measured on one seed and on path 0 of a two-path build only | Each top-level engine run takes several minutes |
+| The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` takes about 30 minutes at that size |
 | `adapt_long` counts four divergences in the steady state, where it expects none (known failure) | With 8 coefficients and 1,024-sample captures the NMSE varies between captures more than the test's margin allows. Not yet decided whether the margin or the judgement changes |
-| Eight-path adaptation is not tested at the top level: round robin over eight enabled paths, hitless commits on one path while seven transmit, overpower on one path while another adapts, path gain changes of 1 dB and 6 dB, and eight distinct amplifier models. The gain rescale, the rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
+| Eight-path adaptation is not tested at the top level for overpower on one path while another adapts, or for path gain changes of 1 dB and 6 dB. The gain rescale, the rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
 | A `PATH_REF_GAIN` written before the first `TX_GAIN` commit after reset is cleared, because that commit rescales `G_ref` by the old gain, zero, over the new one | The rescale rule has no exception for a zero old gain. Software writes the reference gain after the first commit |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
