@@ -198,7 +198,7 @@ Second review
        rescales ``G_ref`` by zero over the new gain and clears a reference
        gain that software wrote before it.
      - low
-     - None yet. Software writes ``PATH_REF_GAIN`` after the first gain
-       commit, and the case is a known issue.
-     - ``adapt_lstsq`` writes the reference gain after that commit and reads
-       it back
+     - A rescale from a zero old gain leaves ``G_ref`` as it is, because no
+       reference gain can be measured at zero gain. A cut to zero still
+       clears it.
+     - ``adapt_ref_gain`` (top level), ``loop_unit``

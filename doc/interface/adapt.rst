@@ -1249,10 +1249,20 @@ A ``gain_change`` pulse marks the path and keeps ``gain_prev`` of that
 pulse. Further pulses before the rescale keep the first ``gain_prev``, so
 the rescale spans all of them. The rescale is made at the next idle point
 of the loop, using the ``TX_GAIN`` active at that moment as the new gain:
-``G_ref`` becomes ``G_ref * (1 / sqrt(new))^2 * old`` in the float format,
-or zero if either gain is zero (it is then measured again from the next
-accepted capture). Until then ``PATH_REF_GAIN`` shows the old value. For
-example, a cut from ``0x4000`` to ``0x2000`` doubles ``G_ref``.
+``G_ref`` becomes ``G_ref * (1 / sqrt(new))^2 * old`` in the float format.
+Until then ``PATH_REF_GAIN`` shows the old value. For example, a cut from
+``0x4000`` to ``0x2000`` doubles ``G_ref``.
+
+Two cases differ. When the new gain is zero and the old one is not,
+``G_ref`` becomes zero and is measured again from the next accepted capture.
+When the old gain is zero, ``G_ref`` is left as it is. No ``G_ref`` can be
+measured while the gain is zero, because the observation is then empty, so
+a value held at that time was written by software for the gain that
+follows. This covers the usual start-up, where ``TX_GAIN`` is zero after
+reset and software writes ``PATH_REF_GAIN`` before the first commit. For
+example, a ``G_ref`` of 1.75 written after reset still reads 1.75 after the
+first commit of ``TX_GAIN = 0x4000``, and the first capture is aligned with
+it.
 
 PA protection
 ~~~~~~~~~~~~~

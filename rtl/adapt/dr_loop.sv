@@ -626,9 +626,12 @@ module dr_loop
           state <= S_IDLE;
         end
 
-        // G_ref times old gain over new gain, zero when either gain is zero
+        // G_ref times old gain over new gain. A G_ref held at a zero old gain
+        // was written by software for the new gain, so it is kept.
         S_GAIN: begin
-          if (gain_new == '0 || rescale_gain[current] == '0) begin
+          if (rescale_gain[current] == '0) begin
+            state <= S_IDLE;
+          end else if (gain_new == '0) begin
             ref_gain[current] <= '0;
             state <= S_IDLE;
           end else if (!ratio_busy && !ratio_done && !ratio_start) begin

@@ -680,10 +680,11 @@ module tb_loop;
     while (!events_seen.iter_done) @(posedge clk);
     add_update(DR_COEFF_MAX);
     while (status.busy) @(posedge clk);
-    if (!status.converged[0] || !status.newer[0]) fail("expected a converged path with a newer set");
+    if (!status.converged[0] || !status.newer[0])
+      fail("expected a converged path with a newer set");
     check_luts(0, basis32, "converged update");
     events_seen = '0;
-    protect[0] = 1'b1;
+    protect[0]  = 1'b1;
     wait_cycles(5);
     while (status.busy || dpd_lock[0]) @(posedge clk);
     if (!events_seen.diverged || !events_seen.rolled_back) fail("no rollback on protection");
@@ -707,7 +708,7 @@ module tb_loop;
       if (captures != captures_before) fail("a path with a pending bank was captured");
     end
     act_pending[0] = '0;
-    act_active[0] = ~act_active[0];
+    act_active[0]  = ~act_active[0];
     checkpoint();
     check_luts(0, basis32, "reload after a software swap");
 
@@ -739,7 +740,7 @@ module tb_loop;
     if (act_requests[0] != requests_at_refusal) fail("requests to a path with a pending bank");
     if (events_seen.iter_done) fail("update made while a bank was pending");
     act_pending[0] = '0;
-    act_active[0] = ~act_active[0];
+    act_active[0]  = ~act_active[0];
     checkpoint();
     check_luts(0, basis32, "reload after a pending bank");
 
@@ -748,20 +749,45 @@ module tb_loop;
       set_re[t] = 0.0;
       set_im[t] = 0.0;
     end
-    set_re[0] = 3.0;
-    set_re[1] = 3.0;
-    set_im[0] = -3.0;
-    set_im[1] = -3.0;
-    set_re[4] = 4.0;
-    set_im[4] = -4.0;
-    set_re[8] = 200.0;
-    set_im[8] = -200.0;
+    set_re[0]  = 3.0;
+    set_re[1]  = 3.0;
+    set_im[0]  = -3.0;
+    set_im[1]  = -3.0;
+    set_re[4]  = 4.0;
+    set_im[4]  = -4.0;
+    set_re[8]  = 200.0;
+    set_im[8]  = -200.0;
     set_re[12] = 2.5;
     set_im[12] = -6.0;
     for (int t = 0; t < DR_COEFF_MAX; t++) send_command(DR_LOOP_CMD_COEFF, t, set_re[t], set_im[t]);
     send_command(DR_LOOP_CMD_APPLY, 0, 0.0, 0.0);
     step(0.0004);
     check_luts(0, basis32, "saturated software set");
+
+    // A cut to zero gain clears G_ref, so the next capture measures it again
+    align_magnitude = 0.9;
+    path_cfg[0].txout.gain = 16'h0000;
+    gain_prev[0] = 16'h2000;
+    gain_change[0] = 1'b1;
+    @(posedge clk);
+    gain_change[0] = 1'b0;
+    step(0.0004);
+    if (from_float(align_ref_gain_seen) != 0.0) fail("alignment after a cut to zero gain");
+    if (from_float(status.ref_gain[0]) != from_float(to_float(0.9)))
+      fail("G_ref not measured again after a cut to zero gain");
+
+    // A G_ref written at zero gain holds through the next gain commit
+    send_command(DR_LOOP_CMD_REF_GAIN, 0, 1.75, 0.0);
+    path_cfg[0].txout.gain = 16'h4000;
+    gain_prev[0] = 16'h0000;
+    gain_change[0] = 1'b1;
+    @(posedge clk);
+    gain_change[0] = 1'b0;
+    step(0.0004);
+    if (from_float(status.ref_gain[0]) != from_float(to_float(1.75)))
+      fail("G_ref written at zero gain was not kept");
+    if (from_float(align_ref_gain_seen) != from_float(to_float(1.75)))
+      fail("G_ref written at zero gain was not used");
 
     if (errors == 0) $display("PASS");
     else begin

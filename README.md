@@ -168,7 +168,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The closed-loop targets are measured on one seed and on path 0 of a two-path build only | Each top-level engine run takes several minutes |
 | `adapt_long` counts four divergences in the steady state, where it expects none (known failure) | With 8 coefficients and 1,024-sample captures the NMSE varies between captures more than the test's margin allows. Not yet decided whether the margin or the judgement changes |
 | Eight-path adaptation is not tested at the top level: round robin over eight enabled paths, hitless commits on one path while seven transmit, overpower on one path while another adapts, path gain changes of 1 dB and 6 dB, and eight distinct amplifier models. The gain rescale, the rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
-| A `PATH_REF_GAIN` written before the first `TX_GAIN` commit after reset is cleared, because that commit rescales `G_ref` by the old gain, zero, over the new one | The rescale rule has no exception for a zero old gain. Software writes the reference gain after the first commit |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A path run did not finish on the shared machine in the time available. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
