@@ -277,8 +277,8 @@ here instead, so that its swaps inside windows are scored from the port.
        ``adapt_targets`` fails on a miss, ``make adapt-metrics`` only when
        a figure cannot be computed
    * - ``adapt_lstsq``
-     - ``PATH_REF_GAIN`` is written after the first ``TX_GAIN`` commit,
-       whose rescale would clear it. The loop enable is cleared while
+     - ``PATH_REF_GAIN`` is written after the first ``TX_GAIN`` commit.
+       The loop enable is cleared while
        the second iteration loads its update, so that update commits and
        no further capture is taken. With the loop idle, both capture
        buffers are read over AXI4-Lite and found, word for word, in the
@@ -311,6 +311,14 @@ here instead, so that its swaps inside windows are scored from the port.
      - 24 iterations, the last 20 after convergence. After each one the
        gain from the actuator input to the amplifier output over a window
        must stay within 0.1 dB of the gain after the fourth
+   * - ``adapt_ref_gain``
+     - ``PATH_REF_GAIN`` is written as 1.6 while ``TX_GAIN`` is still zero
+       after reset. It must read 1.6 after the first gain commit and again
+       after four iterations, with the NMSE below target and no divergence.
+       The rms ratio of the actuator input to the observation, over 4,096
+       cycles inside one window, must then be within 0.3 dB of 1.6, which
+       shows that the loop aligned to the written gain and not to the one
+       it would measure itself (about 1.4)
    * - ``adapt_structure``
      - After two iterations branch 3 is enabled and branch 1 gets another
        bin delay. Every later commit carries either the old structure or,

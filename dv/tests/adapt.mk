@@ -42,7 +42,7 @@ test-$(1):
 endef
 
 DR_ADAPT_TESTS := adapt_port_loads adapt_overrange adapt_low_drive adapt_long adapt_structure \
-  adapt_pending adapt_empty_symbol tx_dpd_immediate_swap
+  adapt_pending adapt_empty_symbol adapt_ref_gain tx_dpd_immediate_swap
 TESTS += $(DR_ADAPT_TESTS)
 $(foreach name,$(DR_ADAPT_TESTS),$(eval $(call dr_adapt_test,$(name))))
 

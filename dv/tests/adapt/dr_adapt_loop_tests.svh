@@ -67,8 +67,7 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
     configure_engine(path);
     start_transmit();
 
-    // The first TX_GAIN commit rescales G_ref from a zero gain, which clears
-    // it, so the reference gain is written only after that commit.
+    // The reference gain is written after the first TX_GAIN commit
     path_write(dr_adapt_map::PATH_REF_GAIN, path, dr_adapt_map::to_float(reference_gain));
     adapt.reference_path = path;
     start_loop(8'(1 << path));
@@ -152,4 +151,98 @@ class dr_adapt_lstsq_test extends dr_adapt_test_base;
     $fclose(file);
     info($sformatf("wrote the capture and both sets to %s/lstsq.txt", folder));
   endtask
+endclass
+
+// PATH_REF_GAIN written at reset, before the first TX_GAIN commit, must hold
+// through that commit and set the gain the loop settles to
+class dr_adapt_ref_gain_test extends dr_adapt_test_base;
+  localparam int unsigned ITERATIONS = 4;
+  localparam int unsigned MEASURE_CYCLES = 4096;
+  localparam real LIMIT_DB = 0.3;
+  localparam longint MARGIN = 80;
+
+  // About 1.2 dB above the gain the loop measures for itself on this path
+  real reference_gain = 1.6;
+
+  virtual task run();
+    bit [31:0] value;
+    real gain;
+
+    small_basis();
+    configure_transmit(path);
+    configure_engine(path);
+
+    // TX_GAIN is still zero here
+    path_write(dr_adapt_map::PATH_REF_GAIN, path, dr_adapt_map::to_float(reference_gain));
+    start_transmit();
+    run_cycles(1000);
+    path_read(dr_adapt_map::PATH_REF_GAIN, path, value);
+    check_equal(value, dr_adapt_map::to_float(reference_gain),
+                "PATH_REF_GAIN after the first TX_GAIN commit");
+
+    adapt.reference_path = path;
+    start_loop(8'(1 << path));
+    wait_iterations(path, ITERATIONS, 1_500_000);
+    if (iterations[path] < ITERATIONS) return;
+
+    path_read(dr_adapt_map::PATH_REF_GAIN, path, value);
+    check_equal(value, dr_adapt_map::to_float(reference_gain), $sformatf(
+                "PATH_REF_GAIN after %0d iterations", ITERATIONS));
+    path_read(dr_adapt_map::PATH_NMSE, path, value);
+    info($sformatf("NMSE register %.2f dB", path_nmse_db(value)));
+    check(dr_adapt_map::from_float(value) < nmse_target, $sformatf(
+          "NMSE %.2f dB is not below the target", path_nmse_db(value)));
+
+    measure_gain(gain);
+    info($sformatf("actuator input over observation %.4f, G_ref %.4f", gain, reference_gain));
+    check(gain > 0.0 && 20.0 * $log10(gain / reference_gain) <= LIMIT_DB && 20.0 * $log10(
+          gain / reference_gain) >= -LIMIT_DB, $sformatf(
+          "the loop settled at a gain of %.4f, PATH_REF_GAIN is %.4f", gain, reference_gain));
+    poll_counters(path);
+    check(divergences[path] == 0, $sformatf("%0d divergences", divergences[path]));
+  endtask
+
+  // With the loop converged, g_hat * y is close to u and |g_hat| is G_ref, so
+  // the rms ratio of the actuator input to the observation gives G_ref. The
+  // observation is taken CAP_LOOP_DELAY samples later, and every cycle used
+  // lies inside a window and out of its ramps with a margin for the lag.
+  task measure_gain(output real gain);
+    real reference_energy;
+    real observation_energy;
+    longint delay;
+    longint first;
+    longint last;
+    int used;
+
+    delay = longint'(loop_delay) / 2;
+    first = longint'(env.sys.cycle);
+    wait_until(next_window_start(16) + frame);
+    reference_energy = 0.0;
+    observation_energy = 0.0;
+    used = 0;
+    last = longint'(env.sys.cycle) - delay - MARGIN;
+    for (longint c = first; c < last && used < MEASURE_CYCLES; c++) begin
+      longint index;
+      if (!in_flat_window(c - MARGIN) || !in_flat_window(c + delay + MARGIN)) continue;
+      index = c + delay - obs_start;
+      if (index < 0 || index >= obs_words.size() || !obs_valid[index]) continue;
+      for (int lane = 0; lane < 2; lane++) begin
+        dr_pair_t pair;
+        dr_iq_t   observed;
+        pair = adapt.reference_at(c);
+        observed = dr_iq_t'(obs_words[index][lane]);
+        reference_energy += real'(pair.lane[lane].i) ** 2 + real'(pair.lane[lane].q) ** 2;
+        observation_energy += real'(observed.i) ** 2 + real'(observed.q) ** 2;
+      end
+      used++;
+    end
+    check(used == MEASURE_CYCLES, $sformatf("only %0d cycles to measure the gain on", used));
+    gain = (observation_energy > 0.0) ? $sqrt(reference_energy / observation_energy) : 0.0;
+  endtask
+
+  function bit in_flat_window(longint cycle);
+    dr_pair_t pair;
+    pair = adapt.reference_at(cycle);
+    return pair.side.window && pair.side.ramp == DR_RAMP_NONE;
+  endfunction
 endclass

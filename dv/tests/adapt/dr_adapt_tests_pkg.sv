@@ -22,6 +22,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_closed_loop", dr_adapt_closed_loop_test)
     `DR_ADAPT_TEST("adapt_port_loads", dr_adapt_port_loads_test)
     `DR_ADAPT_TEST("adapt_lstsq", dr_adapt_lstsq_test)
+    `DR_ADAPT_TEST("adapt_ref_gain", dr_adapt_ref_gain_test)
     `DR_ADAPT_TEST("adapt_overrange", dr_adapt_overrange_test)
     `DR_ADAPT_TEST("adapt_low_drive", dr_adapt_low_drive_test)
     `DR_ADAPT_TEST("adapt_drift", dr_adapt_drift_test)
