@@ -150,6 +150,15 @@ four-way mux) and always fits 32 bits. The sum is cleared in the first run
 cycle, so pairs of a previous rejected capture that are still in the
 pipeline cannot reach it.
 
+The floor is judged per quarter, so we keep a second, 43-bit accumulator
+that restarts every ``N / 8`` pairs. Rather than divide each quarter sum, we
+shift the floor left by ``L - 2`` when the capture is armed and compare the
+quarter sum with it. The sum of a finished quarter is registered first and
+compared one cycle later, so no stage holds more than one wide add or
+compare. Any quarter below the floor sets a sticky flag, which the response
+reads. The flag settles in the same cycle as the mean, so the drain stays
+at four cycles.
+
 The response of a complete capture comes a fixed six cycles after ``C``.
 When ``D`` is 0 the last reference pair is in ``C`` itself, and it needs
 three cycles to reach the accumulator and one more for the mean register.

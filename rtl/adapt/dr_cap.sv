@@ -3,7 +3,8 @@
 // and then writes the reference tap and, loop_delay samples later, the
 // observation stream into two buffers at two samples per cycle. Every reject
 // cause is checked per cycle and stops the capture at once, and a complete
-// capture is judged on its mean reference power before it answers.
+// capture is judged on the mean reference power of each quarter before it
+// answers.
 module dr_cap
   import dr_pkg::*;
 #(
@@ -48,6 +49,8 @@ module dr_cap
   localparam int unsigned SQUARE_W = 2 * DR_SAMPLE_W - 1;
   localparam int unsigned PAIR_POWER_W = SQUARE_W + 2;
   localparam int unsigned ACC_W = PAIR_POWER_W + PAIR_W;
+  localparam int unsigned QUARTER_W = PAIR_W - 2;
+  localparam int unsigned QUARTER_ACC_W = PAIR_POWER_W + QUARTER_W;
   localparam int unsigned DRAIN_CYCLES = 4;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES);
   localparam int unsigned SQUARES = 2 * DR_LANES;
@@ -90,6 +93,8 @@ module dr_cap
   logic [DR_TIME_W-1:0] trigger_offset;
   logic [DR_LOOP_DELAY_W-1:0] loop_delay;
   logic [DR_POWER_W-1:0] power_floor;
+  logic [QUARTER_ACC_W-1:0] quarter_floor;
+  logic [QUARTER_W-1:0] quarter_last;
   count_t pair_last;
   count_t check_first;
   count_t write_first;
@@ -249,14 +254,33 @@ module dr_cap
   logic [PAIR_POWER_W-1:0] pair_power;
   logic [ACC_W-1:0] power_sum;
   logic [DR_POWER_W-1:0] power_mean;
+  logic [QUARTER_W-1:0] quarter_count;
+  logic [QUARTER_ACC_W-1:0] quarter_sum;
+  logic [QUARTER_ACC_W-1:0] quarter_total;
+  logic quarter_done;
+  logic quarter_low;
+  logic quarter_end;
+
+  assign quarter_end = (quarter_count == quarter_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       square_valid <= 1'b0;
       pair_power_valid <= 1'b0;
+      quarter_count <= '0;
+      quarter_done <= 1'b0;
+      quarter_low <= 1'b0;
     end else begin
       square_valid <= reference_write;
       pair_power_valid <= square_valid;
+      quarter_done <= pair_power_valid && quarter_end;
+      if (start) begin
+        quarter_count <= '0;
+        quarter_low   <= 1'b0;
+      end else begin
+        if (pair_power_valid) quarter_count <= quarter_end ? '0 : quarter_count + QUARTER_W'(1);
+        if (quarter_done && quarter_total < quarter_floor) quarter_low <= 1'b1;
+      end
     end
   end
 
@@ -273,6 +297,14 @@ module dr_cap
       power_sum <= power_sum + ACC_W'(pair_power);
     end
     power_mean <= DR_POWER_W'(power_sum >> length_log2);
+
+    // Quarter sums against the floor scaled to a quarter
+    if (start) begin
+      quarter_sum <= '0;
+    end else if (pair_power_valid) begin
+      quarter_sum <= quarter_end ? '0 : quarter_sum + QUARTER_ACC_W'(pair_power);
+    end
+    quarter_total <= quarter_sum + QUARTER_ACC_W'(pair_power);
   end
 
   // Sequencer
@@ -284,6 +316,8 @@ module dr_cap
       trigger_offset <= '0;
       loop_delay <= '0;
       power_floor <= '0;
+      quarter_floor <= '0;
+      quarter_last <= '0;
       pair_last <= '0;
       check_first <= '0;
       write_first <= '0;
@@ -317,6 +351,8 @@ module dr_cap
         S_ARM: begin
           state <= S_PRIME;
           pair_last <= count_t'((1 << (length_log2 - 1)) - 1);
+          quarter_last <= QUARTER_W'((1 << (length_log2 - 3)) - 1);
+          quarter_floor <= QUARTER_ACC_W'(power_floor) << (length_log2 - 2);
           check_first <= count_t'(loop_delay) >> 1;
           write_first <= (count_t'(loop_delay) + count_t'(1)) >> 1;
           delay_odd <= loop_delay[0];
@@ -361,7 +397,7 @@ module dr_cap
           drain_count <= drain_count + DRAIN_W'(1);
           if (drain_count == DRAIN_W'(DRAIN_CYCLES - 1)) begin
             state <= S_RESPOND;
-            rsp_q.status <= (power_mean < power_floor) ? DR_CAP_LOW_POWER : DR_CAP_OK;
+            rsp_q.status <= quarter_low ? DR_CAP_LOW_POWER : DR_CAP_OK;
             rsp_q.bank <= bank_tag;
             rsp_q.reference_power <= power_mean;
           end
@@ -517,6 +553,12 @@ module dr_cap
   a_observation_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       run_end && !reject |-> 32'(observation_addr) + 1 == (32'(1) << (length_log2 - 1)));
+
+  // Every quarter is closed before the floor is judged
+  a_quarters_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_DRAIN && drain_count == DRAIN_W'(DRAIN_CYCLES - 1) |-> quarter_count == '0 &&
+      !quarter_done);
 
   a_path_range :
   assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> 32'(req.path) < CFG.paths);
