@@ -192,6 +192,41 @@ class dr_adapt_long_test extends dr_adapt_test_base;
     gain_db = dr_adapt_map::to_db((env.obs.output_energy[path] - output_before) / input_energy);
   endtask
 
+  // Like wait_iterations, and logs every judged NMSE with the divergence
+  // count, so a rollback can be told from the spread between captures
+  task wait_judged(longint count, longint max_cycles);
+    bit [31:0] nmse_bits;
+    bit [31:0] last_bits;
+    longint deadline;
+    deadline  = env.sys.cycle + max_cycles;
+    last_bits = '0;
+    while (iterations[path] < count) begin
+      if (longint'(env.sys.cycle) > deadline) begin
+        dr_report::error($sformatf(
+                         "path %0d: %0d of %0d iterations within %0d cycles",
+                         path,
+                         iterations[path],
+                         count,
+                         max_cycles
+                         ));
+        return;
+      end
+      run_cycles(1000);
+      poll_counters(path);
+      path_read(dr_adapt_map::PATH_NMSE, path, nmse_bits);
+      if (nmse_bits != last_bits)
+        info($sformatf(
+             "judged NMSE %.2f dB, iterations %0d, divergences %0d",
+             path_nmse_db(
+                 nmse_bits
+             ),
+             iterations[path],
+             divergences[path]
+             ));
+      last_bits = nmse_bits;
+    end
+  endtask
+
   virtual task run();
     real reference_db;
     real gain_db;
@@ -202,12 +237,12 @@ class dr_adapt_long_test extends dr_adapt_test_base;
     start_transmit();
     adapt.reference_path = path;
     start_loop(8'(1 << path));
-    wait_iterations(path, CONVERGE_ITERATIONS, 1_000_000 * CONVERGE_ITERATIONS);
+    wait_judged(CONVERGE_ITERATIONS, 1_000_000 * CONVERGE_ITERATIONS);
     window_gain(reference_db);
     info($sformatf("gain after %0d iterations %.3f dB", iterations[path], reference_db));
     worst = 0.0;
     for (int k = 1; k <= HELD_ITERATIONS; k++) begin
-      wait_iterations(path, CONVERGE_ITERATIONS + k, 500_000);
+      wait_judged(CONVERGE_ITERATIONS + k, 500_000);
       window_gain(gain_db);
       info($sformatf("gain after %0d iterations %.3f dB", iterations[path], gain_db));
       change = gain_db - reference_db;
