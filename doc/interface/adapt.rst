@@ -551,8 +551,8 @@ Each cause is checked in every cycle of its range.
      - ``dpd_status[path].active_bank`` differs from its value in ``S``
    * - ``DR_CAP_LOW_POWER``
      - after ``C``
-     - No other cause was found and the mean reference power is below
-       ``power_floor``
+     - No other cause was found and the mean reference power of one of the
+       four quarters of the capture is below ``power_floor``
 
 The capture is rejected in the first cycle ``c`` in which any cause holds.
 When several hold in that cycle, the lowest status code wins, which is the
@@ -576,6 +576,21 @@ the rule the loop would call the good set diverged and roll it back, or fix
 the reference gain from noise. With the floor, the capture is rejected and
 retried.
 
+The floor is applied to each quarter on its own, because a capture can
+straddle the end of an empty symbol and a mean over the whole capture would
+let its loaded part lift the empty part above the floor. Quarter ``q``, for
+``q`` from 0 to 3, holds reference samples ``q N / 4`` to
+``(q + 1) N / 4 - 1``, and its mean is ``floor(sum (I^2 + Q^2) / (N / 4))``
+over those samples. The capture is rejected when any of the four means is
+below ``power_floor``. For example, with ``N = 1,024``, samples 0 to 199 at
+zero, the rest at the power code 400,000 and a floor of 300,000, the whole
+mean is 321,875 but quarter 0 has 56 loaded samples and a mean of 87,500, so
+the capture is rejected. With the first 25 samples at zero instead, quarter 0
+has a mean of 360,937 and the capture is accepted. An empty stretch at
+either end of the capture therefore passes only while it covers at most a
+fraction ``1 - power_floor / P`` of a quarter, where ``P`` is the power of
+the loaded part.
+
 Response
 ~~~~~~~~
 
@@ -592,7 +607,7 @@ Response
        capture was rejected before ``S``
    * - ``reference_power``
      - For ``DR_CAP_OK`` and ``DR_CAP_LOW_POWER``,
-       ``floor(sum (I^2 + Q^2) / N)`` over the ``N`` reference samples, in
+       ``floor(sum (I^2 + Q^2) / N)`` over all ``N`` reference samples, in
        the power code (units of ``2^-30``). Zero for every other status
 
 The mean is truncated. It is at most ``2^31``, reached when every sample is
@@ -1234,10 +1249,20 @@ A ``gain_change`` pulse marks the path and keeps ``gain_prev`` of that
 pulse. Further pulses before the rescale keep the first ``gain_prev``, so
 the rescale spans all of them. The rescale is made at the next idle point
 of the loop, using the ``TX_GAIN`` active at that moment as the new gain:
-``G_ref`` becomes ``G_ref * (1 / sqrt(new))^2 * old`` in the float format,
-or zero if either gain is zero (it is then measured again from the next
-accepted capture). Until then ``PATH_REF_GAIN`` shows the old value. For
-example, a cut from ``0x4000`` to ``0x2000`` doubles ``G_ref``.
+``G_ref`` becomes ``G_ref * (1 / sqrt(new))^2 * old`` in the float format.
+Until then ``PATH_REF_GAIN`` shows the old value. For example, a cut from
+``0x4000`` to ``0x2000`` doubles ``G_ref``.
+
+Two cases differ. When the new gain is zero and the old one is not,
+``G_ref`` becomes zero and is measured again from the next accepted capture.
+When the old gain is zero, ``G_ref`` is left as it is. No ``G_ref`` can be
+measured while the gain is zero, because the observation is then empty, so
+a value held at that time was written by software for the gain that
+follows. This covers the usual start-up, where ``TX_GAIN`` is zero after
+reset and software writes ``PATH_REF_GAIN`` before the first commit. For
+example, a ``G_ref`` of 1.75 written after reset still reads 1.75 after the
+first commit of ``TX_GAIN = 0x4000``, and the first capture is aligned with
+it.
 
 PA protection
 ~~~~~~~~~~~~~
