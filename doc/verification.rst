@@ -218,6 +218,11 @@ of the first four iterations, and measures:
   integer lag found by correlation, a fractional delay to 1/64 sample and a
   least-squares complex gain.
 
+``adapt_eight`` measures every path of the eight-path build in the same way,
+from one window dumped on all paths at once before the loop starts and one
+after every path has had its own four iterations. Only the final NMSE is
+computed, because the alignment search takes about 13 seconds per window.
+
 Before it measures, the script checks itself on a NumPy composite. A copy
 delayed by 37.3 samples, scaled and with noise 40 dB down must read -40 dB
 within 1 dB, and the ACLR must be above 60 dBc for the clean composite and
