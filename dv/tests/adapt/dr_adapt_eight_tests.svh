@@ -66,7 +66,7 @@ class dr_adapt_eight_test extends dr_adapt_test_base;
   endfunction
 
   // Wiener-Hammerstein amplifier of each path. The input and output filters
-  // reach three or four samples back, and their inverses are IIR, so no
+  // reach two or three samples back, and their inverses are IIR, so no
   // finite set of basis terms fits a path exactly.
   function void set_amplifier(int p);
     dr_pa_model amplifier;
