@@ -2,14 +2,7 @@
 class dr_tx_model;
 
   localparam longint DUC_TO_DAC = DR_LAT_DUC_TO_DAC;
-  localparam longint EPOCH_DELAY = 9;
   localparam longint RESET_RELEASE = 2;
-
-  typedef struct {
-    longint cycle;
-    bit     deferred;
-    bit     taken;
-  } decision_t;
 
   dr_cfg_t       cfg;
   int unsigned   paths;
@@ -22,16 +15,6 @@ class dr_tx_model;
   dr_tdd_cfg_t   shadow_table;
   logic [DR_MAX_PATHS-1:0] shadow_enable;
   dr_path_cfg_t  committed[DR_MAX_PATHS];
-
-  // Commit state
-  bit            armed;
-  longint        build_busy_until;
-  longint        apply_cycle;
-  bit            epoch;
-  longint        epoch_toggles[$];
-  decision_t     decisions[$];
-  int unsigned   late_arms;
-  int unsigned   commits_applied;
 
   // Actuator front end per path
   logic [DR_BIN_W-1:0]    lut_bin[DR_MAX_PATHS];
@@ -78,14 +61,6 @@ class dr_tx_model;
     end
     shadow_table = '0;
     shadow_enable = '0;
-    armed = 0;
-    build_busy_until = -1;
-    apply_cycle = -1;
-    epoch = 0;
-    epoch_toggles.delete();
-    decisions.delete();
-    late_arms = 0;
-    commits_applied = 0;
     tdd.reset();
   endfunction
 
@@ -105,19 +80,14 @@ class dr_tx_model;
     return running && cycle > origin;
   endfunction
 
-  local function void start_build(longint cycle);
-    build_busy_until = cycle + (build_cycles > 4 ? build_cycles : 4);
-  endfunction
-
   // Register write completed in cycle, returns the expected response
   function bit [1:0] write(bit [17:0] address, bit [31:0] data, longint cycle);
     int p;
     bit [11:0] offset;
     if (address == 18'h008) begin
       if (data[0]) begin
-        if (!armed && tdd.before_predicted_strobe()) late_arms++;
-        armed = 1;
-        start_build(cycle);
+        tdd.arm(cycle + 1);
+        tdd.start_build(cycle, build_cycles);
       end
       return 2'b00;
     end
@@ -162,10 +132,10 @@ class dr_tx_model;
           shadow[p].duc.carrier[c].enable = data[0];
           shadow[p].duc.carrier[c].rate = dr_rate_e'(data[2:1]);
           shadow[p].duc.carrier[c].gain = data[31:16];
-          if (armed) start_build(cycle);
+          if (tdd.armed) tdd.start_build(cycle, build_cycles);
         end else if (offset[3:0] == 4'h4) begin
           shadow[p].duc.carrier[c].nco_step = data;
-          if (armed) start_build(cycle);
+          if (tdd.armed) tdd.start_build(cycle, build_cycles);
         end
       end
       12'h050, 12'h054: begin
@@ -226,52 +196,26 @@ class dr_tx_model;
     return 2'b00;
   endfunction
 
-  local function bit epoch_of_dac(longint k);
-    bit value;
-    value = epoch;
-    foreach (epoch_toggles[i]) if (epoch_toggles[i] <= k) value = !value;
-    return value;
-  endfunction
-
   // One cycle of every path, dac holds dac_data of cycle t
   function void step(longint t, bit frame_strobe, bit beat_valid[DR_MAX_PATHS][DR_MAX_CARRIERS],
                      dr_iq_t beat_data[DR_MAX_PATHS][DR_MAX_CARRIERS],
                      output dr_pair_t dac[DR_MAX_PATHS]);
-    bit decide;
     bit taken;
     bit commit;
     dr_tdd_model::timer_table_t load;
     bit pending_before[DR_MAX_PATHS][2];
 
-    // Commit decision at the boundary, or at a first strobe
-    decide = tdd.boundary() || (!tdd.sync && frame_strobe);
-    taken = 0;
+    // Commit decision and apply
     load = '{table_: shadow_table, path_enable: shadow_enable};
-    if (decide && armed && apply_cycle < 0) begin
-      if (t < build_busy_until) begin
-        decisions.push_back('{cycle: t, deferred: 1, taken: 0});
-      end else begin
-        taken = 1;
-        decisions.push_back('{cycle: t, deferred: 0, taken: 1});
-        for (int p = 0; p < paths; p++) begin
-          committed[p] = shadow[p];
-          committed[p].enable = shadow_enable[p];
-          path[p].build_done(dr_cfr_builder::build(committed[p].duc));
-        end
-        apply_cycle = tdd.sync ? t + tdd.DECISION_LEAD + 1 : t + 2;
+    tdd.cycle(t, frame_strobe, load, taken, commit);
+    if (taken) begin
+      for (int p = 0; p < paths; p++) begin
+        committed[p] = shadow[p];
+        committed[p].enable = shadow_enable[p];
+        path[p].build_done(dr_cfr_builder::build(committed[p].duc));
       end
     end
-    tdd.step(t, frame_strobe, taken, load);
-
-    // Apply
-    commit = t == apply_cycle;
-    if (commit) begin
-      for (int p = 0; p < paths; p++) active[p] = committed[p];
-      armed = 0;
-      apply_cycle = -1;
-      commits_applied++;
-      epoch_toggles.push_back(t + EPOCH_DELAY + DUC_TO_DAC);
-    end
+    if (commit) for (int p = 0; p < paths; p++) active[p] = committed[p];
 
     for (int p = 0; p < paths; p++) begin
       dr_side_t side;
@@ -280,7 +224,6 @@ class dr_tx_model;
       longint k;
       k = t + 1 + DUC_TO_DAC;
       side = tdd.sideband(p, k);
-      side.epoch = epoch_of_dac(k);
       source = int'(active[p].duc.nco_sync_path);
       for (int c = 0; c < DR_MAX_CARRIERS; c++)
         sync_phase[c] = (source < paths) ? path[source].duc.phase_of(c, t - 1) : 32'd0;
@@ -289,10 +232,6 @@ class dr_tx_model;
                             sync_phase, side, protect_clear[p]);
       protect_clear[p] = 0;
       if (frame_strobe) path[p].dpd.frame_strobe(pending_before[p]);
-    end
-    while (epoch_toggles.size() > 0 && epoch_toggles[0] < t - 1000) begin
-      epoch = !epoch;
-      void'(epoch_toggles.pop_front());
     end
   endfunction
 

@@ -32,7 +32,8 @@ class dr_tx_retune_test extends dr_tx_test_base;
       end
     arm_commit();
     wait_until(strobe_cycle(3) + 400);
-    check(model.commits_applied == 2, $sformatf("model applied %0d commits", model.commits_applied));
+    check(model.tdd.commits_applied == 2,
+          $sformatf("model applied %0d commits", model.tdd.commits_applied));
   endtask
 
 endclass
@@ -96,10 +97,11 @@ class dr_tx_late_arm_test extends dr_tx_test_base;
     wait_until(boundary_before(2) + 60);
     arm_commit();
     wait_until(strobe_cycle(2) + 50);
-    check(model.late_arms == 1, $sformatf("model saw %0d late arms", model.late_arms));
+    check(model.tdd.late_arms == 1, $sformatf("model saw %0d late arms", model.tdd.late_arms));
     check_events(0, 1, "after the late arm");
     wait_until(strobe_cycle(3) + 100);
-    check(model.decisions.size() == 2, $sformatf("model took %0d decisions", model.decisions.size()));
+    check(model.tdd.decisions.size() == 2,
+          $sformatf("model took %0d decisions", model.tdd.decisions.size()));
 
     // Armed 250 cycles before a boundary, so the pulse build is still busy
     for (int p = 0; p < env.paths; p++) reg_write("CAR_NCO", random_step(), p, 1);
@@ -107,9 +109,10 @@ class dr_tx_late_arm_test extends dr_tx_test_base;
     arm_commit();
     wait_until(strobe_cycle(4) + 50);
     check_events(1, 0, "after the arm during a build");
-    check(model.commits_applied == 2, "deferred commit applied too early");
+    check(model.tdd.commits_applied == 2, "deferred commit applied too early");
     wait_until(strobe_cycle(5) + 400);
-    check(model.commits_applied == 3, $sformatf("model applied %0d commits", model.commits_applied));
+    check(model.tdd.commits_applied == 3,
+          $sformatf("model applied %0d commits", model.tdd.commits_applied));
   endtask
 
 endclass
