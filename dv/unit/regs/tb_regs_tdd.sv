@@ -1,6 +1,18 @@
-// dr_regs and dr_tdd together, checked against the TDD section's rules
+// dr_regs and dr_tdd together, against dr_tdd_model and dr_regs_model
+
+// The register map and its model without the rest of the top-level testbench
+package tb_regs_tdd_pkg;
+  import dr_pkg::*;
+
+  `include "dr_reg_map.svh"
+  `include "dr_regs_model.svh"
+endpackage
+
 module tb_regs_tdd;
   import dr_pkg::*;
+  import dr_model_pkg::dr_tdd_model;
+  import tb_regs_tdd_pkg::dr_regs_model;
+  import tb_regs_tdd_pkg::dr_reg_map;
 
   localparam dr_cfg_t CFG = '{
       paths: 2,
@@ -15,8 +27,7 @@ module tb_regs_tdd;
   };
   localparam int P = CFG.paths;
   localparam int CYCLES = 40000;
-  localparam int LOOKAHEAD = 554;
-  localparam int SIDE_LEAD = 297;
+  localparam int SIDE_LEAD = 1 + DR_LAT_DUC_TO_DAC;
   localparam int FRAME = 3000;
   localparam int BUILD_CYCLES = 40;
 
@@ -173,13 +184,13 @@ module tb_regs_tdd;
       .side              (side)
   );
 
-  // Pulse builds take BUILD_CYCLES, or long_build cycles when set
+  // Pulse builds take build_cycles cycles
   int build_left[P];
-  int long_build = 0;
+  int build_cycles = BUILD_CYCLES;
 
   always @(posedge clk) begin
     for (int p = 0; p < P; p++) begin
-      if (build_start[p]) build_left[p] <= (long_build > 0) ? long_build : BUILD_CYCLES;
+      if (build_start[p]) build_left[p] <= build_cycles;
       else if (build_left[p] > 0) build_left[p] <= build_left[p] - 1;
     end
   end
@@ -282,38 +293,85 @@ module tb_regs_tdd;
     end
   endtask
 
-  // Window tables as written, and arm times as seen in STATUS
-  typedef struct {
-    int frame;
-    int period;
-    int ramp_log2;
-    bit [3:0] enable;
-    int start[4];
-    int stop[4];
-    bit [P-1:0] path_enable;
-  } table_t;
+  // Reference models
+  typedef dr_tdd_model::timer_table_t timer_table_t;
 
-  table_t shadow_model;
-  int arm_cycle[$];
+  dr_tdd_model tdd = new(P);
+  dr_regs_model regs = new(
+      P, dr_reg_map::build_value(P, CFG.carriers, CFG.generators, CFG.branches)
+  );
+  timer_table_t shadow_table_model = '{table_: '0, path_enable: '0};
 
-  task automatic write_table(input table_t t);
-    wr(18'h00100, t.frame);
-    wr(18'h00104, t.period);
-    wr(18'h00108, t.ramp_log2);
-    for (int w = 0; w < 4; w++) begin
-      wr(18'h00110 + 8 * w, {t.enable[w], 9'd0, 22'(t.start[w])});
-      wr(18'h00114 + 8 * w, t.stop[w]);
+  // Register reads against dr_regs_model. Bits outside the fields read zero,
+  // so the whole word is compared wherever the model predicts any of it.
+  task automatic check_read(input logic [17:0] addr);
+    bit [31:0] expected;
+    bit [31:0] mask;
+    regs.predict_read(addr, expected, mask);
+    if (mask == 0) begin
+      $display("ERROR no prediction for 0x%05x", addr);
+      errors++;
     end
-    wr(18'h0001C, t.path_enable);
-    shadow_model = t;
+    expect_read(addr, expected, regs.response(addr));
   endtask
 
-  task automatic arm();
+  task automatic write_model(input logic [17:0] addr, input logic [31:0] data);
+    wr(addr, data);
+    regs.write(addr, data);
+  endtask
+
+  // Window table writes, mirrored into the model's shadow field by field
+  task automatic write_table(input timer_table_t t);
+    wr(18'h00100, 32'(t.table_.frame_length));
+    shadow_table_model.table_.frame_length = t.table_.frame_length;
+    wr(18'h00104, 32'(t.table_.period));
+    shadow_table_model.table_.period = t.table_.period;
+    wr(18'h00108, 32'(t.table_.ramp_log2));
+    shadow_table_model.table_.ramp_log2 = t.table_.ramp_log2;
+    for (int w = 0; w < DR_WINDOWS; w++) begin
+      wr(18'h00110 + 8 * w, {t.table_.window[w].enable, 9'd0, t.table_.window[w].start});
+      shadow_table_model.table_.window[w].enable = t.table_.window[w].enable;
+      shadow_table_model.table_.window[w].start = t.table_.window[w].start;
+      wr(18'h00114 + 8 * w, 32'(t.table_.window[w].stop));
+      shadow_table_model.table_.window[w].stop = t.table_.window[w].stop;
+    end
+    wr(18'h0001C, 32'(t.path_enable));
+    shadow_table_model.path_enable = t.path_enable;
+  endtask
+
+  function automatic timer_table_t make_table(int frame, int period, int ramp_log2,
+                                              bit [3:0] enable, int start[4], int stop[4],
+                                              bit [P-1:0] path_enable);
+    timer_table_t t;
+    t = '{table_: '0, path_enable: '0};
+    t.table_.frame_length = DR_TIME_W'(frame);
+    t.table_.period = DR_TIME_W'(period);
+    t.table_.ramp_log2 = 4'(ramp_log2);
+    for (int w = 0; w < DR_WINDOWS; w++) begin
+      t.table_.window[w].enable = enable[w];
+      t.table_.window[w].start = DR_TIME_W'(start[w]);
+      t.table_.window[w].stop = DR_TIME_W'(stop[w]);
+    end
+    t.path_enable = DR_MAX_PATHS'(path_enable);
+    return t;
+  endfunction
+
+  // Arm with stand-in builds of build_length cycles. COMMIT_ARMED reads 1 from
+  // the cycle in which bvalid rose, and the stand-in's busy flag holds the
+  // decision through that cycle plus build_length.
+  task automatic arm(input int build_length);
     logic [1:0] resp;
     int done_cycle;
+    build_cycles = build_length;
     axil_write(18'h00008, 1, resp, done_cycle);
-    // COMMIT_ARMED reads 1 from the cycle in which bvalid rose
-    arm_cycle.push_back(done_cycle);
+    regs.write(18'h00008, 1);
+    tdd.arm(done_cycle);
+    tdd.start_build(done_cycle, build_length + 1);
+    build_cycles = BUILD_CYCLES;
+    if (resp != 2'b00) begin
+      $display("ERROR arm write answered %0d", resp);
+      errors++;
+    end
   endtask
 
   // Strobe schedule
@@ -321,258 +379,95 @@ module tb_regs_tdd;
 
   always @(posedge clk) frame_strobe <= (cycle + 1 < CYCLES) ? strobe_at[cycle+1] : 1'b0;
 
-  // Recorded sidebands and commit events
-  dr_side_t side_log[P][CYCLES];
-  bit apply_log[CYCLES];
-  int take_cycles[$];
-  table_t take_tables[$];
+  // Model steps and per-cycle checks
+  bit stepping = 0;
+  int window_cycles[P];
+  int ramp_cycles[P];
+  int windows_seen[P];
+  bit window_previous[P];
+  int side_errors = 0;
 
   always @(posedge clk) begin
-    if (rst_n && cycle < CYCLES) begin
-      for (int p = 0; p < P; p++) side_log[p][cycle] = side[p];
-      apply_log[cycle] = commit;
-      if (commit_take) begin
-        take_cycles.push_back(cycle);
-        take_tables.push_back(shadow_model);
+    if (stepping) begin
+      bit taken;
+      bit applied;
+      tdd.cycle(cycle, frame_strobe, shadow_table_model, taken, applied);
+      if (applied) regs.commit_applied();
+
+      // dr_regs pulses commit one cycle before the paths apply it
+      if (commit_take !== taken || commit !== (tdd.apply_cycle == cycle + 1)) begin
+        $display("ERROR cycle %0d commit_take %b commit %b, model %b %b", cycle, commit_take,
+                 commit, taken, tdd.apply_cycle == cycle + 1);
+        errors++;
       end
-    end
-  end
 
-  // Timer model, from the TDD section
-  bit flag_model[P][CYCLES + LOOKAHEAD];
-  int ramp_model[CYCLES + LOOKAHEAD];
-  int epoch_toggle[$];
-  int deferred_model;
-  int late_model;
-  int mismatch_model;
-  int missing_model;
-
-  function automatic bit member(table_t t, int q);
-    bit in_window = 0;
-    for (int w = 0; w < 4; w++) begin
-      if (!t.enable[w]) continue;
-      if (t.start[w] < t.stop[w] && q >= t.start[w] && q < t.stop[w]) in_window = 1;
-      if (t.start[w] > t.stop[w] && (q >= t.start[w] || q < t.stop[w])) in_window = 1;
-    end
-    return in_window;
-  endfunction
-
-  function automatic int clamp_ramp(int r);
-    return r > 8 ? 8 : r;
-  endfunction
-
-  task automatic run_model(input int first_cycle);
-    bit sync = 0;
-    bit live = 0;
-    int c = 0;
-    int q = 0;
-    table_t t;
-    bit armed = 0;
-    int arm_index = 0;
-    int busy_until = -1;
-    int apply_at = -1;
-    bit waiting = 0;
-    bit armed_prev = 0;
-    t = '{default: 0, start: '{default: 0}, stop: '{default: 0}};
-    deferred_model = 0;
-    late_model = 0;
-    mismatch_model = 0;
-    missing_model = 0;
-    for (int cyc = first_cycle; cyc < CYCLES; cyc++) begin
-      bit raw;
-      bit strobe = strobe_at[cyc];
-      bit take = 0;
-      // Arm state and build activity
-      if (arm_index < arm_cycle.size() && arm_cycle[arm_index] == cyc) begin
-        armed = 1;
-        busy_until = cyc + ((long_build_model(cyc) > 0) ? long_build_model(cyc) : BUILD_CYCLES);
-        if (busy_until < cyc + 3) busy_until = cyc + 3;
-        arm_index++;
-      end
-      if (armed && !armed_prev && sync && !waiting && c <= LOOKAHEAD) late_model++;
-      armed_prev = armed;
-      raw = sync && live && member(t, q);
-      for (int p = 0; p < P; p++) flag_model[p][cyc + LOOKAHEAD] = raw && t.path_enable[p];
-      ramp_model[cyc + LOOKAHEAD] = clamp_ramp(t.ramp_log2);
-      if (!sync) begin
-        if (strobe) begin
-          if (armed && cyc <= busy_until) deferred_model++;
-          else if (armed) begin
-            take = 1;
-            t = table_at(cyc);
-            apply_at = cyc + 1;
+      for (int p = 0; p < P; p++) begin
+        dr_side_t want;
+        want = tdd.sideband(p, cycle + SIDE_LEAD);
+        if (want.window) window_cycles[p]++;
+        if (want.ramp != DR_RAMP_NONE) ramp_cycles[p]++;
+        if (want.window && !window_previous[p]) windows_seen[p]++;
+        window_previous[p] = want.window;
+        if (side[p] !== want) begin
+          if (side_errors < 20) begin
+            $display("ERROR path %0d cycle %0d (DAC %0d) side %p expected %p", p, cycle,
+                     cycle + SIDE_LEAD, side[p], want);
           end
-          c = 555;
-          q = 0;
-          live = 0;
-          sync = t.frame >= 1024;
-        end
-      end else begin
-        bit boundary = c == t.frame - 1;
-        if (strobe && c != LOOKAHEAD) mismatch_model++;
-        if (!strobe && c == LOOKAHEAD) missing_model++;
-        if (boundary && armed && !waiting) begin
-          if (cyc <= busy_until) deferred_model++;
-          else begin
-            take = 1;
-            waiting = 1;
-            apply_at = cyc + 555;
-          end
-        end
-        if (strobe && c != LOOKAHEAD) begin
-          c = 555;
-          q = 0;
-          live = 0;
-        end else if (boundary) begin
-          c = 0;
-          q = 0;
-          live = 1;
-        end else begin
-          c++;
-          q = (q == t.period - 1) ? 0 : q + 1;
-        end
-        if (take) begin
-          t = table_at(cyc);
-          if (t.frame < 1024) begin
-            sync = 0;
-            live = 0;
-          end
-        end
-      end
-      // Apply: commit pulse out of dr_regs one cycle before the path's
-      if (apply_at == cyc) begin
-        armed = 0;
-        waiting = 0;
-        epoch_toggle.push_back(cyc + 1);
-        if (!apply_log[cyc]) begin
-          $display("ERROR no commit pulse out of dr_regs in cycle %0d", cyc);
+          side_errors++;
           errors++;
         end
       end
     end
-  endtask
+  end
 
-  function automatic table_t table_at(int cyc);
-    for (int i = 0; i < take_cycles.size(); i++) begin
-      if (take_cycles[i] == cyc) return take_tables[i];
+  // EVENT_STATUS against the model, then cleared. intended names the events
+  // the stimulus was built to cause, so a lost case fails too.
+  task automatic check_events(input bit [3:0] intended);
+    if (tdd.events != intended) begin
+      $display("ERROR model events %b, the stimulus aims at %b", tdd.events, intended);
+      errors++;
     end
-    $display("ERROR model takes a commit in cycle %0d, the design does not", cyc);
-    errors++;
-    return shadow_model;
-  endfunction
-
-  int long_build_from = -1;
-  int long_build_until = -1;
-  int long_build_length = 0;
-
-  function automatic int long_build_model(int cyc);
-    return (cyc >= long_build_from && cyc < long_build_until) ? long_build_length : 0;
-  endfunction
-
-  int window_cycles[P];
-  int ramp_cycles[P];
-  int windows_seen[P];
-
-  // Sideband model over DAC cycles
-  task automatic check_sides(input int first_cycle);
-    for (int p = 0; p < P; p++) begin
-      bit seq = 0;
-      int k = first_cycle + LOOKAHEAD;
-      dr_side_t expected[];
-      expected = new[CYCLES + LOOKAHEAD];
-      foreach (expected[i]) expected[i] = '0;
-      while (k < CYCLES + LOOKAHEAD - 300) begin
-        if (flag_model[p][k] && !flag_model[p][k-1]) begin
-          int k1 = k;
-          int r = ramp_model[k];
-          int h = (r == 0) ? 0 : (1 << (r - 1));
-          while (k1 < CYCLES + LOOKAHEAD && flag_model[p][k1]) k1++;
-          if (k1 - k >= 2 * h) begin
-            seq = !seq;
-            for (int i = k; i < k1; i++) begin
-              expected[i].window = 1;
-              expected[i].ramp_log2 = 4'(r);
-              if (i < k + h) begin
-                expected[i].ramp = DR_RAMP_UP;
-                expected[i].ramp_step = 7'(i - k);
-              end else if (i >= k1 - h) begin
-                expected[i].ramp = DR_RAMP_DOWN;
-                expected[i].ramp_step = 7'(i - (k1 - h));
-              end
-            end
-          end
-          for (int i = k; i < CYCLES + LOOKAHEAD; i++) expected[i].window_seq = seq;
-          k = k1;
-        end else begin
-          k++;
-        end
-      end
-      // Epoch: first DUC output with the new value is X + 9, so the timer
-      // output turns at X + 8 with X one cycle after dr_regs' commit pulse
-      begin
-        bit epoch = 0;
-        int e = 0;
-        for (int cyc = first_cycle; cyc < CYCLES - 300; cyc++) begin
-          dr_side_t want;
-          while (e < epoch_toggle.size() && epoch_toggle[e] + 8 == cyc) begin
-            epoch = !epoch;
-            e++;
-          end
-          want = expected[cyc+SIDE_LEAD];
-          want.epoch = epoch;
-          if (want.window) window_cycles[p]++;
-          if (want.ramp != DR_RAMP_NONE) ramp_cycles[p]++;
-          if (want.window && !expected[cyc+SIDE_LEAD-1].window) windows_seen[p]++;
-          if (side_log[p][cyc] !== want) begin
-            if (errors < 20) begin
-              $display("ERROR path %0d cycle %0d (DAC %0d) side %p expected %p", p, cyc,
-                       cyc + SIDE_LEAD, side_log[p][cyc], want);
-            end
-            errors++;
-          end
-        end
-      end
-    end
-  endtask
-
-  // Status read helpers
-  task automatic expect_events(input logic [3:0] value);
-    expect_read(18'h00018, {28'd0, value}, 2'b00);
+    expect_read(18'h00018, {28'd0, tdd.events}, 2'b00);
     wr(18'h00018, 32'hF);
+    tdd.clear_events(4'hF);
   endtask
 
-  logic [31:0] data;
+  task automatic check_status();
+    expect_read(18'h0000C, {20'd0, 8'(build_busy), tdd.status()}, 2'b00);
+  endtask
+
   logic [1:0] resp;
-  table_t t1;
-  table_t t2;
-  table_t t3;
+  timer_table_t t1;
+  timer_table_t t2;
+  timer_table_t t3;
   int first_strobe;
-  int first_cycle;
 
   initial begin
     for (int i = 0; i < CYCLES; i++) strobe_at[i] = 0;
+    regs.adapt_built = 0;
+    regs.capture_built = 0;
     repeat (5) @(posedge clk);
     rst_n = 1;
     @(posedge clk);
-    first_cycle = cycle;
+    @(negedge clk);
+    stepping = 1;
 
     // Identity and decode
-    expect_read(18'h00000, 32'h44524645, 2'b00);
-    expect_read(18'h00004, 32'h0000_8642, 2'b00);
-    expect_read(18'h00020, 0, 2'b10);
-    expect_read(18'h03000, 0, 2'b10);
-    expect_read(18'h09000, 0, 2'b10);
-    expect_read(18'h10000, 0, 2'b10);
-    expect_read(18'h01048, 0, 2'b10);
+    check_read(18'h00000);
+    check_read(18'h00004);
+    check_read(18'h00020);
+    check_read(18'h03000);
+    check_read(18'h09000);
+    check_read(18'h10000);
+    check_read(18'h01048);
 
     // Shadow read-back
-    wr(18'h01010, 32'h4000_0003);
-    expect_read(18'h01010, 32'h4000_0003, 2'b00);
-    wr(18'h02044, 32'h1234_5678);
-    expect_read(18'h02044, 32'h1234_5678, 2'b00);
-    wr(18'h01054, 32'hFFFF_FFFF);
-    expect_read(18'h01054, 32'h003F_FFFF, 2'b00);
-
+    write_model(18'h01010, 32'h4000_0003);
+    check_read(18'h01010);
+    write_model(18'h02044, 32'h1234_5678);
+    check_read(18'h02044);
+    write_model(18'h01054, 32'hFFFF_FFFF);
+    check_read(18'h01054);
     // Actuator writes, refused on bank 1 by the stand-in
     wr(18'h01090, 32'h0000_0205);
     wr(18'h01094, 32'h1111_2222);
@@ -694,14 +589,15 @@ module tb_regs_tdd;
     end
 
     // Table 1, applied at the first strobe
-    t1 = '{frame: FRAME, period: 1000, ramp_log2: 3, enable: 4'b0111,
-           start: '{100, 950, 400, 0}, stop: '{160, 30, 405, 0}, path_enable: 2'b11};
+    t1 = make_table(FRAME, 1000, 3, 4'b0111, '{100, 950, 400, 0}, '{160, 30, 405, 0}, 2'b11);
     write_table(t1);
-    arm();
+    arm(BUILD_CYCLES);
+    check_read(18'h00008);
     first_strobe = cycle + 200;
     for (int s = first_strobe; s < CYCLES; s += FRAME) strobe_at[s] = 1;
     wait (cycle == first_strobe + 10);
-    expect_read(18'h0000C, 32'h0000_000C, 2'b00);
+    check_status();
+    check_read(18'h00008);
     if (path_cfg[0].duc.carrier[0].gain != 16'h4000) begin
       $display("ERROR active carrier gain not applied");
       errors++;
@@ -709,48 +605,45 @@ module tb_regs_tdd;
 
     // Table 2 armed early in frame 2: taken at its boundary
     wait (cycle == first_strobe + FRAME + 700);
-    t2 = '{frame: FRAME, period: 700, ramp_log2: 0, enable: 4'b0001,
-           start: '{650, 0, 0, 0}, stop: '{50, 0, 0, 0}, path_enable: 2'b01};
+    t2 = make_table(FRAME, 700, 0, 4'b0001, '{650, 0, 0, 0}, '{50, 0, 0, 0}, 2'b01);
     write_table(t2);
-    arm();
+    arm(BUILD_CYCLES);
+    check_status();
+    wait (cycle == first_strobe + 2 * FRAME - 300);
+    check_status();
 
     // Table 3 armed just after a boundary: late, applied one frame later
     wait (cycle == first_strobe + 3 * FRAME - 500);
-    t3 = '{frame: FRAME, period: 1500, ramp_log2: 9, enable: 4'b1010,
-           start: '{0, 0, 0, 1400}, stop: '{0, 300, 0, 100}, path_enable: 2'b10};
+    t3 = make_table(FRAME, 1500, 9, 4'b1010, '{0, 0, 0, 1400}, '{0, 300, 0, 100}, 2'b10);
     write_table(t3);
-    arm();
-    expect_events(4'b0010);
+    arm(BUILD_CYCLES);
+    check_events(4'b0010);
 
     // Deferral by a long build, then taken a frame later
     wait (cycle == first_strobe + 5 * FRAME + 100);
-    long_build_from = cycle;
-    long_build_until = cycle + 100;
-    long_build_length = FRAME;
-    long_build = FRAME;
-    t1.ramp_log2 = 1;
+    t1.table_.ramp_log2 = 1;
     write_table(t1);
-    arm();
-    long_build = 0;
+    arm(FRAME);
+    wait (cycle == first_strobe + 6 * FRAME - 300);
+    check_status();
     wait (cycle == first_strobe + 7 * FRAME + 100);
-    expect_events(4'b0001);
+    check_events(4'b0001);
 
     // Missing strobe, then a mismatched one
-    strobe_at[first_strobe + 8 * FRAME] = 0;
-    strobe_at[first_strobe + 9 * FRAME] = 0;
-    strobe_at[first_strobe + 9 * FRAME - 37] = 1;
+    strobe_at[first_strobe+8*FRAME] = 0;
+    strobe_at[first_strobe+9*FRAME] = 0;
+    strobe_at[first_strobe+9*FRAME-37] = 1;
     wait (cycle == first_strobe + 9 * FRAME + 100);
-    expect_events(4'b1100);
+    check_events(4'b1100);
 
     wait (cycle == CYCLES - 1);
-    run_model(first_cycle);
-    check_sides(first_cycle);
-    if (deferred_model != 1 || late_model != 1 || mismatch_model < 1 || missing_model < 1) begin
-      $display("ERROR model event counts %0d %0d %0d %0d", deferred_model, late_model,
-               mismatch_model, missing_model);
+    if (tdd.deferrals != 1 || tdd.late_arms != 1 || tdd.mismatches < 1 ||
+        tdd.missing_strobes < 1) begin
+      $display("ERROR model event counts %0d %0d %0d %0d", tdd.deferrals, tdd.late_arms,
+               tdd.mismatches, tdd.missing_strobes);
       errors++;
     end
-    $display("commits taken %0d, errors %0d", take_cycles.size(), errors);
+    $display("commits applied %0d, errors %0d", tdd.commits_applied, errors);
     for (int p = 0; p < P; p++) begin
       $display("path %0d: %0d windows, %0d window cycles, %0d ramp cycles", p, windows_seen[p],
                window_cycles[p], ramp_cycles[p]);
@@ -760,7 +653,10 @@ module tb_regs_tdd;
       end
     end
     if (errors == 0) $display("PASS");
-    else $display("FAIL");
+    else begin
+      $display("FAIL");
+      $fatal(1, "%0d errors", errors);
+    end
     $finish;
   end
 
@@ -769,7 +665,7 @@ module tb_regs_tdd;
     #(4 * CYCLES + 1000);
     $display("ERROR watchdog");
     $display("FAIL");
-    $finish;
+    $fatal(1, "watchdog");
   end
 
 endmodule

@@ -1,6 +1,7 @@
-# dr_regs and dr_tdd together against the TDD section's rules
+# dr_regs and dr_tdd together against dr_tdd_model and dr_regs_model
 REGS_DIR := dv/unit/regs
 REGS_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_pkg.sv rtl/regs/dr_regs_counter.sv rtl/regs/dr_regs_forward.sv rtl/regs/dr_regs.sv rtl/tdd/dr_tdd.sv
+REGS_TB := dv/model/dr_model_pkg.sv
 
 TESTS += regs_tdd
 
@@ -8,5 +9,6 @@ TESTS += regs_tdd
 test-regs_tdd:
 	@mkdir -p $(BUILD)/regs_tdd
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_regs_tdd -Mdir $(BUILD)/regs_tdd/obj \
-	  -o tb_regs_tdd $(REGS_RTL) $(REGS_DIR)/tb_regs_tdd.sv
+	  -Idv/tb -Idv/model -o tb_regs_tdd $(REGS_RTL) $(REGS_TB) $(REGS_DIR)/tb_regs_tdd.sv \
+	  >$(BUILD)/regs_tdd/build.log 2>&1 || { tail -n 40 $(BUILD)/regs_tdd/build.log; exit 1; }
 	$(BUILD)/regs_tdd/obj/tb_regs_tdd $(VL_RUN_FLAGS)
