@@ -359,10 +359,11 @@ Unit tests
 
 Only the hardest units and the shared blocks have a testbench of their own.
 Each compares its unit with a model written from the specification, or with
-NumPy, in every cycle. The DUC and CFR benches step the classes of the
-transaction-level model in ``dv/model`` (``dr_duc_model``, and
-``dr_cfr_model`` with the stage and clipper classes of the path model), so
-the unit and the top level are checked against one model.
+NumPy, in every cycle. The DUC, CFR and register-timer benches step the
+classes of the transaction-level model in ``dv/model`` (``dr_duc_model``,
+``dr_cfr_model`` with the stage and clipper classes of the path model, and
+``dr_tdd_model``), so the unit and the top level are checked against one
+model.
 
 A unit keeps its bench when the top level cannot reach its cases in a
 reasonable run time:
@@ -377,6 +378,9 @@ reasonable run time:
 * The shared blocks hit corner cases (every seed-table boundary of
   ``dr_rsqrt``, a full and an empty FIFO, a read and a write of one RAM
   address in one cycle) that a path reaches only by chance.
+* The register-timer bench sees every sideband field of ``dr_tdd`` and
+  the ``commit_take`` and ``commit`` pulses in every cycle. At the top level
+  the sideband shows only through the gated and ramped DAC samples.
 * The engine register block and the actuator arbiter are discussed below.
 
 .. list-table::
@@ -399,7 +403,8 @@ reasonable run time:
      - ``dr_cfr`` bit-exact, generator exhaustion, window edges, stage
        counts, pulse rebuilds and reset (see CFR bench checks)
    * - ``regs_tdd``
-     - Every sideband field of the TDD timer against the TDD section
+     - ``dr_regs`` and ``dr_tdd`` together against ``dr_tdd_model`` and
+       ``dr_regs_model`` (see TDD bench checks)
    * - ``solve_numpy``, ``solve_fp``
      - ``dr_solve`` against ``numpy.linalg.solve`` and ``lstsq``,
        near-singular and failing cases, the top of the exponent range, and
@@ -475,6 +480,53 @@ wider.
    * - Reset in mid-traffic (``cfr_reset``)
      - Checked from the new reset on
      - Checked before the reset and from the new reset on
+
+TDD bench checks
+----------------
+
+The register-timer bench used to run its record through a model of its own
+at the end of the run. It now steps ``dr_tdd_model`` of ``dv/model`` in
+every cycle, which the top-level model also uses for the commit decision,
+the events and the sideband. ``dr_regs_model`` predicts the identity, decode
+and shadow read-back. The table writes, arms and strobes are unchanged, a few
+status reads are added, and every check is kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Check
+     - Own model
+     - ``dv/model``
+   * - Every sideband field of both paths, ``epoch`` included
+     - Every cycle except the last 300
+     - Every cycle
+   * - ``commit`` out of ``dr_regs`` one cycle before the apply cycle
+     - High in each apply cycle
+     - High in each apply cycle and low in every other
+   * - ``commit_take`` in the decision cycle
+     - Each model take needed a design take in the same cycle
+     - Every cycle, both ways
+   * - ``EVENT_STATUS`` after the late arm, the deferral and the strobe
+       faults
+     - Against fixed values, with the model's event counts checked at the
+       end
+     - Against the model's event bits, which must also be the ones the
+       stimulus aims at, and the same counts
+   * - ``STATUS``
+     - Once, after the first commit
+     - After the first commit, while a commit is taken and waiting, and
+       during a long build (``BUILD_BUSY``)
+   * - ``CTRL.COMMIT_ARM``
+     - Not read
+     - After the first arm and after its commit
+   * - Identity, decode and shadow read-back
+     - Fixed values
+     - ``dr_regs_model``, whole word
+
+Actuator writes and refusals, counters, interrupts, protection clears and
+back-to-back transfers are checked against fixed values from the register
+section, as before, because ``dr_regs_model`` leaves them to the tests.
 
 Engine register and arbiter benches
 -----------------------------------

@@ -232,9 +232,9 @@ receiver codes and overrange flags exactly.
 Unit testbenches
 ================
 
-The benches in ``dv/unit`` drive one unit at its own ports. The DUC and CFR
-benches use the classes of ``dv/model``, so the unit and the top level are
-checked against the same model. The DUC bench steps ``dr_duc_model`` in
+The benches in ``dv/unit`` drive one unit at its own ports. The DUC, CFR and
+register-timer benches use the classes of ``dv/model``, so the unit and the
+top level are checked against the same model. The DUC bench steps ``dr_duc_model`` in
 every cycle and compares the composite, ``s_axis_tready``, ``underflow``,
 ``combiner_sat`` and ``nco_phase``. The CFR bench steps ``dr_cfr_model``,
 which holds the two ``dr_cfr_stage_model`` instances and the
@@ -244,7 +244,12 @@ write, the hold behind a swap that has not reached stage 1, the drain after
 a swap and the last write). It compares ``out``, ``dropped``,
 ``pulse_valid`` and ``build_busy`` in every cycle. At the top level the path
 model's stages take each finished pulse at the commit instead, because the
-register model keeps commits clear of running builds. Which units keep a
+register model keeps commits clear of running builds. The register-timer
+bench runs ``dr_regs`` and ``dr_tdd`` together and steps ``dr_tdd_model``,
+the class that ``dr_tx_model`` uses for the commit decision, the events, the
+epoch and the sideband. It compares every sideband field, ``commit_take``
+and ``commit`` in every cycle, and ``EVENT_STATUS``, ``STATUS`` and the
+shadow read-back at its reads. Which units keep a
 bench, and why, is given in the test plan, section "Unit tests".
 
 The correlator and solver benches read their cases from files that NumPy

@@ -244,7 +244,7 @@ Verification
 actuator and pulse builder. It checks the decode, shadow read-back,
 actuator writes and refusals, counters, interrupts and back-to-back
 transfers, and compares every sideband field of two paths over about 40,000
-cycles with a model of the TDD rules. The run covers a commit at the first
+cycles with ``dr_tdd_model`` of ``dv/model``. The run covers a commit at the first
 strobe, a taken commit, a late arm, a deferral by a long build, a missing
 strobe and mismatched strobes. Ramp lengths 0, 1, 3 and 9 (used as 8), a
 window shorter than two ramps, windows spanning the period end, a period

@@ -66,7 +66,7 @@ NMSE and cycle targets at the top level (see Measured results).
 | `rtl/` | RTL, one folder per unit, `.f` file lists, `rtl/dr_dfe.f` is the product |
 | `rtl/sim/` | Simulation models of the ASAP7 memory macros |
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Class-based testbench, transaction-level reference model, top-level tests |
-| `dv/unit/` | Unit testbenches of the shared blocks, the DUC and CFR (both stepping `dv/model`), the register timer, the engine units, the engine registers and the actuator arbiter |
+| `dv/unit/` | Unit testbenches of the shared blocks, the DUC, CFR and register timer (all stepping `dv/model`), the engine units, the engine registers and the actuator arbiter |
 | `dv/py/` | NumPy and SciPy references and measurements |
 | `dv/mutants/` | One-line fault table |
 | `formal/` | SymbiYosys proofs |
