@@ -77,13 +77,17 @@ $(RESULTS)/adapt_lstsq.result $(RESULTS)/adapt_long.result $(RESULTS)/adapt_drif
 
 # Closed loop on every path of the eight-path build, one amplifier per path.
 # adapt-metrics-8 prints the figures of every path and fails only when one
-# cannot be computed.
+# cannot be computed. Dumps of an earlier run are removed first, so that the
+# measurement never reads them.
 .PHONY: test-adapt_eight adapt-metrics-8
 test-adapt_eight:
+	rm -f $(BUILD)/adapt_eight/loop.txt $(BUILD)/adapt_eight/pa_p*.txt $(BUILD)/adapt_eight/ref_p*.txt
 	$(call dr_adapt_run,$(BUILD)/adapt_eight,adapt_eight,8)
 	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_eight --strict
 
 adapt-metrics-8:
+	rm -f $(BUILD)/adapt_metrics_8/loop.txt $(BUILD)/adapt_metrics_8/pa_p*.txt \
+	  $(BUILD)/adapt_metrics_8/ref_p*.txt
 	$(call dr_adapt_run,$(BUILD)/adapt_metrics_8,adapt_eight,8)
 	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_metrics_8
 TESTS += adapt_eight
