@@ -434,14 +434,16 @@ done the loop is stopped and a second window of every path is dumped.
   the window without predistortion and an NMSE below -35 dB, measured as in
   ``adapt_targets``.
 
-The eight-path build simulates about 1,200 cycles per second on the shared
+The eight-path build simulates 800 to 1,200 cycles per second on the shared
 machine, a few times slower than the two-path build. To keep the run near
 30 minutes the test uses 16 coefficients and 2,048-sample captures, as the
-corner cases do. One visit then takes about 49,000 cycles, and the whole
-run 1.85 million cycles and 29.6 minutes, of which the NumPy measurement
-takes about two. The iteration-cycle target is measured on 8,192 samples
-and 32 coefficients by ``adapt_closed_loop``. ``make adapt-metrics-8`` runs
-the same simulation and prints the figures without failing on a miss.
+corner cases do. One visit then takes about 49,000 cycles and the whole run
+1.85 million cycles. It took 29.6 minutes, and 41 minutes with a second
+eight-path simulation running beside it, of which the NumPy measurement
+takes between two and three. The test's time limit is therefore one hour.
+The iteration-cycle target is measured on 8,192 samples and 32 coefficients
+by ``adapt_closed_loop``. ``make adapt-metrics-8`` runs the same simulation
+and prints the figures without failing on a miss.
 
 Measurements and model checks
 =============================

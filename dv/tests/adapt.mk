@@ -91,4 +91,4 @@ adapt-metrics-8:
 	$(call dr_adapt_run,$(BUILD)/adapt_metrics_8,adapt_eight,8)
 	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_metrics_8
 TESTS += adapt_eight
-$(RESULTS)/adapt_eight.result: TEST_TIMEOUT = 2400
+$(RESULTS)/adapt_eight.result: TEST_TIMEOUT = 3600

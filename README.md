@@ -168,7 +168,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` takes about 30 minutes at that size |
+| The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` takes 30 to 41 minutes at that size on the shared machine |
 | `adapt_long` counts four divergences in the steady state, where it expects none (known failure) | On 1,024-sample captures the fractional delay of `dr_align` moves by up to 10/64 sample between captures, which moves the NMSE of one unchanged set between -58 and -30 dB (Known failures, section "Adaptation engine tests"). The judgement is right on that input, and the fix belongs in the delay estimate |
 | Eight-path adaptation is not tested at the top level for overpower on one path while another adapts, or for path gain changes of 1 dB and 6 dB. The gain rescale, the rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
