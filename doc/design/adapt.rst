@@ -750,7 +750,7 @@ computes the NMSE and the ``G_ref`` rescale.
      - One ``dr_fp_cmac``, shared by set builds, Horner steps and the scalar
        products of the NMSE and the ``G_ref`` rescale
    * - Reciprocal square root
-     - One ``dr_solve_pivot`` (``dr_rsqrt`` inside) in ``dr_loop_ratio``,
+     - None of its own. ``dr_loop_ratio`` borrows the one of ``dr_solve``
        for ``1 / E_u`` and ``1 / gain``
    * - Integer to float
      - One ``dr_fp_from_int`` lane in ``dr_loop_ratio``, 49 bits wide with
@@ -821,6 +821,14 @@ The NMSE needs a ratio. We turn both energies into floats, take
 ``E_e`` on the MAC. With the limit product, the judgement takes about 80
 cycles. The ``G_ref`` rescale uses the same chain with the two gains. It
 runs only at the loop's idle point, where the MAC is free.
+
+The root is the one inside ``dr_solve``, which we borrow through its
+``root_*`` ports, so the loop and the solver share one ``dr_rsqrt``. This is
+safe because both ratios fall where the solver is idle. The judgement comes
+after the ``dr_corr`` response and before ``DR_SOLVE_RUN``, and the rescale
+runs at the idle point between visits. ``dr_solve`` marks a borrowed root as
+pending so that its result goes back to the loop and never reaches the
+factorization, and an assertion checks that no request is taken meanwhile.
 
 The bank for a load is chosen at its first request rather than when the
 load starts. The lock is raised when the load starts, so by the first

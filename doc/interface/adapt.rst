@@ -141,6 +141,14 @@ be a power of two up to 32), ``req_t`` (``dr_solve_req_t``) and ``rsp_t``
      - out
      - 32
      - Cycles of the last solve, for ``SOLVE_CYCLES``
+   * - ``root_valid``, ``root_value``
+     - in
+     - 1, ``dr_float_t``
+     - A reciprocal square root for ``dr_loop``, only while idle
+   * - ``root_done``, ``root_inverse``
+     - out
+     - 1, ``dr_float_t``
+     - Its result
 
 Inputs
 ~~~~~~
@@ -243,6 +251,13 @@ response beat comes at most 60,000 cycles after the ``DR_SOLVE_RUN``
 handshake. A reset in the middle of a solve abandons it with no response,
 and the solver is idle afterwards.
 
+The loop borrows the solver's reciprocal square root for its NMSE and gain
+ratios. A ``root_valid`` pulse with a positive ``root_value`` (exponent
+field not zero, sign clear) is allowed only while ``req_ready`` is high and
+no earlier root is outstanding. ``root_done`` is high for one cycle 20
+cycles later, with ``root_inverse`` equal to ``1 / sqrt(root_value)`` as the
+pivots get it. No request may be offered while a root is outstanding.
+
 Engine ports and hand-overs
 ---------------------------
 
@@ -333,6 +348,10 @@ Inside the engine the units hand over as follows.
      - ``dr_solve_req_t``, ``dr_solve_rsp_t``
      - ``dr_corr`` sends the entries, then ``dr_loop`` sends
        ``DR_SOLVE_RUN`` after the ``dr_corr`` response
+   * - ``dr_loop`` to ``dr_solve``
+     - ``root_*``
+     - Reciprocal square roots of the judgement and the ``G_ref`` rescale,
+       while the solver is idle
    * - ``dr_adapt_regs`` to ``dr_loop``
      - ``dr_adapt_cfg_t``, ``dr_loop_cmd_t``, ``dr_adapt_status_t``
      - Settings, coefficient and reference-gain writes, status and events

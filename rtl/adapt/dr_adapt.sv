@@ -275,6 +275,10 @@ module dr_adapt
   logic solve_rsp_ready;
   dr_solve_rsp_t solve_rsp;
   logic [31:0] solve_cycles;
+  logic root_valid;
+  dr_float_t root_value;
+  logic root_done;
+  dr_float_t root_inverse;
 
   assign solve_req_valid = corr_solve_valid || run_valid;
   assign solve_req = corr_solve_valid ? corr_solve_req : run_req;
@@ -294,7 +298,11 @@ module dr_adapt
       .rsp_valid   (solve_rsp_valid),
       .rsp_ready   (solve_rsp_ready),
       .rsp         (solve_rsp),
-      .solve_cycles(solve_cycles)
+      .solve_cycles(solve_cycles),
+      .root_valid  (root_valid),
+      .root_value  (root_value),
+      .root_done   (root_done),
+      .root_inverse(root_inverse)
   );
 
   // Loop
@@ -345,6 +353,10 @@ module dr_adapt
       .solve_rsp_ready (solve_rsp_ready),
       .solve_rsp       (solve_rsp),
       .solve_cycles    (solve_cycles),
+      .root_valid      (root_valid),
+      .root_value      (root_value),
+      .root_done       (root_done),
+      .root_inverse    (root_inverse),
       .dpd_req_valid   (dpd_req_valid),
       .dpd_req_ready   (dpd_req_ready),
       .dpd_req         (dpd_req),

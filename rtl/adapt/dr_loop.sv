@@ -65,6 +65,11 @@ module dr_loop
     input  dr_solve_rsp_t        solve_rsp,
     input  logic          [31:0] solve_cycles,
 
+    output logic      root_valid,
+    output dr_float_t root_value,
+    input  logic      root_done,
+    input  dr_float_t root_inverse,
+
     output logic     [P-1:0] dpd_req_valid,
     input  logic     [P-1:0] dpd_req_ready,
     output dpd_req_t         dpd_req,
@@ -236,7 +241,11 @@ module dr_loop
       .scalar_a     (scalar_a),
       .scalar_b     (scalar_b),
       .scalar_done  (scalar_done),
-      .scalar_result(scalar_result)
+      .scalar_result(scalar_result),
+      .root_start   (root_valid),
+      .root_in      (root_value),
+      .root_done    (root_done),
+      .root_out     (root_inverse)
   );
 
   // Coefficient sets, regeneration and actuator writes

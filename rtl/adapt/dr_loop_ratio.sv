@@ -1,7 +1,8 @@
 // Float ratio x = numerator / denominator of two integers for dr_loop, as
 // numerator * (1 / sqrt(denominator))^2, followed by one more product: the
 // NMSE limit (scale * factor) or the rescaled reference gain (x * scale).
-// The products run on the MAC of dr_loop_regen through its scalar port.
+// The products run on the MAC of dr_loop_regen through its scalar port, and
+// the root is the one of dr_solve, which is idle whenever a ratio is needed.
 module dr_loop_ratio
   import dr_pkg::*;
 (
@@ -24,8 +25,13 @@ module dr_loop_ratio
     output dr_cfloat_t scalar_b,
     input  logic       scalar_done,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dr_cfloat_t scalar_result
+    input  dr_cfloat_t scalar_result,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic      root_start,
+    output dr_float_t root_in,
+    input  logic      root_done,
+    input  dr_float_t root_out
 );
 
   localparam int unsigned WIDE_W = DR_ENERGY_W;
@@ -69,25 +75,6 @@ module dr_loop_ratio
       .out_value(convert_out),
       .busy     (convert_busy)
   );
-
-  // Reciprocal square root of a positive float
-  logic root_start;
-  dr_float_t root_in;
-  logic root_done;
-  dr_float_t root_out;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  dr_solve_pivot u_root (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .check         (root_start),
-      .pivot         (root_in),
-      .floor_absolute('0),
-      .fail          (),
-      .out_valid     (root_done),
-      .inverse       (root_out)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Sequence
   always_ff @(posedge clk or negedge rst_n) begin

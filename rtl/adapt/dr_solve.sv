@@ -11,15 +11,19 @@ module dr_solve
     parameter type req_t = dr_solve_req_t,
     parameter type rsp_t = dr_solve_rsp_t
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        req_valid,
-    output logic        req_ready,
-    input  req_t        req,
-    output logic        rsp_valid,
-    input  logic        rsp_ready,
-    output rsp_t        rsp,
-    output logic [31:0] solve_cycles
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             req_valid,
+    output logic             req_ready,
+    input  req_t             req,
+    output logic             rsp_valid,
+    input  logic             rsp_ready,
+    output rsp_t             rsp,
+    output logic      [31:0] solve_cycles,
+    input  logic             root_valid,
+    input  dr_float_t        root_value,
+    output logic             root_done,
+    output dr_float_t        root_inverse
 );
 
   localparam int unsigned SIZE_MAX = CFG.coeffs;
@@ -381,22 +385,34 @@ module dr_solve
     endcase
   end
 
-  // Pivot test and reciprocal square root
+  // Pivot test and reciprocal square root. While the solver is idle the
+  // loop borrows the root for its NMSE and gain ratios, one at a time.
   logic pivot_check;
   logic pivot_fail;
+  logic pivot_out_valid;
   logic rsqrt_out_valid;
+  logic root_pending;
   dr_float_t inverse_next;
 
   assign pivot_check = (state == S_PIVOT_CHECK);
+  assign rsqrt_out_valid = pivot_out_valid && !root_pending;
+  assign root_done = pivot_out_valid && root_pending;
+  assign root_inverse = inverse_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) root_pending <= 1'b0;
+    else if (root_valid) root_pending <= 1'b1;
+    else if (pivot_out_valid) root_pending <= 1'b0;
+  end
 
   dr_solve_pivot u_pivot (
       .clk           (clk),
       .rst_n         (rst_n),
-      .check         (pivot_check),
-      .pivot         (acc_rd_data.re),
-      .floor_absolute(floor_absolute),
+      .check         (pivot_check || root_valid),
+      .pivot         (root_valid ? root_value : acc_rd_data.re),
+      .floor_absolute(root_valid ? FLOAT_ZERO : floor_absolute),
       .fail          (pivot_fail),
-      .out_valid     (rsqrt_out_valid),
+      .out_valid     (pivot_out_valid),
       .inverse       (inverse_next)
   );
 
@@ -859,6 +875,11 @@ module dr_solve
   // Loads never meet MAC write-back, and pivots go to dr_rsqrt one at a time
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> !mac_out_valid);
   assert property (@(posedge clk) disable iff (!rst_n) rsqrt_out_valid |-> state == S_RSQRT_WAIT);
+
+  // The loop borrows the root only while idle, with a positive value
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   root_valid |-> state == S_IDLE && !root_pending && !pivot_fail);
+  assert property (@(posedge clk) disable iff (!rst_n) request_fire |-> !root_pending);
 
 
   // Sizes outside 1 to K are not accepted

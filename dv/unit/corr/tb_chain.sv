@@ -50,7 +50,11 @@ module tb_chain;
       .rsp_valid   (solution_valid),
       .rsp_ready   (solution_ready),
       .rsp         (solution),
-      .solve_cycles(solve_cycles)
+      .solve_cycles(solve_cycles),
+      .root_valid  (1'b0),
+      .root_value  ('0),
+      .root_done   (),
+      .root_inverse()
   );
 
   dr_corr #(

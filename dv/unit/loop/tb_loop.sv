@@ -56,6 +56,24 @@ module tb_loop;
   logic [P-1:0] dpd_rsp_valid;
   dr_dpd_rsp_t [P-1:0] dpd_rsp;
   logic [P-1:0] dpd_lock;
+  logic root_valid;
+  dr_float_t root_value;
+  logic root_done;
+  dr_float_t root_inverse;
+
+  // The loop borrows the reciprocal square root of dr_solve
+  /* verilator lint_off PINCONNECTEMPTY */
+  dr_solve_pivot u_root (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .check         (root_valid),
+      .pivot         (root_value),
+      .floor_absolute('0),
+      .fail          (),
+      .out_valid     (root_done),
+      .inverse       (root_inverse)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   dr_loop #(
       .CFG      (CFG),
@@ -101,6 +119,10 @@ module tb_loop;
       .solve_rsp_ready (solve_rsp_ready),
       .solve_rsp       (solve_rsp),
       .solve_cycles    (32'd1234),
+      .root_valid      (root_valid),
+      .root_value      (root_value),
+      .root_done       (root_done),
+      .root_inverse    (root_inverse),
       .dpd_req_valid   (dpd_req_valid),
       .dpd_req_ready   (dpd_req_ready),
       .dpd_req         (dpd_req),

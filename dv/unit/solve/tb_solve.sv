@@ -29,7 +29,11 @@ module tb_solve;
       .rsp_valid   (rsp_valid),
       .rsp_ready   (rsp_ready),
       .rsp         (rsp),
-      .solve_cycles(solve_cycles)
+      .solve_cycles(solve_cycles),
+      .root_valid  (1'b0),
+      .root_value  ('0),
+      .root_done   (),
+      .root_inverse()
   );
 
   // Response side
