@@ -434,8 +434,8 @@ dr_align
 observation line of the last 12 samples, and four datapaths hung off that
 line: eight complex MACs for the correlations, a serial fractional search,
 the stream interpolator and a small float sequencer for the gain. One
-sequencer runs the phases in order: 18 lag passes, the fractional search,
-one gain pass, the gain computation, the response, and then one stream pass
+sequencer runs the phases in order: 18 lag passes, two energy passes, the
+fractional search, one gain pass, the gain computation, the response, and then one stream pass
 per pass request.
 
 .. list-table:: Blocks
@@ -454,8 +454,9 @@ per pass request.
      - Holds the eight sums of a pass, walks them in lag order through the
        lag metric, keeps the best lag and the 13 sums around it
    * - ``dr_align_frac``
-     - Evaluates the 64 candidates tap by tap, scaling each sum to 16 bits
-       as it is fetched, then the exact metric from 15-bit limbs
+     - Evaluates the 64 candidates tap by tap, scaling each sum and energy
+       step to 16 bits as it is fetched, then the exact metric from 15-bit
+       limbs, and compares metric over energy by two float cross products
    * - ``dr_align_taps``
      - The generated 64 x 12 table of 20-bit taps
    * - ``dr_align_interp``
@@ -475,7 +476,9 @@ Every pass is a run of consecutive reads. The reference address is the
 sample index ``n`` and the observation address is ``n`` plus an offset, so
 the line holds ``y(n + offset - 11)`` to ``y(n + offset)`` when ``u(n)``
 arrives. In a lag pass the offset is the first lag of the pass plus 7 and
-lane ``j`` of the MACs takes line entry ``4 + j``. In the gain and stream
+lane ``j`` of the MACs takes line entry ``4 + j``. An energy pass is a lag
+pass whose lanes take line entry ``4 + j`` on both MAC inputs, so lane
+``j`` sums ``|y|^2`` for one lag. In the gain and stream
 passes the offset is ``lag + 6`` and the interpolator takes the whole line.
 Seven (lag) or eleven (interpolator) reads before the first sample fill
 the line. The reads carry a small tag (pass kind, sample, first, last)
@@ -495,8 +498,32 @@ The budget allows 25,000 cycles, and filtering the observation for all 64
 phases over 4,096 samples would take 262,144 MAC steps per lane. We avoid
 that: interpolation is linear, so interpolating the 13 correlation sums
 around the peak gives exactly the correlation with the interpolated
-observation. The search is then 64 candidates of 12 taps on two multipliers,
-768 cycles, and the correlation window stays at the full 4,096 samples.
+observation. The search is then 64 candidates of 12 taps, 768 cycles, and the
+correlation window stays at the full 4,096 samples.
+
+The search maximizes ``|R|^2`` divided by the energy of the interpolated
+observation in the window, not ``|R|^2`` alone. When the delay moves, the
+window edges take in and drop observation samples, and ``|R|`` follows
+the energy of those few samples. For a signal as narrow as our four
+carriers (80 MHz of the 737.28 MS/s, so the correlation peak is very
+broad) that was enough to move the peak of ``|R|`` by up to 10/64 sample
+between 1,024-sample captures of one signal. We found it by running the
+bit-exact model and float versions of each step on captures of that
+signal through a Saleh amplifier. The integer lag, the 12-tap
+interpolation and the rounding all matched a float computation with
+exact interpolation, which showed the same spread, while the least-squares
+criterion (peak of ``|R|^2 / P``) cut the standard deviation from about
+2.3/64 to 0.5/64 at 1,024 samples and left it near 0.4/64 at 8,192.
+
+The energy is interpolated like the correlations. Two extra passes give
+``p(l)``, the window energy at the lags around the peak, and because every
+phase sums to one, only the steps ``p(l) - p(L)`` go through the taps, on a
+third 16 x 16 and 16 x 5 pair. That keeps them at 16 bits with plenty of
+precision, since the steps are small next to ``p(L)``. The ratio is never
+formed. Each candidate is compared with the best one so far by the two
+cross products in the solver float, on two ``dr_fp_mul`` after a two-lane
+``dr_fp_from_int``, and the seven cycles of those fit between candidates,
+which arrive every 12 cycles.
 
 The peak of ``|R|`` is flat, so the search needs precise taps. Rounding a
 tap to 16 bits leaves an error that differs from phase to phase and is as
@@ -538,22 +565,23 @@ Cycle counts
      - Budget
    * - 8,192
      - 73,855
-     - 5,292
+     - 13,531
      - 75,000 and 25,000
    * - 4,096
      - 36,991
-     - 3,244
+     - 7,372
      -
    * - 1,024
      - 9,343
-     - 1,708
+     - 2,764
      -
 
 The integer lag is counted from the request handshake to the last lag
 read, and the rest up to ``rsp_valid``. The lag passes are 18 x 4,103
 reads, so the margin to the budget is about 1,100 cycles. Of the
-fractional part, 4,107 cycles are the reads of the gain pass, and the
-search and the float steps take the remaining 1,185.
+fractional part, 8,206 cycles are the reads of the two energy passes and
+4,107 those of the gain pass, and the search and the float steps take the
+remaining 1,218.
 
 A stream pass offers its first pair 25 cycles after the pass handshake,
 and then one pair per cycle. In the unit test the first transfer came 25
@@ -566,11 +594,12 @@ random backpressure. With
 Size
 ~~~~
 
-The unit has 75 multipliers: 32 in the MACs, 24 in the stream
-interpolator, three in ``dr_cmul3``, four in the fractional search (two
-16 x 16 and two 16 x 5), six 15 x 15 for the search metric, two for the
-lag metric and the four 12 x 12 of ``dr_fp_mul``. A quick Yosys run (not a
-make target) that reads the unit with ``read_slang`` and maps it with
+The unit has 85 multipliers: 32 in the MACs, 24 in the stream
+interpolator, three in ``dr_cmul3``, six in the fractional search (three
+16 x 16 and three 16 x 5), six 15 x 15 for the search metric, two for the
+lag metric, the four 12 x 12 of the gain's ``dr_fp_mul`` and eight more in
+the two of the search. A quick Yosys run (not a
+make target, run before the energy passes were added) that reads the unit with ``read_slang`` and maps it with
 ``synth -flatten`` and ABC to generic two-input gates, without a cell
 library, gives 170,491 cells, 11,951 of them flip-flops. About 3,000 of the
 flip-flops hold the correlation sums in ``dr_align_peak`` (one pass, the
@@ -619,6 +648,19 @@ same cycle as the request (it must wait for the response), a request that
 follows the previous response with no pass in between, a silent observation that must
 fail, and a reset in the middle of the lag passes with the request offered
 again in the first cycle after reset.
+
+Twelve more cases are consecutive 1,024-sample captures of one signal, 0.11
+of the sample rate wide like the four carriers, clipped at 7.5 dB,
+compressed by a Saleh amplifier (AM/AM and AM/PM) and delayed by a known
+amount, at 50 dB SNR. They are checked bit for bit like the others, and the
+reported delays must have a standard deviation of at most 1/64 sample and
+a span of at most 3/64, with their mean within 1/64 of the true delay.
+The limits come from the float least-squares delay, which has a standard
+deviation near 0.5/64 and spans 1/64 to 2/64 on such captures. A delay
+error of ``delta`` samples costs an NMSE of about ``(2 pi f_rms delta)^2``,
+with ``f_rms`` about 0.033 of the sample rate here, so 1/64 alone is about
+-50 dB. The old peak of ``|R|`` failed these limits with a standard
+deviation of 2.0/64 and a span of 8/64 on the seed-1 captures.
 
 dr_corr
 -------

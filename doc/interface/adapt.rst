@@ -749,6 +749,18 @@ impulse on tap 5. The search interpolates the correlation rather than the
 observation, which gives the same result because the interpolator is
 linear.
 
+Two energy passes then measure the energy of the observation in the
+window at the lags around the peak,
+
+``p(l) = sum_n |y(n + l)|^2`` for ``l = L - 6`` to ``L + 6``,
+
+over the same ``n`` as ``R``. They are eight lags a pass, so the second
+pass also reads for ``L + 7`` to ``L + 9``, which are not used. Their steps from the middle,
+``d_j = p(L - 6 + j) - p(L)`` for ``j`` from 0 to 12, are scaled together
+like the sums below, with ``t = max(0, h - 13)`` for ``h`` the highest set
+bit of the OR of all ``|d_j|`` (0 when all are zero), so the scaled steps
+are ``e_j = d_j >> t``.
+
 The 13 sums ``R(L - 6)`` to ``R(L + 6)`` are scaled together. With ``h``
 the highest set bit of the OR of all their ``|Re|`` and ``|Im|`` and
 ``s = max(0, h - 13)``, ``x_j = R(L - 6 + j) >> s`` for ``j`` from 0 to 12,
@@ -761,10 +773,24 @@ stands for the delay ``L - 1/2 + c/64`` and uses
   ``x_1`` to ``x_12``.
 
 Its sum ``S_c = sum_k h_f[k] * x_(k + [c >= 32])`` gives the metric
-``(Re S_c >> 4)^2 + (Im S_c >> 4)^2``. The candidate with the largest
-metric wins, the lowest ``c`` on a tie, and the response reports
-``lag = b`` and ``fraction = f``, so the delay is ``lag + fraction/64``.
-``lag`` ranges from -65 to +64.
+``Q_c = (Re S_c >> 4)^2 + (Im S_c >> 4)^2``, and the same taps on the
+scaled steps give its energy
+``E_c = ((p(L) * 2^18) >> t) + sum_k h_f[k] * e_(k + [c >= 32])``. The
+winner has the largest ``Q_c / E_c``. The candidates are scanned from
+``c = 0`` up, and candidate ``c`` replaces the best one so far, ``w``, when
+``fl(fl(Q_c) * fl(E_w)) > fl(fl(Q_w) * fl(E_c))`` as real values, with
+``fl`` the rounding of section `Floating-point format`_. Candidate 0 is
+the first best one. The response reports ``lag = b`` and ``fraction = f``
+of the winner, so the delay is ``lag + fraction/64``. ``lag`` ranges from
+-65 to +64.
+
+Dividing by the energy makes this the least-squares delay, the one that
+leaves the smallest error after the gain below. The peak of ``|R|`` alone
+is biased on a short window, because moving the delay moves observation
+samples into and out of the window edges and changes ``|R|`` with the
+energy they carry. On 1,024-sample captures of a four-carrier signal that
+bias moved the reported delay by up to 10/64 sample from capture to
+capture, and the energy takes it out.
 
 Interpolated observation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -857,11 +883,12 @@ a pass offered in one cycle go in the order request first. ``pass_ready``
 is low from the request until its response has been taken, and a pass
 asked for then waits.
 
-Reads are issued in every cycle of the lag passes and the gain pass. The
-18 lag passes take ``18 * (N/2 + 7)`` reads (73,854 for ``N = 8,192``), so
-for ``N = 8,192`` the lag phase ends at most 75,000 cycles after the
-request handshake, and the response comes at most 25,000 cycles after
-that. The first pair of a pass is offered at most 30 cycles after the pass
+Reads are issued in every cycle of the lag passes, the energy passes and
+the gain pass. The 18 lag passes take ``18 * (N/2 + 7)`` reads (73,854 for
+``N = 8,192``), so for ``N = 8,192`` the lag phase ends at most 75,000
+cycles after the request handshake. The two energy passes take
+``2 * (N/2 + 7)`` more reads, and the response comes at most 25,000 cycles
+after the lag phase. The first pair of a pass is offered at most 30 cycles after the pass
 handshake, and with ``pair_ready`` held high the pairs follow one per
 cycle. ``pair_ready`` can be dropped at any time.
 

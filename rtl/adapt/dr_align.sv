@@ -1,7 +1,8 @@
 // Alignment of the observation capture to the reference capture. We correlate
-// lags -64 to +64 on eight complex MACs, refine the delay to 1/64 sample by
-// interpolating the correlations around the peak, and measure the
-// least-squares gain on one more pass through the polyphase interpolator.
+// lags -64 to +64 on eight complex MACs, measure the window energy of the
+// observation at the lags around the peak on two more passes, refine the delay
+// to 1/64 sample by interpolating both, and measure the least-squares gain on
+// one more pass through the polyphase interpolator.
 // Afterwards every pass that dr_corr asks for streams the reference with the
 // interpolated observation times the normalized gain.
 module dr_align
@@ -34,6 +35,7 @@ module dr_align
 
   localparam int unsigned LANES = 8;
   localparam int unsigned PASSES = 18;
+  localparam int unsigned ENERGY_PASSES = 2;
   localparam int signed LAG_FIRST = -70;
   localparam int signed LAG_MIN = -64;
   localparam int signed LAG_MAX = 64;
@@ -63,6 +65,8 @@ module dr_align
     ST_IDLE,
     ST_LAG,
     ST_LAG_DRAIN,
+    ST_ENERGY,
+    ST_ENERGY_DRAIN,
     ST_FRAC,
     ST_GAIN,
     ST_GAIN_DRAIN,
@@ -75,6 +79,7 @@ module dr_align
 
   typedef enum logic [1:0] {
     PASS_LAG,
+    PASS_ENERGY,
     PASS_GAIN,
     PASS_STREAM
   } pass_e;
@@ -133,7 +138,7 @@ module dr_align
   always_comb begin
     issue = 1'b0;
     case (state)
-      ST_LAG, ST_GAIN: issue = 1'b1;
+      ST_LAG, ST_ENERGY, ST_GAIN: issue = 1'b1;
       ST_STREAM: issue = credit || (position < start_position);
       default: issue = 1'b0;
     endcase
@@ -158,7 +163,7 @@ module dr_align
       fraction       <= '0;
     end else begin
       case (state)
-        ST_WAKE:       state <= ST_IDLE;
+        ST_WAKE:         state <= ST_IDLE;
         ST_IDLE, ST_SERVE: begin
           if (req_valid) begin
             state <= ST_LAG;
@@ -185,7 +190,24 @@ module dr_align
             if (pass_index == $bits(pass_index)'(PASSES - 1)) state <= ST_LAG_DRAIN;
           end
         end
-        ST_LAG_DRAIN:  if (peak_done) state <= ST_FRAC;
+        ST_LAG_DRAIN: begin
+          if (peak_done) begin
+            state      <= ST_ENERGY;
+            pass_index <= '0;
+            position   <= start_position - addr_t'(LAG_FILL);
+            offset     <= offset_t'(peak_lag) - offset_t'(WINDOW / 2) + offset_t'(LAG_FILL);
+          end
+        end
+        ST_ENERGY: begin
+          position <= position + 1'b1;
+          if (last_read) begin
+            position   <= start_position - addr_t'(LAG_FILL);
+            offset     <= offset + offset_t'(LANES);
+            pass_index <= pass_index + 1'b1;
+            if (pass_index == $bits(pass_index)'(ENERGY_PASSES - 1)) state <= ST_ENERGY_DRAIN;
+          end
+        end
+        ST_ENERGY_DRAIN: if (mac_valid) state <= ST_FRAC;
         ST_FRAC: begin
           if (frac_done) begin
             state    <= ST_GAIN;
@@ -199,9 +221,9 @@ module dr_align
           position <= position + 1'b1;
           if (last_read) state <= ST_GAIN_DRAIN;
         end
-        ST_GAIN_DRAIN: if (mac_valid) state <= ST_SOLVE;
-        ST_SOLVE:      if (gain_done) state <= ST_RESPOND;
-        ST_RESPOND:    if (rsp_ready) state <= ST_SERVE;
+        ST_GAIN_DRAIN:   if (mac_valid) state <= ST_SOLVE;
+        ST_SOLVE:        if (gain_done) state <= ST_RESPOND;
+        ST_RESPOND:      if (rsp_ready) state <= ST_SERVE;
         ST_STREAM: begin
           if (issue) begin
             position <= position + 1'b1;
@@ -211,7 +233,7 @@ module dr_align
         ST_STREAM_DRAIN: begin
           if (outstanding == '0) state <= ST_SERVE;
         end
-        default:       state <= ST_IDLE;
+        default:         state <= ST_IDLE;
       endcase
     end
   end
@@ -220,6 +242,17 @@ module dr_align
   assign pass_ready = (state == ST_SERVE) && !req_valid;
 
   // Read tags, back with the data DR_CAP_RD_LAT cycles later
+  pass_e read_kind;
+
+  always_comb begin
+    case (state)
+      ST_LAG:    read_kind = PASS_LAG;
+      ST_ENERGY: read_kind = PASS_ENERGY;
+      ST_GAIN:   read_kind = PASS_GAIN;
+      default:   read_kind = PASS_STREAM;
+    endcase
+  end
+
   logic      read_valid[DR_CAP_RD_LAT];
   read_tag_t read_tag  [DR_CAP_RD_LAT];
 
@@ -238,7 +271,7 @@ module dr_align
 
   always_ff @(posedge clk) begin
     read_tag[0] <= '{
-        kind: (state == ST_LAG) ? PASS_LAG : (state == ST_GAIN) ? PASS_GAIN : PASS_STREAM,
+        kind: read_kind,
         sample : position >= start_position,
         first: position == start_position,
         last: last_read
@@ -329,11 +362,13 @@ module dr_align
       mac_b        = {LANES{interp_sample}};
       mac_a[0]     = interp_tag.reference_sample;
     end else begin
-      mac_in_valid = line_valid && line_tag.flags.sample && (line_tag.flags.kind == PASS_LAG);
+      mac_in_valid = line_valid && line_tag.flags.sample
+          && (line_tag.flags.kind == PASS_LAG || line_tag.flags.kind == PASS_ENERGY);
       mac_first = line_tag.flags.first;
       mac_last = line_tag.flags.last;
       mac_a = {LANES{line_tag.reference_sample}};
       mac_b = line[DR_ALIGN_TAPS-1-:LANES];
+      if (line_tag.flags.kind == PASS_ENERGY) mac_a = line[DR_ALIGN_TAPS-1-:LANES];
     end
   end
 
@@ -356,6 +391,7 @@ module dr_align
   // Integer peak and fractional search
   logic [WINDOW-1:0][ACC_W-1:0] window_re;
   logic [WINDOW-1:0][ACC_W-1:0] window_im;
+  logic [WINDOW-1:0][ACC_W-1:0] energies;
   logic request;
 
   assign request = req_valid && req_ready;
@@ -372,7 +408,7 @@ module dr_align
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (request),
-      .dump_valid(mac_valid && state != ST_GAIN_DRAIN),
+      .dump_valid(mac_valid && (state == ST_LAG || state == ST_LAG_DRAIN)),
       .dump_re   (mac_re),
       .dump_im   (mac_im),
       .done      (peak_done),
@@ -381,21 +417,30 @@ module dr_align
       .window_im (window_im)
   );
 
+  // Window energies of lags peak - 6 onwards, a pass of eight at a time
+  always_ff @(posedge clk) begin
+    if (mac_valid && state == ST_ENERGY) energies[LANES-1:0] <= mac_re;
+    if (mac_valid && state == ST_ENERGY_DRAIN) begin
+      energies[WINDOW-1:LANES] <= mac_re[WINDOW-LANES-1:0];
+    end
+  end
+
   dr_align_frac #(
       .ACC_W (ACC_W),
       .WINDOW(WINDOW)
   ) u_frac (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (state == ST_LAG_DRAIN && peak_done),
-      .peak_lag  (peak_lag),
-      .window_re (window_re),
-      .window_im (window_im),
-      .done      (frac_done),
-      .lag       (frac_lag),
-      .fraction  (frac_fraction),
-      .phase     (search_phase),
-      .phase_taps(rom_taps)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (state == ST_ENERGY_DRAIN && mac_valid),
+      .peak_lag     (peak_lag),
+      .window_re    (window_re),
+      .window_im    (window_im),
+      .window_energy(energies),
+      .done         (frac_done),
+      .lag          (frac_lag),
+      .fraction     (frac_fraction),
+      .phase        (search_phase),
+      .phase_taps   (rom_taps)
   );
 
   // Gain
@@ -519,6 +564,11 @@ module dr_align
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid |-> (32'(rd_req.reference) >> length_log2) == 0
       && (32'(rd_req.observation) >> length_log2) == 0);
+  // The first energy pass is summed before the second one ends
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_valid && state == ST_ENERGY |-> pass_index == $bits(
+      pass_index
+  )'(ENERGY_PASSES - 1));
   // Pairs only while a pass runs
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_valid |-> state == ST_STREAM || state == ST_STREAM_DRAIN);

@@ -1,9 +1,9 @@
 // Fractional delay search. The interpolator is applied to the correlations
-// around the integer peak, which equals correlating against the interpolated
-// observation, so the 64 candidate delays from half a sample before the peak
-// to just under half a sample after it cost 768 multiply steps on two
-// multipliers. The candidate with the largest |R|^2 (the earliest on a tie)
-// wins. The tap table is shared with the stream interpolator.
+// and to the window energies of the observation around the integer peak,
+// which equals working on the interpolated observation, so the 64 candidate
+// delays from half a sample before the peak to just under half a sample after
+// it cost 768 multiply steps. The candidate with the largest |R|^2 over the
+// interpolated energy wins, compared by cross products in the solver float.
 module dr_align_frac
   import dr_pkg::*;
 #(
@@ -16,6 +16,7 @@ module dr_align_frac
     input  logic signed [     DR_LAG_W-1:0]                     peak_lag,
     input  logic        [       WINDOW-1:0][         ACC_W-1:0] window_re,
     input  logic        [       WINDOW-1:0][         ACC_W-1:0] window_im,
+    input  logic        [       WINDOW-1:0][         ACC_W-1:0] window_energy,
     output logic                                                done,
     output logic signed [     DR_LAG_W-1:0]                     lag,
     output logic        [DR_FRAC_LAG_W-1:0]                     fraction,
@@ -38,14 +39,21 @@ module dr_align_frac
   localparam int unsigned LIMB_W = 15;
   localparam int unsigned METRIC_W = 2 * MAG_SUM_W + 1;
   localparam int unsigned TAP_INDEX_W = $clog2(DR_ALIGN_TAPS);
+  localparam int unsigned MIDDLE = WINDOW / 2;
+  localparam int unsigned ONE_LOG2 = DR_ALIGN_TAP_W - 2;
+  localparam int unsigned ENERGY_W = 64;
+  localparam int unsigned CONVERT_LAT = 3;
+  localparam int unsigned MUL_LAT = 4;
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [METRIC_W-1:0] metric_t;
   typedef logic [DR_FRAC_LAG_W-1:0] candidate_t;
+  typedef logic signed [ENERGY_W-1:0] energy_t;
 
   typedef enum logic [2:0] {
     ST_IDLE,
+    ST_STEP,
     ST_RANGE,
     ST_SHIFT,
     ST_SCALE,
@@ -61,6 +69,13 @@ module dr_align_frac
     sum_magnitude = value[SUM_W-1] ? MAG_SUM_W'(-value) : MAG_SUM_W'(value);
   endfunction
 
+  // Floats as signed integers that order like their values
+  function automatic logic signed [DR_FLOAT_EXP_W+DR_FLOAT_FRAC_W:0] order_key(dr_float_t value);
+    logic [DR_FLOAT_EXP_W+DR_FLOAT_FRAC_W-1:0] body;
+    body = (value.exponent == '0) ? '0 : {value.exponent, value.fraction};
+    order_key = value.sign ? -$signed({1'b0, body}) : $signed({1'b0, body});
+  endfunction
+
   state_e state;
   candidate_t candidate;
   logic [TAP_INDEX_W-1:0] tap;
@@ -72,23 +87,45 @@ module dr_align_frac
 
   logic [MAG_W-1:0] window_word;
 
+  // Energy steps from the middle lag, with their own shift
+  acc_t [WINDOW-1:0] steps;
+  logic [MAG_W-1:0] step_word;
+  logic [MAG_W-1:0] step_range_word;
+  logic [SHIFT_W-1:0] step_top;
+  logic [SHIFT_W-1:0] step_shift;
+  energy_t middle_energy;
+
   always_comb begin
     window_word = '0;
+    step_word   = '0;
     for (int i = 0; i < WINDOW; i++) begin
       window_word = window_word | magnitude(acc_t'(window_re[i])) | magnitude(acc_t'(window_im[i]));
+      step_word = step_word | magnitude(steps[i]);
     end
     top = '0;
+    step_top = '0;
     for (int i = 0; i < MAG_W; i++) begin
       if (range_word[i]) top = SHIFT_W'(i);
+      if (step_range_word[i]) step_top = SHIFT_W'(i);
     end
   end
 
   always_ff @(posedge clk) begin
+    if (state == ST_STEP) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        steps[i] <= acc_t'(window_energy[i]) - acc_t'(window_energy[MIDDLE]);
+      end
+    end
     if (state == ST_RANGE) begin
       range_word <= window_word;
+      step_range_word <= step_word;
     end
     if (state == ST_SHIFT) begin
       shift <= (top > SHIFT_W'(NORM_TOP)) ? top - SHIFT_W'(NORM_TOP) : '0;
+      step_shift <= (step_top > SHIFT_W'(NORM_TOP)) ? step_top - SHIFT_W'(NORM_TOP) : '0;
+    end
+    if (state == ST_SCALE) begin
+      middle_energy <= (energy_t'(window_energy[MIDDLE]) <<< ONE_LOG2) >>> step_shift;
     end
   end
 
@@ -106,8 +143,9 @@ module dr_align_frac
     end else begin
       case (state)
         ST_IDLE: begin
-          if (start) state <= ST_RANGE;
+          if (start) state <= ST_STEP;
         end
+        ST_STEP:  state <= ST_RANGE;
         ST_RANGE: state <= ST_SHIFT;
         ST_SHIFT: state <= ST_SCALE;
         ST_SCALE: begin
@@ -144,6 +182,7 @@ module dr_align_frac
   logic signed [DR_ALIGN_TAP_W-1:0] f1_tap;
   dr_real_t f1_re;
   dr_real_t f1_im;
+  dr_real_t f1_step;
 
   always_ff @(posedge clk) begin
     f1_first <= (tap == '0);
@@ -152,6 +191,7 @@ module dr_align_frac
     f1_tap <= $signed(phase_taps[tap]);
     f1_re <= dr_real_t'(acc_t'(window_re[32'(tap)+32'(upper)]) >>> shift);
     f1_im <= dr_real_t'(acc_t'(window_im[32'(tap)+32'(upper)]) >>> shift);
+    f1_step <= dr_real_t'(steps[32'(tap)+32'(upper)] >>> step_shift);
   end
 
   // Partial products, the tap split into a signed top and a 4-bit bottom
@@ -163,6 +203,8 @@ module dr_align_frac
   logic signed [PART_PROD_W-1:0] f2_high_im;
   logic signed [LOW_PROD_W-1:0] f2_low_re;
   logic signed [LOW_PROD_W-1:0] f2_low_im;
+  logic signed [PART_PROD_W-1:0] f2_high_step;
+  logic signed [LOW_PROD_W-1:0] f2_low_step;
   logic signed [DR_SAMPLE_W-1:0] tap_high;
   logic signed [LOW_W:0] tap_low;
 
@@ -177,6 +219,8 @@ module dr_align_frac
     f2_high_im <= tap_high * f1_im;
     f2_low_re <= tap_low * f1_re;
     f2_low_im <= tap_low * f1_im;
+    f2_high_step <= tap_high * f1_step;
+    f2_low_step <= tap_low * f1_step;
   end
 
   // Products
@@ -186,6 +230,7 @@ module dr_align_frac
   candidate_t f3_candidate;
   logic signed [PROD_W-1:0] f3_re;
   logic signed [PROD_W-1:0] f3_im;
+  logic signed [PROD_W-1:0] f3_step;
 
   always_ff @(posedge clk) begin
     f3_first <= f2_first;
@@ -193,6 +238,7 @@ module dr_align_frac
     f3_candidate <= f2_candidate;
     f3_re <= (PROD_W'(f2_high_re) <<< LOW_W) + PROD_W'(f2_low_re);
     f3_im <= (PROD_W'(f2_high_im) <<< LOW_W) + PROD_W'(f2_low_im);
+    f3_step <= (PROD_W'(f2_high_step) <<< LOW_W) + PROD_W'(f2_low_step);
   end
 
   // Tap sums
@@ -201,11 +247,13 @@ module dr_align_frac
   candidate_t f4_candidate;
   sum_t f4_re;
   sum_t f4_im;
+  sum_t f4_step;
 
   always_ff @(posedge clk) begin
     if (f3_valid) begin
       f4_re <= f3_first ? SUM_W'(f3_re) : f4_re + SUM_W'(f3_re);
       f4_im <= f3_first ? SUM_W'(f3_im) : f4_im + SUM_W'(f3_im);
+      f4_step <= f3_first ? SUM_W'(f3_step) : f4_step + SUM_W'(f3_step);
       f4_candidate <= f3_candidate;
     end
   end
@@ -235,6 +283,10 @@ module dr_align_frac
   logic [2*LIMB_W:0] m3_hl;
   logic [2*LIMB_W:0] m3_ll;
   metric_t m4_metric;
+  energy_t m1_energy;
+  energy_t m2_energy;
+  energy_t m3_energy;
+  energy_t m4_energy;
 
   assign re_high = LIMB_W'(m1_re >> LIMB_W);
   assign re_low  = m1_re[LIMB_W-1:0];
@@ -245,8 +297,10 @@ module dr_align_frac
     m1_candidate <= f4_candidate;
     m1_re <= sum_magnitude(f4_re >>> METRIC_DROP);
     m1_im <= sum_magnitude(f4_im >>> METRIC_DROP);
+    m1_energy <= middle_energy + energy_t'(f4_step);
 
     m2_candidate <= m1_candidate;
+    m2_energy <= m1_energy;
     m2_re_hh <= re_high * re_high;
     m2_re_hl <= re_high * re_low;
     m2_re_ll <= re_low * re_low;
@@ -255,11 +309,13 @@ module dr_align_frac
     m2_im_ll <= im_low * im_low;
 
     m3_candidate <= m2_candidate;
+    m3_energy <= m2_energy;
     m3_hh <= (2 * LIMB_W + 1)'(m2_re_hh) + (2 * LIMB_W + 1)'(m2_im_hh);
     m3_hl <= (2 * LIMB_W + 1)'(m2_re_hl) + (2 * LIMB_W + 1)'(m2_im_hl);
     m3_ll <= (2 * LIMB_W + 1)'(m2_re_ll) + (2 * LIMB_W + 1)'(m2_im_ll);
 
     m4_candidate <= m3_candidate;
+    m4_energy <= m3_energy;
     m4_metric <= (metric_t'(m3_hh) << (2 * LIMB_W)) + (metric_t'(m3_hl) << (LIMB_W + 1))
         + metric_t'(m3_ll);
   end
@@ -290,16 +346,90 @@ module dr_align_frac
     end
   end
 
-  // Best candidate
-  metric_t best_metric;
-  candidate_t best_candidate;
+  // Metric and energy to floats
+  logic convert_valid;
+  logic convert_busy;
+  dr_float_t [1:0] converted;
+  candidate_t convert_candidate[CONVERT_LAT];
 
-  assign drained = m4_valid && (m4_candidate == candidate_t'(PHASES - 1));
+  dr_fp_from_int #(
+      .IN_W (ENERGY_W),
+      .LANES(2)
+  ) u_convert (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m4_valid),
+      .in_value ({m4_energy, energy_t'(m4_metric)}),
+      .out_valid(convert_valid),
+      .out_value(converted),
+      .busy     (convert_busy)
+  );
 
   always_ff @(posedge clk) begin
-    if (m4_valid && (m4_candidate == '0 || m4_metric > best_metric)) begin
-      best_metric    <= m4_metric;
-      best_candidate <= m4_candidate;
+    convert_candidate[0] <= m4_candidate;
+    for (int i = 1; i < CONVERT_LAT; i++) begin
+      convert_candidate[i] <= convert_candidate[i-1];
+    end
+  end
+
+  // Cross products against the best so far
+  dr_float_t best_metric;
+  dr_float_t best_energy;
+  candidate_t best_candidate;
+  logic ahead_valid;
+  logic behind_valid;
+  dr_float_t ahead;
+  dr_float_t behind;
+  logic ahead_overflow;
+  logic behind_overflow;
+  candidate_t cross_candidate[MUL_LAT];
+  dr_float_t cross_metric[MUL_LAT];
+  dr_float_t cross_energy[MUL_LAT];
+
+  dr_fp_mul u_ahead (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (convert_valid),
+      .a        (converted[0]),
+      .b        (best_energy),
+      .out_valid(ahead_valid),
+      .result   (ahead),
+      .overflow (ahead_overflow)
+  );
+
+  dr_fp_mul u_behind (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (convert_valid),
+      .a        (best_metric),
+      .b        (converted[1]),
+      .out_valid(behind_valid),
+      .result   (behind),
+      .overflow (behind_overflow)
+  );
+
+  always_ff @(posedge clk) begin
+    cross_candidate[0] <= convert_candidate[CONVERT_LAT-1];
+    cross_metric[0] <= converted[0];
+    cross_energy[0] <= converted[1];
+    for (int i = 1; i < MUL_LAT; i++) begin
+      cross_candidate[i] <= cross_candidate[i-1];
+      cross_metric[i] <= cross_metric[i-1];
+      cross_energy[i] <= cross_energy[i-1];
+    end
+  end
+
+  // Best candidate, the earliest on a tie
+  candidate_t ready_candidate;
+
+  assign ready_candidate = cross_candidate[MUL_LAT-1];
+  assign drained = ahead_valid && (ready_candidate == candidate_t'(PHASES - 1));
+
+  always_ff @(posedge clk) begin
+    if (ahead_valid && (ready_candidate == '0 || order_key(ahead) > order_key(behind))) begin
+      best_metric    <= cross_metric[MUL_LAT-1];
+      best_energy    <= cross_energy[MUL_LAT-1];
+      best_candidate <= ready_candidate;
     end
   end
 
@@ -318,6 +448,15 @@ module dr_align_frac
   // The window is scaled so that no tap product can overflow the sum
   assert property (@(posedge clk) disable iff (!rst_n) m1_valid |-> m1_re < (1 << (2 * LIMB_W - 1)));
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state == ST_IDLE);
+  // A candidate is settled before the next one reaches the cross products
+  assert property (@(posedge clk) disable iff (!rst_n) convert_valid |-> !ahead_valid);
+  // Candidate 0 is compared with whatever the best registers hold and is taken anyway
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_valid && ready_candidate != '0 |-> !ahead_overflow && !behind_overflow);
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_valid |-> behind_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE |-> !convert_busy);
+  // The metric fits the converter, being below 2^59 with taps summing under 2^19 in magnitude
+  assert property (@(posedge clk) disable iff (!rst_n) m4_valid |-> (m4_metric >> (ENERGY_W - 1)) == '0);
 `endif
 
 endmodule

@@ -29,6 +29,15 @@ FRACTION_BUDGET = 25_000
 PASS_START_LIMIT = 40
 GAIN_TOLERANCE = 2.0**-18
 TRUTH_GAIN_TOLERANCE = 0.02
+SPREAD_FIRST = 9
+SPREAD_CAPTURES = 12
+SPREAD_LOG2 = 10
+SPREAD_BANDWIDTH = 0.11
+SPREAD_RMS = 0.2
+SPREAD_CLIP_DB = 7.5
+SPREAD_SNR_DB = 50.0
+SPREAD_DEVIATION_LIMIT = 1.0
+SPREAD_SPAN_LIMIT = 3
 
 
 def load_taps():
@@ -139,21 +148,35 @@ def model(reference, observation, length_log2, ref_gain_bits):
         if best_metric is None or metric > best_metric:
             best_lag, best_metric = lag, metric
 
-    # Fractional search on the interpolated correlations
+    # Window energies of the observation around the peak
     side = TAPS // 2
+    energies = [int(np.sum(observation[window + lag] ** 2))
+                for lag in range(best_lag - side, best_lag + side + 1)]
+    steps = [energy - energies[side] for energy in energies]
+    top = max(abs(step) for step in steps).bit_length() - 1
+    step_shift = max(0, top - WINDOW_TOP)
+    steps = [step >> step_shift for step in steps]
+    centre_energy = (energies[side] << 18) >> step_shift
+
+    # Fractional search on the interpolated correlations and energies
     around = [sums[lag] for lag in range(best_lag - side, best_lag + side + 1)]
     top = max((abs(real) | abs(imag)) for real, imag in around).bit_length() - 1
     shift = max(0, top - WINDOW_TOP)
     scaled = [(real >> shift, imag >> shift) for real, imag in around]
-    best_candidate, best_metric = None, None
+    best_candidate, best_metric, best_energy = None, None, None
     for candidate in range(PHASES):
         phase = (candidate + PHASES // 2) % PHASES
         upper = candidate >= PHASES // 2
         real = sum(TAP_TABLE[phase][k] * scaled[k + upper][0] for k in range(TAPS))
         imag = sum(TAP_TABLE[phase][k] * scaled[k + upper][1] for k in range(TAPS))
-        metric = (real >> METRIC_DROP) ** 2 + (imag >> METRIC_DROP) ** 2
-        if best_metric is None or metric > best_metric:
-            best_candidate, best_metric = candidate, metric
+        energy = centre_energy + sum(TAP_TABLE[phase][k] * steps[k + upper] for k in range(TAPS))
+        metric = round_float((real >> METRIC_DROP) ** 2 + (imag >> METRIC_DROP) ** 2)[0]
+        energy = round_float(energy)[0]
+        if best_metric is not None:
+            ahead = round_float(metric.value() * best_energy.value())[0].value()
+            behind = round_float(best_metric.value() * energy.value())[0].value()
+        if best_metric is None or ahead > behind:
+            best_candidate, best_metric, best_energy = candidate, metric, energy
     lag = best_lag if best_candidate >= PHASES // 2 else best_lag - 1
     fraction = (best_candidate + PHASES // 2) % PHASES
 
@@ -283,6 +306,38 @@ def make_case(rng, number, length_log2, delay, gain, ref_gain, passes, stall, re
     }
 
 
+# Repeated short captures of one four-carrier-wide signal through a compressing
+# amplifier. The delay they report must hold still from capture to capture.
+def spread_cases(rng, first, delay):
+    length = 1 << SPREAD_LOG2
+    total = SPREAD_CAPTURES * length
+    spectrum = band_noise(rng, total, SPREAD_BANDWIDTH)
+    frequencies = np.fft.fftfreq(total)
+    clean = np.fft.ifft(spectrum)
+    clean *= SPREAD_RMS / np.sqrt(np.mean(np.abs(clean) ** 2))
+    limit = SPREAD_RMS * 10 ** (SPREAD_CLIP_DB / 20)
+    clean = np.where(np.abs(clean) > limit, clean / np.abs(clean) * limit, clean)
+    level = np.abs(clean)
+    amplified = clean / (1 + 0.6 * level**2) * np.exp(0.35j * level**2 / (1 + 0.6 * level**2))
+    delayed = np.fft.ifft(np.fft.fft(amplified) * np.exp(-2j * np.pi * frequencies * delay))
+    observed = 0.8 * np.exp(0.7j) * delayed
+    noise = rng.standard_normal(total) + 1j * rng.standard_normal(total)
+    observed += noise * np.sqrt(np.mean(np.abs(observed) ** 2) / 2) * 10 ** (-SPREAD_SNR_DB / 20)
+    quantize = lambda x: np.stack([saturate(np.round(x.real * 32768)),
+                                   saturate(np.round(x.imag * 32768))], axis=1).astype(np.int64)
+    reference, observation = quantize(clean), quantize(observed)
+    cases = []
+    for capture in range(SPREAD_CAPTURES):
+        span = slice(capture * length, (capture + 1) * length)
+        cases.append({
+            "number": first + capture, "length_log2": SPREAD_LOG2, "ref_gain": 0,
+            "passes": 0, "stall": 0, "reset_at": 0, "delay": delay,
+            "true_gain": complex(0.8 * np.exp(0.7j)), "silent": False,
+            "reference": reference[span], "observation": observation[span],
+        })
+    return cases
+
+
 def generate(path, seed):
     rng = np.random.default_rng(seed)
     phase = lambda: np.exp(2j * np.pi * rng.uniform())
@@ -297,6 +352,7 @@ def generate(path, seed):
         make_case(rng, 7, 13, 63.6, 0.7 * phase(), 0.9, 0, 0, 0),
         make_case(rng, 8, 12, rng.uniform(-64, 64), 1.3 * phase(), 0.0, 2, 1, 0),
     ]
+    cases += spread_cases(rng, SPREAD_FIRST, rng.uniform(-40, 40))
     with open(path, "w") as out:
         for case in cases:
             out.write(f"case {case['number']} {case['length_log2']} {case['ref_gain']} "
@@ -367,6 +423,7 @@ def check(cases_path, results_path):
         failures += 1
         print(f"case {case['number']}: {text}")
 
+    spread = []
     for case in cases:
         got = results.get(case["number"])
         if got is None or "response" not in got:
@@ -395,6 +452,8 @@ def check(cases_path, results_path):
         if case["silent"]:
             if not failed:
                 fail(case, "a silent observation must fail")
+        elif case["number"] >= SPREAD_FIRST:
+            spread.append((lag * PHASES + fraction, case["delay"]))
         else:
             delay = lag + fraction / PHASES
             if abs(delay - case["delay"]) > 1 / PHASES + 1e-9:
@@ -436,6 +495,25 @@ def check(cases_path, results_path):
             print(f"case {case['number']}: pass {index}, {len(pairs)} pairs, first after "
                   f"{run['start']} cycles, {run['cycles']} cycles"
                   f"{' with backpressure' if run['stalled'] else ''}")
+
+    # Spread of the delay over the repeated short captures, in 1/64 sample
+    if len(spread) != SPREAD_CAPTURES:
+        failures += 1
+        print(f"spread: {len(spread)} of {SPREAD_CAPTURES} captures reported")
+    else:
+        delays = np.array([delay for delay, _ in spread], dtype=float)
+        truth = spread[0][1] * PHASES
+        deviation, width = delays.std(), delays.max() - delays.min()
+        offset = delays.mean() - truth
+        print(f"spread: {SPREAD_CAPTURES} captures of {1 << SPREAD_LOG2} samples, standard "
+              f"deviation {deviation:.2f}/64, span {width:.0f}/64, mean {offset:+.2f}/64 from "
+              f"the true delay")
+        if deviation > SPREAD_DEVIATION_LIMIT or width > SPREAD_SPAN_LIMIT:
+            failures += 1
+            print(f"spread: limits {SPREAD_DEVIATION_LIMIT}/64 and {SPREAD_SPAN_LIMIT}/64 exceeded")
+        if abs(offset) > 1:
+            failures += 1
+            print("spread: the mean delay is more than 1/64 sample from the true delay")
 
     print("PASS" if failures == 0 else f"{failures} mismatches\nFAIL")
     return failures == 0
