@@ -496,8 +496,11 @@ The register-timer bench used to run its record through a model of its own
 at the end of the run. It now steps ``dr_tdd_model`` of ``dv/model`` in
 every cycle, which the top-level model also uses for the commit decision,
 the events and the sideband. ``dr_regs_model`` predicts the identity, decode
-and shadow read-back. The table writes, arms and strobes are unchanged, a few
-status reads are added, and every check is kept.
+and shadow read-back. The table writes, arms and strobes are unchanged up to
+the mismatched strobe. From there the strobes keep the new phase, so the
+timer stays locked for two added arms at the deferral edge (the old run
+mismatched again in every later frame). A few status reads are added, and
+every check is kept.
 
 .. list-table::
    :header-rows: 1
@@ -520,11 +523,15 @@ status reads are added, and every check is kept.
      - Against fixed values, with the model's event counts checked at the
        end
      - Against the model's event bits, which must also be the ones the
-       stimulus aims at, and the same counts
+       stimulus aims at, and the model's event counts at the end
    * - ``STATUS``
      - Once, after the first commit
      - After the first commit, while a commit is taken and waiting, and
        during a long build (``BUILD_BUSY``)
+   * - Deferral edge, with the stand-in build busy in the decision cycle
+       and with it ending in the cycle before
+     - Not run
+     - Deferred and taken to the cycle, 50,000 cycles in all
    * - ``CTRL.COMMIT_ARM``
      - Not read
      - After the first arm and after its commit

@@ -243,10 +243,12 @@ Verification
 ``dv/unit/regs`` runs ``dr_regs`` and ``dr_tdd`` together with a stand-in
 actuator and pulse builder. It checks the decode, shadow read-back,
 actuator writes and refusals, counters, interrupts and back-to-back
-transfers, and compares every sideband field of two paths over about 40,000
-cycles with ``dr_tdd_model`` of ``dv/model``. The run covers a commit at the first
-strobe, a taken commit, a late arm, a deferral by a long build, a missing
-strobe and mismatched strobes. Ramp lengths 0, 1, 3 and 9 (used as 8), a
-window shorter than two ramps, windows spanning the period end, a period
-that does not divide the frame and a path enable change are included.
+transfers, and compares every sideband field of two paths over 50,000
+cycles with ``dr_tdd_model`` of ``dv/model``. The run covers a commit at the
+first strobe, a taken commit, a late arm, a deferral by a long build, a
+build still busy in the decision cycle and one that ends in the cycle before,
+a missing strobe and a mismatched strobe. Ramp lengths 0, 1, 2, 3 and 9
+(used as 8), a window shorter than two ramps, windows spanning the period
+end, a period that does not divide the frame and a path enable change are
+included.
 Top-level behaviour is checked by the testbench in ``dv/tests``.

@@ -26,7 +26,7 @@ module tb_regs_tdd;
       memory_depth: 16
   };
   localparam int P = CFG.paths;
-  localparam int CYCLES = 40000;
+  localparam int CYCLES = 50000;
   localparam int SIDE_LEAD = 1 + DR_LAT_DUC_TO_DAC;
   localparam int FRAME = 3000;
   localparam int BUILD_CYCLES = 40;
@@ -357,13 +357,17 @@ module tb_regs_tdd;
   endfunction
 
   // Arm with stand-in builds of build_length cycles. COMMIT_ARMED reads 1 from
-  // the cycle in which bvalid rose, and the stand-in's busy flag holds the
-  // decision through that cycle plus build_length.
-  task automatic arm(input int build_length);
+  // the cycle in which bvalid rose, dr_regs raises build_start in that cycle,
+  // and the stand-in reports the build finished build_length + 1 cycles later.
+  task automatic arm(input int build_length, input int expected_arm = -1);
     logic [1:0] resp;
     int done_cycle;
     build_cycles = build_length;
     axil_write(18'h00008, 1, resp, done_cycle);
+    if (expected_arm >= 0 && done_cycle != expected_arm) begin
+      $display("ERROR arm read 1 from cycle %0d, expected %0d", done_cycle, expected_arm);
+      errors++;
+    end
     regs.write(18'h00008, 1);
     tdd.arm(done_cycle);
     tdd.start_build(done_cycle, build_length + 1);
@@ -372,6 +376,18 @@ module tb_regs_tdd;
       $display("ERROR arm write answered %0d", resp);
       errors++;
     end
+  endtask
+
+  // Arm so that the stand-in build is busy up to the coming decision cycle
+  // plus offset. On an idle bus the write handshakes in the cycle after this
+  // task starts it, and bvalid rises two cycles after the handshake.
+  task automatic arm_near_decision(input int offset);
+    int arm_cycle;
+    int decision;
+    @(negedge clk);
+    arm_cycle = cycle + 3;
+    decision = cycle + int'(tdd.timer_table.table_.frame_length) - 1 - int'(tdd.count);
+    arm(decision + offset - arm_cycle, arm_cycle);
   endtask
 
   // Strobe schedule
@@ -629,15 +645,31 @@ module tb_regs_tdd;
     wait (cycle == first_strobe + 7 * FRAME + 100);
     check_events(4'b0001);
 
-    // Missing strobe, then a mismatched one
+    // Missing strobe, then a mismatched one that sets the phase from then on
     strobe_at[first_strobe+8*FRAME] = 0;
-    strobe_at[first_strobe+9*FRAME] = 0;
-    strobe_at[first_strobe+9*FRAME-37] = 1;
+    for (int s = first_strobe + 9 * FRAME; s < CYCLES; s += FRAME) begin
+      strobe_at[s] = 0;
+      strobe_at[s-37] = 1;
+    end
     wait (cycle == first_strobe + 9 * FRAME + 100);
     check_events(4'b1100);
 
+    // Deferral edge: a build busy in the decision cycle defers the commit,
+    // one that ends in the cycle before lets it through
+    wait (cycle == first_strobe + 9 * FRAME + 200);
+    write_table(t2);
+    arm_near_decision(0);
+    wait (cycle == first_strobe + 11 * FRAME + 100);
+    check_events(4'b0001);
+    t2.table_.ramp_log2 = 2;
+    write_table(t2);
+    arm_near_decision(-1);
+    wait (cycle == first_strobe + 12 * FRAME + 100);
+    check_events(4'b0000);
+    check_status();
+
     wait (cycle == CYCLES - 1);
-    if (tdd.deferrals != 1 || tdd.late_arms != 1 || tdd.mismatches < 1 ||
+    if (tdd.deferrals != 2 || tdd.late_arms != 1 || tdd.mismatches < 1 ||
         tdd.missing_strobes < 1) begin
       $display("ERROR model event counts %0d %0d %0d %0d", tdd.deferrals, tdd.late_arms,
                tdd.mismatches, tdd.missing_strobes);
