@@ -421,7 +421,9 @@ reasonable run time:
      - ``dr_align`` bit-exact against NumPy (response and every pair of
        every pass), the delay within 1/64 sample of the truth, the gain
        against a float computation, both cycle budgets, backpressure, a
-       silent observation and a reset in the middle of the lag passes
+       silent observation, a reset in the middle of the lag passes, and
+       the delay spread over twelve 1,024-sample captures of one amplified
+       signal (standard deviation at most 1/64 sample, span at most 3/64)
    * - ``corr_numpy``, ``corr_solve_lstsq``
      - ``dr_corr`` bit-exact against NumPy, and the coefficients of
        ``dr_corr`` and ``dr_solve`` together within 0.5 dB NMSE of
