@@ -186,7 +186,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | `adapt_lstsq` misses its limit. The residual after the loop's update is 0.57 dB above that of `numpy.linalg.lstsq`, against 0.5 dB allowed (known failure) | Regularization and LUT rounding explain 0.07 dB. The rest is the error of the 12-tap interpolator of `dr_align`, -71 dB against an exact delay on this capture, which the basis cannot fit (Known failures, section "Adaptation engine tests"). The capture readback in the same test passes |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
-| `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider or narrow-band signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate |
+| `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate, and 0.11 for its repeated short captures |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
 | `dr_loop` has its own `dr_rsqrt` (inside `dr_loop_ratio`), used for two ratios per iteration, and keeps 64 kbit of coefficient sets for eight paths | Sharing the reciprocal square root of `dr_solve`, which is idle at that point, would save about 28,000 cells |
 | A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
