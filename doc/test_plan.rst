@@ -310,7 +310,8 @@ here instead, so that its swaps inside windows are scored from the port.
    * - ``adapt_long``
      - 24 iterations, the last 20 after convergence. After each one the
        gain from the actuator input to the amplifier output over a window
-       must stay within 0.1 dB of the gain after the fourth
+       must stay within 0.1 dB of the gain after the fourth, and no
+       divergence may be counted
    * - ``adapt_ref_gain``
      - ``PATH_REF_GAIN`` is written as 1.6 while ``TX_GAIN`` is still zero
        after reset. It must read 1.6 after the first gain commit and again

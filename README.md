@@ -112,7 +112,8 @@ customer's figures.
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
 | Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 23.65 dB, -61.55 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
 | End of capture to commit (`ITER_CYCLES`) in the same run | 380,635 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
-| Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.009 dB | within 0.1 dB | `make test-adapt_long` (the test fails on its divergence check, see Known issues) |
+| Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
+| Judged NMSE over the 20 iterations after convergence, same run | -57.6 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -60.89 dB against -61.46 dB (missed by 0.07 dB) | within 0.5 dB | `make test-adapt_lstsq` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
@@ -167,7 +168,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Issue | Reason |
 |---|---|
 | The closed-loop targets are measured on one seed and on path 0 of a two-path build only | Each top-level engine run takes several minutes |
-| `adapt_long` counts four divergences in the steady state, where it expects none (known failure) | On 1,024-sample captures the fractional delay of `dr_align` moves by up to 10/64 sample between captures, which moves the NMSE of one unchanged set between -58 and -30 dB (Known failures, section "Adaptation engine tests"). The judgement is right on that input, and the fix belongs in the delay estimate |
 | Eight-path adaptation is not tested at the top level: round robin over eight enabled paths, hitless commits on one path while seven transmit, overpower on one path while another adapts, path gain changes of 1 dB and 6 dB, and eight distinct amplifier models. The gain rescale, the rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
