@@ -310,7 +310,8 @@ here instead, so that its swaps inside windows are scored from the port.
    * - ``adapt_long``
      - 24 iterations, the last 20 after convergence. After each one the
        gain from the actuator input to the amplifier output over a window
-       must stay within 0.1 dB of the gain after the fourth
+       must stay within 0.1 dB of the gain after the fourth, and no
+       divergence may be counted
    * - ``adapt_ref_gain``
      - ``PATH_REF_GAIN`` is written as 1.6 while ``TX_GAIN`` is still zero
        after reset. It must read 1.6 after the first gain commit and again
@@ -522,7 +523,9 @@ reasonable run time:
      - ``dr_align`` bit-exact against NumPy (response and every pair of
        every pass), the delay within 1/64 sample of the truth, the gain
        against a float computation, both cycle budgets, backpressure, a
-       silent observation and a reset in the middle of the lag passes
+       silent observation, a reset in the middle of the lag passes, and
+       the delay spread over twelve 1,024-sample captures of one amplified
+       signal (standard deviation at most 1/64 sample, span at most 3/64)
    * - ``corr_numpy``, ``corr_solve_lstsq``
      - ``dr_corr`` bit-exact against NumPy, and the coefficients of
        ``dr_corr`` and ``dr_solve`` together within 0.5 dB NMSE of
@@ -597,8 +600,11 @@ The register-timer bench used to run its record through a model of its own
 at the end of the run. It now steps ``dr_tdd_model`` of ``dv/model`` in
 every cycle, which the top-level model also uses for the commit decision,
 the events and the sideband. ``dr_regs_model`` predicts the identity, decode
-and shadow read-back. The table writes, arms and strobes are unchanged, a few
-status reads are added, and every check is kept.
+and shadow read-back. The table writes, arms and strobes are unchanged up to
+the mismatched strobe. From there the strobes keep the new phase, so the
+timer stays locked for two added arms at the deferral edge (the old run
+mismatched again in every later frame). A few status reads are added, and
+every check is kept.
 
 .. list-table::
    :header-rows: 1
@@ -621,11 +627,15 @@ status reads are added, and every check is kept.
      - Against fixed values, with the model's event counts checked at the
        end
      - Against the model's event bits, which must also be the ones the
-       stimulus aims at, and the same counts
+       stimulus aims at, and the model's event counts at the end
    * - ``STATUS``
      - Once, after the first commit
      - After the first commit, while a commit is taken and waiting, and
        during a long build (``BUILD_BUSY``)
+   * - Deferral edge, with the stand-in build busy in the decision cycle
+       and with it ending in the cycle before
+     - Not run
+     - Deferred and taken to the cycle, 50,000 cycles in all
    * - ``CTRL.COMMIT_ARM``
      - Not read
      - After the first arm and after its commit
