@@ -1276,6 +1276,11 @@ Events are one-cycle pulses on ``status.event_pulse`` with the path on
 arming and waiting for the capture, 3 for alignment, 4 for correlation,
 5 from the ``DR_SOLVE_RUN`` beat to the last solve beat, and 6 while judging,
 building and loading. ``status.busy`` is set whenever the phase is not idle.
+Because the judgement comes before the solve, a visit that solves shows the
+phases 4, 6, 5 and 6 in that order, and the first 6 lasts the judgement
+(about 80 cycles). A poll that waits for a phase of 5 or more can therefore
+return before the solve has started, so a test that looks for the solve
+must wait for phase 5 itself.
 ``ITER_CYCLES`` counts from the cycle after the capture response was taken
 to the end of the update's load, which is five cycles after the response to
 its commit. ``iter_done`` is raised at that end.
