@@ -141,6 +141,14 @@ be a power of two up to 32), ``req_t`` (``dr_solve_req_t``) and ``rsp_t``
      - out
      - 32
      - Cycles of the last solve, for ``SOLVE_CYCLES``
+   * - ``root_valid``, ``root_value``
+     - in
+     - 1, ``dr_float_t``
+     - A reciprocal square root for ``dr_loop``, only while idle
+   * - ``root_done``, ``root_inverse``
+     - out
+     - 1, ``dr_float_t``
+     - Its result
 
 Inputs
 ~~~~~~
@@ -243,6 +251,13 @@ response beat comes at most 60,000 cycles after the ``DR_SOLVE_RUN``
 handshake. A reset in the middle of a solve abandons it with no response,
 and the solver is idle afterwards.
 
+The loop borrows the solver's reciprocal square root for its NMSE and gain
+ratios. A ``root_valid`` pulse with a positive ``root_value`` (exponent
+field not zero, sign clear) is allowed only while ``req_ready`` is high and
+no earlier root is outstanding. ``root_done`` is high for one cycle 20
+cycles later, with ``root_inverse`` equal to ``1 / sqrt(root_value)`` as the
+pivots get it. No request may be offered while a root is outstanding.
+
 Engine ports and hand-overs
 ---------------------------
 
@@ -333,6 +348,10 @@ Inside the engine the units hand over as follows.
      - ``dr_solve_req_t``, ``dr_solve_rsp_t``
      - ``dr_corr`` sends the entries, then ``dr_loop`` sends
        ``DR_SOLVE_RUN`` after the ``dr_corr`` response
+   * - ``dr_loop`` to ``dr_solve``
+     - ``root_*``
+     - Reciprocal square roots of the judgement and the ``G_ref`` rescale,
+       while the solver is idle
    * - ``dr_adapt_regs`` to ``dr_loop``
      - ``dr_adapt_cfg_t``, ``dr_loop_cmd_t``, ``dr_adapt_status_t``
      - Settings, coefficient and reference-gain writes, status and events
@@ -749,6 +768,18 @@ impulse on tap 5. The search interpolates the correlation rather than the
 observation, which gives the same result because the interpolator is
 linear.
 
+Two energy passes then measure the energy of the observation in the
+window at the lags around the peak,
+
+``p(l) = sum_n |y(n + l)|^2`` for ``l = L - 6`` to ``L + 6``,
+
+over the same ``n`` as ``R``. They are eight lags a pass, so the second
+pass also reads for ``L + 7`` to ``L + 9``, which are not used. Their steps from the middle,
+``d_j = p(L - 6 + j) - p(L)`` for ``j`` from 0 to 12, are scaled together
+like the sums below, with ``t = max(0, h - 13)`` for ``h`` the highest set
+bit of the OR of all ``|d_j|`` (0 when all are zero), so the scaled steps
+are ``e_j = d_j >> t``.
+
 The 13 sums ``R(L - 6)`` to ``R(L + 6)`` are scaled together. With ``h``
 the highest set bit of the OR of all their ``|Re|`` and ``|Im|`` and
 ``s = max(0, h - 13)``, ``x_j = R(L - 6 + j) >> s`` for ``j`` from 0 to 12,
@@ -761,10 +792,24 @@ stands for the delay ``L - 1/2 + c/64`` and uses
   ``x_1`` to ``x_12``.
 
 Its sum ``S_c = sum_k h_f[k] * x_(k + [c >= 32])`` gives the metric
-``(Re S_c >> 4)^2 + (Im S_c >> 4)^2``. The candidate with the largest
-metric wins, the lowest ``c`` on a tie, and the response reports
-``lag = b`` and ``fraction = f``, so the delay is ``lag + fraction/64``.
-``lag`` ranges from -65 to +64.
+``Q_c = (Re S_c >> 4)^2 + (Im S_c >> 4)^2``, and the same taps on the
+scaled steps give its energy
+``E_c = ((p(L) * 2^18) >> t) + sum_k h_f[k] * e_(k + [c >= 32])``. The
+winner has the largest ``Q_c / E_c``. The candidates are scanned from
+``c = 0`` up, and candidate ``c`` replaces the best one so far, ``w``, when
+``fl(fl(Q_c) * fl(E_w)) > fl(fl(Q_w) * fl(E_c))`` as real values, with
+``fl`` the rounding of section `Floating-point format`_. Candidate 0 is
+the first best one. The response reports ``lag = b`` and ``fraction = f``
+of the winner, so the delay is ``lag + fraction/64``. ``lag`` ranges from
+-65 to +64.
+
+Dividing by the energy makes this the least-squares delay, the one that
+leaves the smallest error after the gain below. The peak of ``|R|`` alone
+is biased on a short window, because moving the delay moves observation
+samples into and out of the window edges and changes ``|R|`` with the
+energy they carry. On 1,024-sample captures of a four-carrier signal that
+bias moved the reported delay by up to 10/64 sample from capture to
+capture, and the energy takes it out.
 
 Interpolated observation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -857,11 +902,12 @@ a pass offered in one cycle go in the order request first. ``pass_ready``
 is low from the request until its response has been taken, and a pass
 asked for then waits.
 
-Reads are issued in every cycle of the lag passes and the gain pass. The
-18 lag passes take ``18 * (N/2 + 7)`` reads (73,854 for ``N = 8,192``), so
-for ``N = 8,192`` the lag phase ends at most 75,000 cycles after the
-request handshake, and the response comes at most 25,000 cycles after
-that. The first pair of a pass is offered at most 30 cycles after the pass
+Reads are issued in every cycle of the lag passes, the energy passes and
+the gain pass. The 18 lag passes take ``18 * (N/2 + 7)`` reads (73,854 for
+``N = 8,192``), so for ``N = 8,192`` the lag phase ends at most 75,000
+cycles after the request handshake. The two energy passes take
+``2 * (N/2 + 7)`` more reads, and the response comes at most 25,000 cycles
+after the lag phase. The first pair of a pass is offered at most 30 cycles after the pass
 handshake, and with ``pair_ready`` held high the pairs follow one per
 cycle. ``pair_ready`` can be dropped at any time.
 
@@ -1230,6 +1276,11 @@ Events are one-cycle pulses on ``status.event_pulse`` with the path on
 arming and waiting for the capture, 3 for alignment, 4 for correlation,
 5 from the ``DR_SOLVE_RUN`` beat to the last solve beat, and 6 while judging,
 building and loading. ``status.busy`` is set whenever the phase is not idle.
+Because the judgement comes before the solve, a visit that solves shows the
+phases 4, 6, 5 and 6 in that order, and the first 6 lasts the judgement
+(about 80 cycles). A poll that waits for a phase of 5 or more can therefore
+return before the solve has started, so a test that looks for the solve
+must wait for phase 5 itself.
 ``ITER_CYCLES`` counts from the cycle after the capture response was taken
 to the end of the update's load, which is five cycles after the response to
 its commit. ``iter_done`` is raised at that end.
@@ -1249,10 +1300,20 @@ A ``gain_change`` pulse marks the path and keeps ``gain_prev`` of that
 pulse. Further pulses before the rescale keep the first ``gain_prev``, so
 the rescale spans all of them. The rescale is made at the next idle point
 of the loop, using the ``TX_GAIN`` active at that moment as the new gain:
-``G_ref`` becomes ``G_ref * (1 / sqrt(new))^2 * old`` in the float format,
-or zero if either gain is zero (it is then measured again from the next
-accepted capture). Until then ``PATH_REF_GAIN`` shows the old value. For
-example, a cut from ``0x4000`` to ``0x2000`` doubles ``G_ref``.
+``G_ref`` becomes ``G_ref * (1 / sqrt(new))^2 * old`` in the float format.
+Until then ``PATH_REF_GAIN`` shows the old value. For example, a cut from
+``0x4000`` to ``0x2000`` doubles ``G_ref``.
+
+Two cases differ. When the new gain is zero and the old one is not,
+``G_ref`` becomes zero and is measured again from the next accepted capture.
+When the old gain is zero, ``G_ref`` is left as it is. No ``G_ref`` can be
+measured while the gain is zero, because the observation is then empty, so
+a value held at that time was written by software for the gain that
+follows. This covers the usual start-up, where ``TX_GAIN`` is zero after
+reset and software writes ``PATH_REF_GAIN`` before the first commit. For
+example, a ``G_ref`` of 1.75 written after reset still reads 1.75 after the
+first commit of ``TX_GAIN = 0x4000``, and the first capture is aligned with
+it.
 
 PA protection
 ~~~~~~~~~~~~~

@@ -65,6 +65,11 @@ module dr_loop
     input  dr_solve_rsp_t        solve_rsp,
     input  logic          [31:0] solve_cycles,
 
+    output logic      root_valid,
+    output dr_float_t root_value,
+    input  logic      root_done,
+    input  dr_float_t root_inverse,
+
     output logic     [P-1:0] dpd_req_valid,
     input  logic     [P-1:0] dpd_req_ready,
     output dpd_req_t         dpd_req,
@@ -236,7 +241,11 @@ module dr_loop
       .scalar_a     (scalar_a),
       .scalar_b     (scalar_b),
       .scalar_done  (scalar_done),
-      .scalar_result(scalar_result)
+      .scalar_result(scalar_result),
+      .root_start   (root_valid),
+      .root_in      (root_value),
+      .root_done    (root_done),
+      .root_out     (root_inverse)
   );
 
   // Coefficient sets, regeneration and actuator writes
@@ -626,9 +635,12 @@ module dr_loop
           state <= S_IDLE;
         end
 
-        // G_ref times old gain over new gain, zero when either gain is zero
+        // G_ref times old gain over new gain. A G_ref held at a zero old gain
+        // was written by software for the new gain, so it is kept.
         S_GAIN: begin
-          if (gain_new == '0 || rescale_gain[current] == '0) begin
+          if (rescale_gain[current] == '0) begin
+            state <= S_IDLE;
+          end else if (gain_new == '0) begin
             ref_gain[current] <= '0;
             state <= S_IDLE;
           end else if (!ratio_busy && !ratio_done && !ratio_start) begin

@@ -11,6 +11,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_loop_tests.svh"
   `include "dr_adapt_port_tests.svh"
   `include "dr_adapt_corner_tests.svh"
+  `include "dr_adapt_eight_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -22,6 +23,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_closed_loop", dr_adapt_closed_loop_test)
     `DR_ADAPT_TEST("adapt_port_loads", dr_adapt_port_loads_test)
     `DR_ADAPT_TEST("adapt_lstsq", dr_adapt_lstsq_test)
+    `DR_ADAPT_TEST("adapt_ref_gain", dr_adapt_ref_gain_test)
     `DR_ADAPT_TEST("adapt_overrange", dr_adapt_overrange_test)
     `DR_ADAPT_TEST("adapt_low_drive", dr_adapt_low_drive_test)
     `DR_ADAPT_TEST("adapt_drift", dr_adapt_drift_test)
@@ -30,6 +32,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_pending", dr_adapt_pending_test)
     `DR_ADAPT_TEST("adapt_empty_symbol", dr_adapt_empty_symbol_test)
     `DR_ADAPT_TEST("tx_dpd_immediate_swap", dr_tx_dpd_immediate_swap_test)
+    `DR_ADAPT_TEST("adapt_eight", dr_adapt_eight_test)
   endfunction
 
   `undef DR_ADAPT_TEST
