@@ -211,6 +211,12 @@ had, so the path is reported unit by unit.
      - +908
      - 0
 
+The other engine units (``dr_corr``, ``dr_align``, ``dr_loop`` and
+``dr_cap``) have no row yet. A ``dr_corr`` run spent over an hour in the
+flow's ABC step (``abc_speed.script``) on the shared machine and had not
+finished when we had to stop. These runs need a machine of their own, one
+unit at a time.
+
 Mutants
 =======
 

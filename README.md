@@ -146,6 +146,16 @@ A whole `dr_path` and the eight-path `dr_dfe` have not finished synthesis yet
 (see Known issues), so there is no per-path total. The DUC holds 216 of the
 path's 485 multipliers.
 
+Of the engine only `dr_solve` has synthesis figures. We cut two parts of
+`dr_corr` by reading the RTL, and neither cut is measured yet. The Gram entry
+RAM now holds the 560 entries that 32 terms use instead of 1,024, so it maps
+to ten `fakeregfile_128x64` macros instead of sixteen, which is 1,651 um2
+less at their liberty area. Basis slots 0 to 13 only select the powers they
+can hold, which removes 105 of the 480 power inputs (16 bits each) of the
+widest multiplexer in the unit. `dr_align`, `dr_loop` and the solver intake
+also share one integer-to-float converter now (`dr_fp_from_int`), and the
+alignment gain feeds its three sums through one lane of it instead of three.
+
 ## Proofs and faults
 
 `make formal` runs these SymbiYosys proofs. Each property is also written as
@@ -174,6 +184,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Eight-path adaptation is not tested at the top level for overpower on one path while another adapts, or for path gain changes of 1 dB and 6 dB. The gain rescale, the rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
+| `make synth` has no figures for `dr_corr`, `dr_align`, `dr_loop` or `dr_cap`, so the engine's timing at 2,713 ps is unknown except for `dr_solve` | The `dr_corr` run spent over an hour in ABC mapping on the shared machine and did not finish in the time available, and only one synthesis runs at a time. A path we suspect by reading is the block-exponent rounding in `dr_corr`, where a RAM read, a 48-bit add and a shift share one cycle. A register after the RAM read is the planned fix if it fails |
 | Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A path run did not finish on the shared machine in the time available. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
 | In `make area AREA_TOP=dr_cfr` the CFR pulse-table read select misses 2.713 ns by up to 806 ps and a path inside `dr_cfr_pulse` by 101 ps, before placement | Both are unbuffered high-fanout nets. Registering each generator's read address beside its RAM, computed from the next phase, is the planned fix |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
