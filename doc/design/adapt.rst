@@ -855,11 +855,11 @@ is the limit.
      - Budget
    * - 6
      - 2
-     - 1,139
+     - 1,199
      -
    * - 32
      - 8
-     - 4,797
+     - 4,803
      - 30,000
 
 Judgement and rescale
