@@ -545,7 +545,16 @@ Gain
 ~~~~
 
 ``C`` and ``P`` come from lanes 0 and 1 of the MACs in one more pass
-through the interpolator. The float steps run one after another, each
+through the interpolator, over the same samples as the stream passes. We
+first measured them on the middle half, like the correlations. The phase
+of ``g`` then differed from the least-squares phase of the streamed pairs
+by about 4e-4 rad on the ``adapt_lstsq`` capture, and the update fitted
+that rotation as amplifier error, which cost 0.8 dB against
+``numpy.linalg.lstsq``. Solving the bit-exact pairs of the model in
+float64 reproduced the hardware's residual within 0.05 dB, while pairs
+through the same 12-tap table but with the gain taken over the pair range
+came within 0.03 dB of ``numpy.linalg.lstsq``. The interpolator itself is
+therefore accurate enough for this signal. The float steps run one after another, each
 waiting for its result. This is slow but happens once per alignment. We
 first used ``dr_solve_pivot`` for the two reciprocal square roots, but a
 ``dr_rsqrt`` is about 28,000 cells, far too much for two results per
@@ -565,22 +574,22 @@ Cycle counts
      - Budget
    * - 8,192
      - 73,855
-     - 13,531
+     - 17,467
      - 75,000 and 25,000
    * - 4,096
      - 36,991
-     - 7,372
+     - 9,260
      -
    * - 1,024
      - 9,343
-     - 2,764
+     - 3,116
      -
 
 The integer lag is counted from the request handshake to the last lag
 read, and the rest up to ``rsp_valid``. The lag passes are 18 x 4,103
 reads, so the margin to the budget is about 1,100 cycles. Of the
 fractional part, 8,206 cycles are the reads of the two energy passes and
-4,107 those of the gain pass, and the search and the float steps take the
+8,043 those of the gain pass, and the search and the float steps take the
 remaining 1,218.
 
 A stream pass offers its first pair 25 cycles after the pass handshake,

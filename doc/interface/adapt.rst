@@ -806,8 +806,13 @@ as ``f``.
 Gain
 ~~~~
 
-Over the same window ``n = N/4`` to ``3N/4 - 1`` the unit sums
-``C = sum u(n) * conj(y'(n))`` and ``P = sum |y'(n)|^2``, both exact. The
+Over the pairs that a pass carries, ``n = 80`` to ``N - 81`` (section
+`Fixed-point gain and pairs`_), the unit sums
+``C = sum u(n) * conj(y'(n))`` and ``P = sum |y'(n)|^2``, both exact.
+The gain is measured on the same samples that ``dr_corr`` fits. Measured
+on the middle half alone, its phase differs slightly from the
+least-squares phase of those samples, and the update then fits the
+difference as if it were amplifier error. The
 gain ``g = C / P`` is then formed in the solver float format of
 ``dr_float_t`` (section `Floating-point format`_), every step rounded as
 that section says:
@@ -887,8 +892,8 @@ Reads are issued in every cycle of the lag passes, the energy passes and
 the gain pass. The 18 lag passes take ``18 * (N/2 + 7)`` reads (73,854 for
 ``N = 8,192``), so for ``N = 8,192`` the lag phase ends at most 75,000
 cycles after the request handshake. The two energy passes take
-``2 * (N/2 + 7)`` more reads, and the response comes at most 25,000 cycles
-after the lag phase. The first pair of a pass is offered at most 30 cycles after the pass
+``2 * (N/2 + 7)`` more reads and the gain pass ``N - 149``, and the
+response comes at most 25,000 cycles after the lag phase. The first pair of a pass is offered at most 30 cycles after the pass
 handshake, and with ``pair_ready`` held high the pairs follow one per
 cycle. ``pair_ready`` can be dropped at any time.
 

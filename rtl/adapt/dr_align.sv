@@ -210,11 +210,13 @@ module dr_align
         ST_ENERGY_DRAIN: if (mac_valid) state <= ST_FRAC;
         ST_FRAC: begin
           if (frac_done) begin
-            state    <= ST_GAIN;
-            lag      <= frac_lag;
-            fraction <= frac_fraction;
-            offset   <= offset_t'(frac_lag) + offset_t'(NEWEST);
-            position <= start_position - addr_t'(TAP_FILL);
+            state          <= ST_GAIN;
+            lag            <= frac_lag;
+            fraction       <= frac_fraction;
+            offset         <= offset_t'(frac_lag) + offset_t'(NEWEST);
+            start_position <= addr_t'(MARGIN);
+            end_position   <= (addr_t'(1) << length_log2) - addr_t'(MARGIN + 1);
+            position       <= addr_t'(MARGIN - TAP_FILL);
           end
         end
         ST_GAIN: begin

@@ -180,9 +180,10 @@ def model(reference, observation, length_log2, ref_gain_bits):
     lag = best_lag if best_candidate >= PHASES // 2 else best_lag - 1
     fraction = (best_candidate + PHASES // 2) % PHASES
 
-    # Gain pass
-    interpolated = interpolate(observation, lag, fraction, window)
-    corr = conj_sum(reference[window], interpolated)
+    # Gain pass over the pairs that a pass carries
+    positions = np.arange(MARGIN, length - MARGIN)
+    interpolated = interpolate(observation, lag, fraction, positions)
+    corr = conj_sum(reference[positions], interpolated)
     power = conj_sum(interpolated, interpolated)[0]
 
     failed = False
