@@ -22,8 +22,6 @@ module dr_align_interp
   localparam int unsigned SUM_W = PROD_W + 4;
   localparam int unsigned FRAC_W = TAP_W - 2;
   localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1) <<< (FRAC_W - 1);
-  localparam logic signed [SUM_W-1:0] TOP = SUM_W'(32767);
-  localparam logic signed [SUM_W-1:0] BOTTOM = -SUM_W'(32768);
 
   // The last adder stage is written out for three groups
   if (GROUPS != 3) begin : g_groups
@@ -32,16 +30,6 @@ module dr_align_interp
 
   typedef logic signed [PROD_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-
-  function automatic dr_real_t saturate(sum_t value);
-    if (value > TOP) begin
-      saturate = dr_real_t'(TOP);
-    end else if (value < BOTTOM) begin
-      saturate = dr_real_t'(BOTTOM);
-    end else begin
-      saturate = dr_real_t'(value);
-    end
-  endfunction
 
   // Valid and tag
   dr_delay #(
@@ -100,8 +88,8 @@ module dr_align_interp
 
   // Drop the fraction and saturate
   always_ff @(posedge clk) begin
-    out_sample.i <= saturate(total_i >>> FRAC_W);
-    out_sample.q <= saturate(total_q >>> FRAC_W);
+    out_sample.i <= dr_saturate(64'(total_i >>> FRAC_W));
+    out_sample.q <= dr_saturate(64'(total_q >>> FRAC_W));
   end
 
 endmodule

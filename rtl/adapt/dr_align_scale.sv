@@ -22,20 +22,8 @@ module dr_align_scale
   localparam int unsigned LATENCY = 5;
   localparam int unsigned PROD_W = 2 * DR_SAMPLE_W + 1;
   localparam int unsigned ROUND_W = PROD_W + 1;
-  localparam logic signed [ROUND_W-1:0] TOP = ROUND_W'(32767);
-  localparam logic signed [ROUND_W-1:0] BOTTOM = -ROUND_W'(32768);
 
   typedef logic signed [ROUND_W-1:0] round_t;
-
-  function automatic dr_real_t saturate(round_t value);
-    if (value > TOP) begin
-      saturate = dr_real_t'(TOP);
-    end else if (value < BOTTOM) begin
-      saturate = dr_real_t'(BOTTOM);
-    end else begin
-      saturate = dr_real_t'(value);
-    end
-  endfunction
 
   // Valid and tag
   dr_delay #(
@@ -90,8 +78,8 @@ module dr_align_scale
   end
 
   always_ff @(posedge clk) begin
-    out_sample.i <= saturate(rounded_re >>> shift);
-    out_sample.q <= saturate(rounded_im >>> shift);
+    out_sample.i <= dr_saturate(64'(rounded_re >>> shift));
+    out_sample.q <= dr_saturate(64'(rounded_im >>> shift));
   end
 
 `ifndef SYNTHESIS

@@ -323,12 +323,6 @@ module dr_cfr_gen
     end
   end
 
-  function automatic dr_real_t saturate(input difference_t value);
-    if (value > difference_t'(32767)) return 16'sh7fff;
-    if (value < difference_t'(-32768)) return 16'sh8000;
-    return dr_real_t'(value);
-  endfunction
-
   logic [ADDR_W:0] fill_q;
   logic            filled;
 
@@ -348,10 +342,10 @@ module dr_cfr_gen
     result.side = side_6[SIDE_BITS-1:1];
     for (int l = 0; l < DR_LANES; l++) begin
       if (side_6[0]) begin
-        result.lane[l].i = saturate(difference_t'(delayed[l].i) - difference_t'(re_half_q[l][0]) -
-                                    difference_t'(re_half_q[l][1]));
-        result.lane[l].q = saturate(difference_t'(delayed[l].q) - difference_t'(im_half_q[l][0]) -
-                                    difference_t'(im_half_q[l][1]));
+        result.lane[l].i = dr_saturate(64'(difference_t'(difference_t'(delayed[l].i) -
+            difference_t'(re_half_q[l][0]) - difference_t'(re_half_q[l][1]))));
+        result.lane[l].q = dr_saturate(64'(difference_t'(difference_t'(delayed[l].q) -
+            difference_t'(im_half_q[l][0]) - difference_t'(im_half_q[l][1]))));
       end else begin
         result.lane[l] = delayed[l];
       end

@@ -327,33 +327,21 @@ module dr_cfr_pulse
   dr_iq_t                        tap_value_9;
   logic        [TAP_INDEX_W-1:0] tap_9;
 
-  function automatic logic signed [15:0] saturate_wide(input logic signed [ACC_W+29:0] value);
-    if (value > 64'sd32767) return 16'sh7fff;
-    if (value < -64'sd32768) return 16'sh8000;
-    return 16'(value);
-  endfunction
-
-  function automatic logic signed [15:0] saturate_33(input logic signed [32:0] value);
-    if (value > 33'sd32767) return 16'sh7fff;
-    if (value < -33'sd32768) return 16'sh8000;
-    return 16'(value);
-  endfunction
-
   always_ff @(posedge clk) begin
     logic signed [ACC_W+29:0] real_wide;
     logic signed [ACC_W+29:0] imag_wide;
     real_wide = (ACC_W + 30)'(real_5) <<< (2 * shift_q);
     imag_wide = (ACC_W + 30)'(imag_5) <<< (2 * shift_q);
-    real_6        <= saturate_wide(real_wide >>> 17);
-    imag_6        <= saturate_wide(imag_wide >>> 17);
+    real_6        <= dr_saturate(64'(real_wide >>> 17));
+    imag_6        <= dr_saturate(64'(imag_wide >>> 17));
     tap_6         <= tap_5;
 
     real_7        <= real_6 * $signed({1'b0, reciprocal_q});
     imag_7        <= imag_6 * $signed({1'b0, reciprocal_q});
     tap_7         <= tap_6;
 
-    tap_value_8.i <= saturate_33((real_7 + 33'sd8192) >>> 14);
-    tap_value_8.q <= saturate_33((imag_7 + 33'sd8192) >>> 14);
+    tap_value_8.i <= dr_saturate((64'(real_7) + 64'sd8192) >>> 14);
+    tap_value_8.q <= dr_saturate((64'(imag_7) + 64'sd8192) >>> 14);
     tap_8         <= tap_7;
 
     tap_value_9   <= tap_value_8;

@@ -46,6 +46,13 @@ package dr_pkg;
 
   typedef logic signed [DR_SAMPLE_W-1:0] dr_real_t;
 
+  // Clamp to the 16-bit sample range
+  function automatic dr_real_t dr_saturate(input logic signed [63:0] value);
+    if (value > 64'sd32767) return 16'sh7fff;
+    if (value < -64'sd32768) return 16'sh8000;
+    return value[DR_SAMPLE_W-1:0];
+  endfunction
+
   // I in the low half, as on the carrier streams
   typedef struct packed {
     dr_real_t q;

@@ -231,8 +231,8 @@ module dr_duc
     for (int n = 0; n < DR_LANES; n++) begin
       sum_i[n] = partial_i[n][0] + partial_i[n][1];
       sum_q[n] = partial_q[n][0] + partial_q[n][1];
-      clipped[n].i = saturate(64'(sum_i[n]));
-      clipped[n].q = saturate(64'(sum_q[n]));
+      clipped[n].i = dr_saturate(64'(sum_i[n]));
+      clipped[n].q = dr_saturate(64'(sum_q[n]));
       clipped_flag[n] = 64'(sum_i[n]) != 64'(clipped[n].i) || 64'(sum_q[n]) != 64'(clipped[n].q);
     end
   end

@@ -152,8 +152,8 @@ module dr_duc_feed
     if (clear) begin
       sample <= '0;
     end else begin
-      sample.i <= saturate((64'(product_i) + ROUND_HALF) >>> ROUND_SHIFT);
-      sample.q <= saturate((64'(product_q) + ROUND_HALF) >>> ROUND_SHIFT);
+      sample.i <= dr_saturate((64'(product_i) + ROUND_HALF) >>> ROUND_SHIFT);
+      sample.q <= dr_saturate((64'(product_q) + ROUND_HALF) >>> ROUND_SHIFT);
     end
   end
 

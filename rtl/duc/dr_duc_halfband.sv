@@ -162,8 +162,8 @@ module dr_duc_halfband
           for (int u = 0; u < UNITS; u++) begin
             if (tag[u][STAGES-1].valid && int'(tag[u][STAGES-1].carrier) == c &&
                 int'(tag[u][STAGES-1].level) == l) begin
-              hold[c][l][0].i <= saturate(64'(total_i[u]) >>> HB_SHIFT);
-              hold[c][l][0].q <= saturate(64'(total_q[u]) >>> HB_SHIFT);
+              hold[c][l][0].i <= dr_saturate(64'(total_i[u]) >>> HB_SHIFT);
+              hold[c][l][0].q <= dr_saturate(64'(total_q[u]) >>> HB_SHIFT);
               hold[c][l][1]   <= centre[u][STAGES-1];
             end
           end

@@ -84,12 +84,6 @@ package dr_duc_pkg;
     return wrap(slot + SCHEDULE - int'(CARRIER_OFFSET[carrier%DR_MAX_CARRIERS]), 3);
   endfunction
 
-  function automatic sample_t saturate(input logic signed [63:0] value);
-    if (value > 64'sd32767) return 16'sd32767;
-    if (value < -64'sd32768) return -16'sd32768;
-    return value[DR_SAMPLE_W-1:0];
-  endfunction
-
   // Slot decodes as constant masks, so no modulo is built on the counter
   typedef logic [SCHEDULE-1:0] slot_mask_t;
   typedef slot_mask_t [LEVELS-1:0] level_masks_t;

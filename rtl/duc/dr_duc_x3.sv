@@ -114,8 +114,8 @@ module dr_duc_x3
         total_q[c][n] <= half_q[c][n][0] + half_q[c][n][1] + (sum_t'(1) <<< (X3_SHIFT - 1));
 
         // Round, datapath 1 feeds lane 0 after the first cycle
-        lane[c][n].i <= saturate(64'(total_i[c][n^int'(swap[c][STAGES-1])]) >>> X3_SHIFT);
-        lane[c][n].q <= saturate(64'(total_q[c][n^int'(swap[c][STAGES-1])]) >>> X3_SHIFT);
+        lane[c][n].i <= dr_saturate(64'(total_i[c][n^int'(swap[c][STAGES-1])]) >>> X3_SHIFT);
+        lane[c][n].q <= dr_saturate(64'(total_q[c][n^int'(swap[c][STAGES-1])]) >>> X3_SHIFT);
       end
     end
   end
