@@ -53,23 +53,31 @@ module dr_cfr_gen
   // Generator state
   logic         [GENERATORS-1:0][PHASE_W-1:0] phase_q;
   dr_cfr_peak_t [GENERATORS-1:0]              peak_q;
+  logic         [GENERATORS-1:0][PHASE_W-1:0] phase_next;
+  dr_cfr_peak_t [GENERATORS-1:0]              peak_next;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_q <= '0;
-    end else begin
-      for (int g = 0; g < GENERATORS; g++) begin
-        if (assign_onehot[g]) phase_q[g] <= PHASE_W'(1);
-        else if (phase_q[g] == PHASE_W'(DR_CFR_BUSY_CYCLES)) phase_q[g] <= '0;
-        else if (phase_q[g] != '0) phase_q[g] <= phase_q[g] + PHASE_W'(1);
+  always_comb begin
+    for (int g = 0; g < GENERATORS; g++) begin
+      phase_next[g] = phase_q[g];
+      peak_next[g]  = peak_q[g];
+      if (assign_onehot[g]) begin
+        phase_next[g] = PHASE_W'(1);
+        peak_next[g]  = assign_peak;
+      end else if (phase_q[g] == PHASE_W'(DR_CFR_BUSY_CYCLES)) begin
+        phase_next[g] = '0;
+      end else if (phase_q[g] != '0) begin
+        phase_next[g] = phase_q[g] + PHASE_W'(1);
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase_q <= '0;
+    else phase_q <= phase_next;
+  end
+
   always_ff @(posedge clk) begin
-    for (int g = 0; g < GENERATORS; g++) begin
-      if (assign_onehot[g]) peak_q[g] <= assign_peak;
-    end
+    peak_q <= peak_next;
   end
 
   always_comb begin
@@ -80,31 +88,28 @@ module dr_cfr_gen
 
   // Read requests
   // A lane-0 peak plays pair j in phase j+1 and a lane-1 peak in phase j+2.
-  logic  [GENERATORS-1:0]              reading;
-  logic  [GENERATORS-1:0][INDEX_W-1:0] even_index;
-  logic  [GENERATORS-1:0][INDEX_W-1:0] odd_index;
-  logic  [GENERATORS-1:0]              odd_reading;
-  meta_t [GENERATORS-1:0]              read_meta;
+  // The request is decoded from the next phase and registered beside the
+  // table, because decoding it from the current phase left the bank select
+  // and the RAM read mux in one cycle, which missed timing.
+  logic [GENERATORS-1:0]              reading;
+  logic [GENERATORS-1:0][INDEX_W-1:0] even_index;
+  logic [GENERATORS-1:0][INDEX_W-1:0] odd_index;
+  logic [GENERATORS-1:0]              odd_reading;
 
   always_comb begin
     for (int g = 0; g < GENERATORS; g++) begin
       logic [PHASE_W-1:0] position;
-      position = phase_q[g] - PHASE_W'(1) - PHASE_W'(peak_q[g].lane);
-      if (peak_q[g].lane) reading[g] = phase_q[g] >= PHASE_W'(2);
-      else reading[g] = phase_q[g] != '0 && phase_q[g] <= PHASE_W'(DR_CFR_HALF_TAPS);
+      position = phase_next[g] - PHASE_W'(1) - PHASE_W'(peak_next[g].lane);
+      if (peak_next[g].lane) reading[g] = phase_next[g] >= PHASE_W'(2);
+      else reading[g] = phase_next[g] != '0 && phase_next[g] <= PHASE_W'(DR_CFR_HALF_TAPS);
       even_index[g] = position[INDEX_W-1:0];
-      if (peak_q[g].lane) begin
+      if (peak_next[g].lane) begin
         odd_index[g]   = position[INDEX_W-1:0];
         odd_reading[g] = reading[g] && position != PHASE_W'(DR_CFR_HALF_TAPS - 1);
       end else begin
         odd_index[g]   = position[INDEX_W-1:0] - INDEX_W'(1);
         odd_reading[g] = reading[g] && position != '0;
       end
-      read_meta[g] = '{
-          lane: peak_q[g].lane,
-          window_seq: peak_q[g].window_seq,
-          weight: peak_q[g].weight
-      };
     end
   end
 
@@ -113,8 +118,6 @@ module dr_cfr_gen
   logic [DR_CFR_BANKS-1:0][GENERATORS-1:0] odd_hit;
   logic [DR_CFR_BANKS-1:0][    OFFSET_W:0] even_address;
   logic [DR_CFR_BANKS-1:0][    OFFSET_W:0] odd_address;
-  logic [DR_CFR_BANKS-1:0][  TAP_BITS-1:0] even_data;
-  logic [DR_CFR_BANKS-1:0][  TAP_BITS-1:0] odd_data;
 
   always_comb begin
     for (int b = 0; b < DR_CFR_BANKS; b++) begin
@@ -123,18 +126,62 @@ module dr_cfr_gen
       for (int g = 0; g < GENERATORS; g++) begin
         even_hit[b][g] = reading[g] && even_index[g][INDEX_W-1:OFFSET_W] == BANK_W'(b);
         odd_hit[b][g]  = odd_reading[g] && odd_index[g][INDEX_W-1:OFFSET_W] == BANK_W'(b);
-        if (even_hit[b][g]) even_address[b] |= {peak_q[g].bank, even_index[g][OFFSET_W-1:0]};
-        if (odd_hit[b][g]) odd_address[b] |= {peak_q[g].bank, odd_index[g][OFFSET_W-1:0]};
+        if (even_hit[b][g]) begin
+          even_address[b] |= {peak_next[g].bank, even_index[g][OFFSET_W-1:0]};
+        end
+        if (odd_hit[b][g]) begin
+          odd_address[b] |= {peak_next[g].bank, odd_index[g][OFFSET_W-1:0]};
+        end
       end
     end
   end
 
+  logic  [  GENERATORS-1:0]                 reading_q;
+  logic  [  GENERATORS-1:0][    BANK_W-1:0] even_bank_q;
+  logic  [  GENERATORS-1:0][    BANK_W-1:0] odd_bank_q;
+  logic  [  GENERATORS-1:0]                 odd_reading_q;
+  meta_t [  GENERATORS-1:0]                 read_meta_q;
+  logic  [DR_CFR_BANKS-1:0][GENERATORS-1:0] even_hit_q;
+  logic  [DR_CFR_BANKS-1:0][GENERATORS-1:0] odd_hit_q;
+  logic  [DR_CFR_BANKS-1:0][    OFFSET_W:0] even_address_q;
+  logic  [DR_CFR_BANKS-1:0][    OFFSET_W:0] odd_address_q;
+  logic  [DR_CFR_BANKS-1:0][  TAP_BITS-1:0] even_data;
+  logic  [DR_CFR_BANKS-1:0][  TAP_BITS-1:0] odd_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_q     <= '0;
+      odd_reading_q <= '0;
+      even_hit_q    <= '0;
+      odd_hit_q     <= '0;
+    end else begin
+      reading_q     <= reading;
+      odd_reading_q <= odd_reading;
+      even_hit_q    <= even_hit;
+      odd_hit_q     <= odd_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GENERATORS; g++) begin
+      even_bank_q[g] <= even_index[g][INDEX_W-1:OFFSET_W];
+      odd_bank_q[g] <= odd_index[g][INDEX_W-1:OFFSET_W];
+      read_meta_q[g] <= '{
+          lane: peak_next[g].lane,
+          window_seq: peak_next[g].window_seq,
+          weight: peak_next[g].weight
+      };
+    end
+    even_address_q <= even_address;
+    odd_address_q  <= odd_address;
+  end
+
   always_comb begin
     for (int b = 0; b < DR_CFR_BANKS; b++) begin
-      table_req.even_en[b]   = |even_hit[b];
-      table_req.even_addr[b] = even_address[b];
-      table_req.odd_en[b]    = |odd_hit[b];
-      table_req.odd_addr[b]  = odd_address[b];
+      table_req.even_en[b]   = |even_hit_q[b];
+      table_req.even_addr[b] = even_address_q[b];
+      table_req.odd_en[b]    = |odd_hit_q[b];
+      table_req.odd_addr[b]  = odd_address_q[b];
       even_data[b]           = table_rsp.even_data[b];
       odd_data[b]            = table_rsp.odd_data[b];
     end
@@ -152,18 +199,18 @@ module dr_cfr_gen
       data_active <= '0;
       data_odd_valid <= '0;
     end else begin
-      data_active <= reading;
-      data_odd_valid <= odd_reading;
+      data_active <= reading_q;
+      data_odd_valid <= odd_reading_q;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < GENERATORS; g++) begin
-      data_meta[g].lane       <= read_meta[g].lane;
-      data_meta[g].window_seq <= read_meta[g].window_seq;
-      data_meta[g].weight     <= read_meta[g].weight;
-      data_even_bank[g]       <= even_index[g][INDEX_W-1:OFFSET_W];
-      data_odd_bank[g]        <= odd_index[g][INDEX_W-1:OFFSET_W];
+      data_meta[g].lane       <= read_meta_q[g].lane;
+      data_meta[g].window_seq <= read_meta_q[g].window_seq;
+      data_meta[g].weight     <= read_meta_q[g].weight;
+      data_even_bank[g]       <= even_bank_q[g];
+      data_odd_bank[g]        <= odd_bank_q[g];
     end
   end
 
