@@ -112,10 +112,19 @@ Banks and requests
 
 Requests are decided in the cycle they arrive against the registered
 state, so there is never a stall and ``req_ready`` is high in every cycle
-after reset. A LUT write is registered once before it reaches the RAMs. We
-do this to keep the last read of a just-released bank and a new write to it
+after reset. A LUT write is registered in ``dr_dpd_bank`` and again in each
+branch, so it reaches the RAMs two cycles after the request. The first
+register keeps the last read of a just-released bank and a new write to it
 in different cycles. That read happens at stage 6 in the cycle after the
-swap, and the earliest write to the released bank lands one cycle later.
+swap, and the earliest write to the released bank lands two cycles later.
+The second register is there for timing. The write bank bit used to drive
+the mask pins of all 16 register files of the path (1,024 pins) from one
+flop, and now each branch has one flop per lane, driving 64 pins. The
+later write cannot reach a pair that reads the new bank, because a bank
+needs a structure write and then a commit after its last LUT write, so the
+first pair that uses it reads the RAM at least two cycles after the write
+has landed. ``a_write_idle_bank`` in ``dr_dpd_branch`` checks that the
+pair read in the cycle of a write never uses the bank being written.
 
 Only one bank can be pending, because a commit is refused while any bank is
 pending. The strobe therefore just copies ``bank_pending[1]`` into
@@ -212,11 +221,11 @@ clock at the slow corner, so the bank mux has most of the cycle.
 
 ``make synth SYNTH_TOP=dr_dpd_branch`` gives one branch 15,611 cells and
 2,492 um2, of which the two macros with their write logic take 612 um2 and
-the two ``dr_cmul3`` 1,890 um2. It reports -234 ps on the write mask, where
-``lut_write_bank`` drives all 64 mask pins of both macros through one
-unbuffered inverter (2,047 ps). In the actuator that bit leaves a register
-of ``dr_dpd_bank`` and reaches 1,024 mask pins, so the net must be buffered
-by the layout or the register replicated per branch. We have not changed
-it, because a further write stage would move the LUT write by a cycle. The
-eight-branch actuator has not been synthesized on its own, and detailed
+the two ``dr_cmul3`` 1,890 um2. It reported -234 ps on the write mask, where
+``lut_write_bank`` drove all 64 mask pins of both macros through one
+unbuffered inverter (2,047 ps). In the actuator that bit left a register
+of ``dr_dpd_bank`` and reached 1,024 mask pins. Each branch now registers
+the write with a bank bit per lane (see "Banks and requests"). The
+figures after that change are in the README, section "Area and timing".
+The eight-branch actuator has not been synthesized on its own, and detailed
 placement and routing have not been run.

@@ -1,7 +1,7 @@
 // Actuator bank control. Each request is decided against the active, valid
 // and pending flags at the start of its cycle and answered one cycle later,
 // and a pending commit is applied at the frame strobe. An accepted LUT write
-// leaves registered, so it reaches the RAM one cycle after the request.
+// leaves registered, and each branch registers it once more before its RAMs.
 module dr_dpd_bank
   import dr_pkg::*;
 #(

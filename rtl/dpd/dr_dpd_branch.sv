@@ -63,16 +63,33 @@ module dr_dpd_branch
   end
 
   // LUT copy per lane, bank 0 in the low half of each word and bank 1 in the
-  // high half, so one read returns the entry of both banks
-  logic                     write_here;
-  logic [BANKS*ENTRY_W-1:0] write_mask;
+  // high half, so one read returns the entry of both banks.
+  // The write is registered here, with a bank bit per lane, because the
+  // shared write bank fanned out to the mask pins of every macro of the
+  // actuator. The extra cycle is safe, since a bank takes a structure write
+  // and a commit after its last LUT write before any pair reads it.
+  logic                  write_here;
+  logic   [DR_LANES-1:0] write_upper;
+  logic   [DR_BIN_W-1:0] write_bin;
+  dr_iq_t                write_value;
 
-  assign write_here = lut_write && (32'(lut_write_branch) == INDEX);
-  assign write_mask = lut_write_bank ? {{ENTRY_W{1'b1}}, {ENTRY_W{1'b0}}} :
-      {{ENTRY_W{1'b0}}, {ENTRY_W{1'b1}}};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_here <= 1'b0;
+    else write_here <= lut_write && (32'(lut_write_branch) == INDEX);
+  end
+
+  always_ff @(posedge clk) begin
+    write_upper <= {DR_LANES{lut_write_bank}};
+    write_bin   <= lut_write_bin;
+    write_value <= lut_write_value;
+  end
 
   for (genvar lane = 0; lane < DR_LANES; lane++) begin : g_lane
     logic [BANKS*ENTRY_W-1:0] read_word;
+    logic [BANKS*ENTRY_W-1:0] write_mask;
+
+    assign write_mask = write_upper[lane] ? {{ENTRY_W{1'b1}}, {ENTRY_W{1'b0}}} :
+        {{ENTRY_W{1'b0}}, {ENTRY_W{1'b1}}};
 
     dr_ram_1r1w_mask #(
         .DEPTH       (LUT_DEPTH),
@@ -82,9 +99,9 @@ module dr_dpd_branch
         .clk    (clk),
         .rst_n  (rst_n),
         .wr_en  (write_here),
-        .wr_addr(lut_write_bin),
+        .wr_addr(write_bin),
         .wr_mask(write_mask),
-        .wr_data({BANKS{lut_write_value}}),
+        .wr_data({BANKS{write_value}}),
         .rd_en  (1'b1),
         .rd_addr(read_address[lane]),
         .rd_data(read_word)
@@ -146,5 +163,13 @@ module dr_dpd_branch
   end
 
   assign product_bank = bank_delay[CMUL_LATENCY];
+
+`ifndef SYNTHESIS
+  // The write lands at the same edge as the read of the pair in the tap
+  // stage, so that pair must not use the bank being written
+  a_write_idle_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_here |-> write_upper == {DR_LANES{!tap_bank}});
+`endif
 
 endmodule
