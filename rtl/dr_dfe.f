@@ -6,6 +6,7 @@ rtl/common/dr_fifo.sv
 rtl/common/dr_cmul3.sv
 rtl/common/dr_ram_1rw_macro.sv
 rtl/common/dr_ram_1r1w_macro.sv
+rtl/common/dr_ram_tiles.sv
 rtl/common/dr_ram_1rw.sv
 rtl/common/dr_ram_1r1w_mask.sv
 rtl/common/dr_ram_1r1w.sv

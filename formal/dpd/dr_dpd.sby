@@ -13,7 +13,7 @@ smtbmc yices
 
 [script]
 bank: read_slang -DFORMAL -DSYNTHESIS dr_pkg.sv dr_dpd_bank.sv --top dr_dpd_bank
-act: read_slang -DFORMAL -DSYNTHESIS dr_pkg.sv dr_ram_pkg.sv dr_cmul3.sv dr_ram_1r1w_macro.sv dr_ram_1r1w_mask.sv dr_ram_1r1w.sv dr_sim_macro_1r1w.sv fakeregfile_128x64.sv dr_dpd_bin.sv dr_dpd_bank.sv dr_dpd_branch.sv dr_dpd_act.sv --top dr_dpd_act
+act: read_slang -DFORMAL -DSYNTHESIS dr_pkg.sv dr_ram_pkg.sv dr_cmul3.sv dr_ram_1r1w_macro.sv dr_ram_tiles.sv dr_ram_1r1w_mask.sv dr_ram_1r1w.sv dr_sim_macro_1r1w.sv fakeregfile_128x64.sv dr_dpd_bin.sv dr_dpd_bank.sv dr_dpd_branch.sv dr_dpd_act.sv --top dr_dpd_act
 bank: prep -top dr_dpd_bank
 act: prep -top dr_dpd_act
 async2sync
@@ -23,6 +23,7 @@ async2sync
 ../../rtl/common/dr_ram_pkg.sv
 ../../rtl/common/dr_cmul3.sv
 ../../rtl/common/dr_ram_1r1w_macro.sv
+../../rtl/common/dr_ram_tiles.sv
 ../../rtl/common/dr_ram_1r1w_mask.sv
 ../../rtl/common/dr_ram_1r1w.sv
 ../../rtl/sim/dr_sim_macro_1r1w.sv

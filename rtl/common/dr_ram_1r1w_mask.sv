@@ -38,63 +38,20 @@ module dr_ram_1r1w_mask
       end
     end
   end else begin : g_macros
-    localparam int unsigned TILE_DEPTH = macro_depth(MACRO);
-    localparam int unsigned TILE_WIDTH = macro_width(MACRO);
-    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int unsigned ROWS = tiles_deep(MACRO, DEPTH);
-    localparam int unsigned COLUMNS = tiles_wide(MACRO, WIDTH);
-    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int unsigned PADDED_W = COLUMNS * TILE_WIDTH;
-
-    logic [      ROW_W-1:0] wr_row;
-    logic [      ROW_W-1:0] rd_row;
-    logic [      ROW_W-1:0] read_row;
-    logic [TILE_ADDR_W-1:0] wr_tile_addr;
-    logic [TILE_ADDR_W-1:0] rd_tile_addr;
-    logic [   PADDED_W-1:0] padded_wr_mask;
-    logic [   PADDED_W-1:0] padded_wr_data;
-    logic [   PADDED_W-1:0] row_rd_data    [ROWS];
-
-    assign padded_wr_mask = PADDED_W'(wr_mask);
-    assign padded_wr_data = PADDED_W'(wr_data);
-
-    if (ROWS > 1) begin : g_rows
-      assign wr_row       = ROW_W'(wr_addr >> TILE_ADDR_W);
-      assign rd_row       = ROW_W'(rd_addr >> TILE_ADDR_W);
-      assign wr_tile_addr = wr_addr[TILE_ADDR_W-1:0];
-      assign rd_tile_addr = rd_addr[TILE_ADDR_W-1:0];
-    end else begin : g_one_row
-      assign wr_row       = '0;
-      assign rd_row       = '0;
-      assign wr_tile_addr = TILE_ADDR_W'(wr_addr);
-      assign rd_tile_addr = TILE_ADDR_W'(rd_addr);
-    end
-
-    // The read mux select follows the macro read by one cycle
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        read_row <= rd_row;
-      end
-    end
-
-    for (genvar r = 0; r < ROWS; r++) begin : g_row
-      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        dr_ram_1r1w_macro #(
-            .MACRO(MACRO)
-        ) u_tile (
-            .clk    (clk),
-            .wr_en  (wr_en && (wr_row == ROW_W'(r))),
-            .wr_addr(wr_tile_addr),
-            .wr_mask(padded_wr_mask[c*TILE_WIDTH+:TILE_WIDTH]),
-            .wr_data(padded_wr_data[c*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_en  (rd_en && (rd_row == ROW_W'(r))),
-            .rd_addr(rd_tile_addr),
-            .rd_data(row_rd_data[r][c*TILE_WIDTH+:TILE_WIDTH])
-        );
-      end
-    end
-
-    assign rd_data = WIDTH'(row_rd_data[read_row]);
+    dr_ram_tiles #(
+        .MACRO(MACRO),
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_tiles (
+        .clk    (clk),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_mask(wr_mask),
+        .wr_data(wr_data),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data)
+    );
   end
 
 `ifndef SYNTHESIS

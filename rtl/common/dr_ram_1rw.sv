@@ -32,53 +32,20 @@ module dr_ram_1rw
       end
     end
   end else begin : g_macros
-    localparam int unsigned TILE_DEPTH = macro_depth(MACRO);
-    localparam int unsigned TILE_WIDTH = macro_width(MACRO);
-    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int unsigned ROWS = tiles_deep(MACRO, DEPTH);
-    localparam int unsigned COLUMNS = tiles_wide(MACRO, WIDTH);
-    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int unsigned PADDED_W = COLUMNS * TILE_WIDTH;
-
-    logic [      ROW_W-1:0] row;
-    logic [      ROW_W-1:0] read_row;
-    logic [TILE_ADDR_W-1:0] tile_addr;
-    logic [   PADDED_W-1:0] padded_wdata;
-    logic [   PADDED_W-1:0] row_rdata    [ROWS];
-
-    assign padded_wdata = PADDED_W'(wdata);
-
-    if (ROWS > 1) begin : g_rows
-      assign row       = ROW_W'(addr >> TILE_ADDR_W);
-      assign tile_addr = addr[TILE_ADDR_W-1:0];
-    end else begin : g_one_row
-      assign row       = '0;
-      assign tile_addr = TILE_ADDR_W'(addr);
-    end
-
-    // The read mux select follows the macro read by one cycle
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        read_row <= row;
-      end
-    end
-
-    for (genvar r = 0; r < ROWS; r++) begin : g_row
-      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        dr_ram_1rw_macro #(
-            .MACRO(MACRO)
-        ) u_tile (
-            .clk  (clk),
-            .en   (en && (row == ROW_W'(r))),
-            .we   (we),
-            .addr (tile_addr),
-            .wdata(padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
-            .rdata(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
-        );
-      end
-    end
-
-    assign rdata = WIDTH'(row_rdata[read_row]);
+    dr_ram_tiles #(
+        .MACRO(MACRO),
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_tiles (
+        .clk    (clk),
+        .wr_en  (en && we),
+        .wr_addr(addr),
+        .wr_mask('1),
+        .wr_data(wdata),
+        .rd_en  (en && !we),
+        .rd_addr(addr),
+        .rd_data(rdata)
+    );
   end
 
 `ifndef SYNTHESIS

@@ -83,6 +83,10 @@ package dr_ram_pkg;
     endcase
   endfunction
 
+  function automatic bit macro_two_port(dr_macro_e macro);
+    return macro inside {DR_MACRO_RF_128X64, DR_MACRO_RF_64X64, DR_MACRO_RF_32X46};
+  endfunction
+
   function automatic int unsigned tiles_deep(dr_macro_e macro, int unsigned depth);
     return (depth + macro_depth(macro) - 1) / macro_depth(macro);
   endfunction
