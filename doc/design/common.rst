@@ -69,8 +69,9 @@ at eight times the macro count. The known users map as follows:
 
 Both wrappers hand a macro build to ``dr_ram_tiles``, which holds the whole
 grid. It picks the single-port or the register-file cell from the macro
-kind, so the tiling exists once. The single-port wrapper drives its one
-address on both ports and never enables both in a cycle.
+kind, so the tiling exists once. A single-port tile takes the write address
+in a write cycle and the read address otherwise, and the single-port wrapper
+never enables both in a cycle.
 Tiles are stacked in depth by the upper address bits and placed side by side
 in width, with unused data bits tied to zero. Only the addressed row of tiles
 is enabled, and the row number is registered with the read so the output mux

@@ -1,8 +1,8 @@
 // Grid of ASAP7 macros behind one RAM wrapper. The address is split into a
 // row of tiles and an address inside the tile, narrow words are padded up to
 // whole tiles, and the read data is muxed by the row read one cycle earlier.
-// A single-port macro takes one address for both ports, so its wrapper must
-// drive the same address on both and never enable both in one cycle.
+// A single-port macro takes the write address in a write cycle and the read
+// address otherwise, so its wrapper must never enable both in one cycle.
 module dr_ram_tiles
   import dr_ram_pkg::*;
 #(
@@ -14,7 +14,10 @@ module dr_ram_tiles
     input  logic              clk,
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
+    // The single-port macros have no mask, and their wrapper ties it high
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ WIDTH-1:0] wr_mask,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [ WIDTH-1:0] wr_data,
     input  logic              rd_en,
     input  logic [ADDR_W-1:0] rd_addr,
@@ -80,9 +83,9 @@ module dr_ram_tiles
             .MACRO(MACRO)
         ) u_tile (
             .clk  (clk),
-            .en   ((wr_en || rd_en) && (wr_row == ROW_W'(r))),
+            .en   ((wr_en && (wr_row == ROW_W'(r))) || (rd_en && (rd_row == ROW_W'(r)))),
             .we   (wr_en),
-            .addr (wr_tile_addr),
+            .addr (wr_en ? wr_tile_addr : rd_tile_addr),
             .wdata(padded_wr_data[c*TILE_WIDTH+:TILE_WIDTH]),
             .rdata(row_rd_data[r][c*TILE_WIDTH+:TILE_WIDTH])
         );
