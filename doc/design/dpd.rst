@@ -119,7 +119,8 @@ in different cycles. That read happens at stage 6 in the cycle after the
 swap, and the earliest write to the released bank lands two cycles later.
 The second register is there for timing. The write bank bit used to drive
 the mask pins of all 16 register files of the path (1,024 pins) from one
-flop, and now each branch has one flop per lane, driving 64 pins. The
+flop, and now each branch has two flops per lane, one for each half of the
+mask, each driving 32 pins with no gate in between. The
 later write cannot reach a pair that reads the new bank, because a bank
 needs a structure write and then a commit after its last LUT write, so the
 first pair that uses it reads the RAM at least two cycles after the write

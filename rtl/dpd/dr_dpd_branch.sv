@@ -64,14 +64,15 @@ module dr_dpd_branch
 
   // LUT copy per lane, bank 0 in the low half of each word and bank 1 in the
   // high half, so one read returns the entry of both banks.
-  // The write is registered here, with a bank bit per lane, because the
-  // shared write bank fanned out to the mask pins of every macro of the
-  // actuator. The extra cycle is safe, since a bank takes a structure write
-  // and a commit after its last LUT write before any pair reads it.
-  logic                  write_here;
-  logic   [DR_LANES-1:0] write_upper;
-  logic   [DR_BIN_W-1:0] write_bin;
-  dr_iq_t                write_value;
+  // The write is registered here, with one flop per lane and mask half,
+  // because the shared write bank fanned out to the mask pins of every macro
+  // of the actuator through one inverter. The extra cycle is safe, since a
+  // bank takes a structure write and a commit after its last LUT write
+  // before any pair reads it.
+  logic                             write_here;
+  logic   [DR_LANES-1:0][BANKS-1:0] write_half;
+  logic   [DR_BIN_W-1:0]            write_bin;
+  dr_iq_t                           write_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) write_here <= 1'b0;
@@ -79,7 +80,9 @@ module dr_dpd_branch
   end
 
   always_ff @(posedge clk) begin
-    write_upper <= {DR_LANES{lut_write_bank}};
+    for (int lane = 0; lane < DR_LANES; lane++) begin
+      write_half[lane] <= {lut_write_bank, !lut_write_bank};
+    end
     write_bin   <= lut_write_bin;
     write_value <= lut_write_value;
   end
@@ -88,8 +91,7 @@ module dr_dpd_branch
     logic [BANKS*ENTRY_W-1:0] read_word;
     logic [BANKS*ENTRY_W-1:0] write_mask;
 
-    assign write_mask = write_upper[lane] ? {{ENTRY_W{1'b1}}, {ENTRY_W{1'b0}}} :
-        {{ENTRY_W{1'b0}}, {ENTRY_W{1'b1}}};
+    assign write_mask = {{ENTRY_W{write_half[lane][1]}}, {ENTRY_W{write_half[lane][0]}}};
 
     dr_ram_1r1w_mask #(
         .DEPTH       (LUT_DEPTH),
@@ -169,7 +171,7 @@ module dr_dpd_branch
   // stage, so that pair must not use the bank being written
   a_write_idle_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_here |-> write_upper == {DR_LANES{!tap_bank}});
+      write_here |-> write_half == {DR_LANES{!tap_bank, tap_bank}});
 `endif
 
 endmodule
