@@ -137,8 +137,21 @@ Synthesis and layout
 ``syn/config.mk`` is the flow configuration and ``syn/constraint.sdc`` the
 constraints. The make targets pass the top module, the file list and the
 repository path, and the flow writes to ``$(BUILD)/orfs/<top>``. The design is
-read with the slang frontend and synthesized without ``abc`` at the slow
-corner. The memory macros (``fakeram7_*`` and ``fakeregfile_*``) are given by
+read with the slang frontend and mapped by the flow's ``abc`` step at the slow
+corner (``SYNTH_ARGS = -noabc`` only drops the extra ``abc`` run inside
+Yosys's ``synth``).
+
+Synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``). Every module whose
+estimated size is above ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2 equivalents)
+keeps its boundary, and smaller ones are flattened into their parent. The
+``abc`` step then maps each kept module on its own, and many small mappings
+finish far sooner than one large one. A flat ``dr_path`` run had spent over
+70 minutes in ``abc`` before it was stopped. Note that the slang frontend
+makes every instance a module of its own (``dr_dpd_branch$dr_path.u_dpd...``),
+so the eight paths of ``dr_dfe`` are still mapped eight times. The price
+is that ``abc`` cannot optimize across a kept boundary, so a path that
+crosses one is timed as written in the RTL. Set ``SYNTH_HIERARCHICAL=0`` on
+the make command line for a flat run. The memory macros (``fakeram7_*`` and ``fakeregfile_*``) are given by
 their LEF and liberty files, have a placement halo of 2 um and no GDS. The clock
 is 2.713 ns, and every input and output has its own minimum (50 ps) and maximum
 (800 ps) delay. The only exception is a false path from ``rst_n``, whose
@@ -159,7 +172,8 @@ writes ``synth_timing.txt`` beside the flow's reports. It times setup at the
 slow corner with an ideal clock and no wire load, and it leaves out the
 recovery checks of the asynchronous reset pins, because the reset net is
 not buffered before placement. Only data pins are therefore timed. The
-report gives, per unit (the first two levels of the instance path), the
+report gives, per unit (the first two levels of the instance path, whether
+joined by the dot of a flattened name or the slash of a kept module), the
 cells, their area, the worst slack, the number of failing endpoints, and
 the worst path. Mapped gates lose their hierarchical names, so a gate is
 counted for the unit of the first named register or output port that it

@@ -18,8 +18,11 @@ case "$stage" in
     [ -f "$results/1_synth.v" ] || [ -f "$results/1_2_yosys.v" ] || fail "no synthesized netlist in $results"
     stat=$(ls "$reports"/synth_stat.txt 2>/dev/null | head -n 1)
     [ -n "$stat" ] || fail "no synth_stat.txt in $reports"
-    cells=$(grep -m1 -iE 'Number of cells|cells$' "$stat")
-    area=$(grep -m1 -i 'Chip area' "$stat")
+    # A hierarchical run lists every kept module first, then the totals
+    summary=$(sed -n '/=== design hierarchy ===/,$p' "$stat")
+    [ -n "$summary" ] || summary=$(cat "$stat")
+    cells=$(echo "$summary" | grep -m1 -iE 'Number of cells|cells$')
+    area=$(echo "$summary" | grep -m1 -i 'Chip area')
     [ -n "$area" ] || fail "no chip area in $stat"
     timing="$reports/synth_timing.txt"
     [ -f "$timing" ] || fail "no $timing"

@@ -12,7 +12,11 @@ export SDC_FILE = $(DR_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 0
+# Modules above SYNTH_MINIMUM_KEEP_SIZE (NAND2 equivalents) keep their
+# hierarchy, so abc maps each kept module once, however often it is
+# instantiated. A flat dr_path run spent over 70 minutes in abc.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 
 # The platform's adder map is left out on purpose, the flow's own adders are used
 export ADDER_MAP_FILE =

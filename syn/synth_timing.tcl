@@ -11,9 +11,11 @@ set sta_recovery_removal_checks_enabled 0
 set report_file $::env(REPORTS_DIR)/synth_timing.txt
 set endpoint_limit 1000000
 
-# A unit is named by the first two levels of a register's instance path
+# A unit is named by the first two levels of a register's instance path. Kept
+# modules of a hierarchical run join their levels with a slash, flattened ones
+# with a dot.
 proc unit_of_name { name } {
-  set parts [split [string map {\\ ""} $name] .]
+  set parts [split [string map {\\ "" / .} $name] .]
   if { [llength $parts] > 2 } {
     return [join [lrange $parts 0 1] .]
   } elseif { [llength $parts] == 2 } {
@@ -84,7 +86,7 @@ set path_ends [find_timing_paths -path_delay max -group_path_count $endpoint_lim
 
 foreach path_end $path_ends {
   set pin [$path_end pin]
-  set unit [unit_of_name [lindex [split [get_full_name $pin] /] 0]]
+  set unit [unit_of_name [join [lrange [split [get_full_name $pin] /] 0 end-1] /]]
   if { $unit eq "" } {
     set unit "(top)"
   }
