@@ -277,8 +277,8 @@ here instead, so that its swaps inside windows are scored from the port.
        ``adapt_targets`` fails on a miss, ``make adapt-metrics`` only when
        a figure cannot be computed
    * - ``adapt_lstsq``
-     - ``PATH_REF_GAIN`` is written after the first ``TX_GAIN`` commit,
-       whose rescale would clear it. The loop enable is cleared while
+     - ``PATH_REF_GAIN`` is written after the first ``TX_GAIN`` commit.
+       The loop enable is cleared while
        the second iteration loads its update, so that update commits and
        no further capture is taken. With the loop idle, both capture
        buffers are read over AXI4-Lite and found, word for word, in the
@@ -311,6 +311,14 @@ here instead, so that its swaps inside windows are scored from the port.
      - 24 iterations, the last 20 after convergence. After each one the
        gain from the actuator input to the amplifier output over a window
        must stay within 0.1 dB of the gain after the fourth
+   * - ``adapt_ref_gain``
+     - ``PATH_REF_GAIN`` is written as 1.6 while ``TX_GAIN`` is still zero
+       after reset. It must read 1.6 after the first gain commit and again
+       after four iterations, with the NMSE below target and no divergence.
+       The rms ratio of the actuator input to the observation, over 4,096
+       cycles inside one window, must then be within 0.3 dB of 1.6, which
+       shows that the loop aligned to the written gain and not to the one
+       it would measure itself (about 1.4)
    * - ``adapt_structure``
      - After two iterations branch 3 is enabled and branch 1 gets another
        bin delay. Every later commit carries either the old structure or,
@@ -359,12 +367,29 @@ Unit tests
 
 Only the hardest units and the shared blocks have a testbench of their own.
 Each compares its unit with a model written from the specification, or with
-NumPy, in every cycle. The DUC bench steps the upconverter class of the
-transaction-level model, so the unit and the top level are checked against
-one model. The shared blocks keep their benches because their
-corner cases (every seed-table boundary of ``dr_rsqrt``, a full and an
-empty FIFO, a read and a write of one RAM address in one cycle) are reached
-only by chance through a path.
+NumPy, in every cycle. The DUC, CFR and register-timer benches step the
+classes of the transaction-level model in ``dv/model`` (``dr_duc_model``,
+``dr_cfr_model`` with the stage and clipper classes of the path model, and
+``dr_tdd_model``), so the unit and the top level are checked against one
+model.
+
+A unit keeps its bench when the top level cannot reach its cases in a
+reasonable run time:
+
+* The DUC and CFR benches set every rate mix, retune, stage count and
+  pulse build directly and see ``dropped``, ``pulse_valid`` and
+  ``build_busy`` in every cycle, which the top level sees only as counters
+  and status bits.
+* The engine benches (solver, correlator, alignment, loop) check numerics
+  and cycle budgets on thousands of cases, each of which costs a capture
+  at the top level.
+* The shared blocks hit corner cases (every seed-table boundary of
+  ``dr_rsqrt``, a full and an empty FIFO, a read and a write of one RAM
+  address in one cycle) that a path reaches only by chance.
+* The register-timer bench sees every sideband field of ``dr_tdd`` and
+  the ``commit_take`` and ``commit`` pulses in every cycle. At the top level
+  the sideband shows only through the gated and ramped DAC samples.
+* The engine register block and the actuator arbiter are discussed below.
 
 .. list-table::
    :header-rows: 1
@@ -384,9 +409,10 @@ only by chance through a path.
    * - ``cfr_random``, ``cfr_burst``, ``cfr_windows``, ``cfr_edges``,
        ``cfr_stages``, ``cfr_restart``, ``cfr_reset``
      - ``dr_cfr`` bit-exact, generator exhaustion, window edges, stage
-       counts, pulse rebuilds and reset
+       counts, pulse rebuilds and reset (see CFR bench checks)
    * - ``regs_tdd``
-     - Every sideband field of the TDD timer against the TDD section
+     - ``dr_regs`` and ``dr_tdd`` together against ``dr_tdd_model`` and
+       ``dr_regs_model`` (see TDD bench checks)
    * - ``solve_numpy``, ``solve_fp``
      - ``dr_solve`` against ``numpy.linalg.solve`` and ``lstsq``,
        near-singular and failing cases, the top of the exponent range, and
@@ -409,6 +435,126 @@ only by chance through a path.
        a software set whose LUT codes saturate, the LUTs of the active bank
        within one LSB of a real-arithmetic model, and the 30,000-cycle
        update budget
+   * - ``adapt_regs``, ``adapt_regs_p2``, ``dpd_arb``
+     - ``dr_adapt_regs`` on eight and two paths against the register table,
+       with stand-ins for ``dr_loop`` and ``dr_cap`` (settings and their
+       place in ``dr_adapt_cfg_t``, random status, 300 random events,
+       commands under a stalling ``cmd_ready``, buffer reads, holes), and
+       ``dr_dpd_arb`` with a streaming loop, a toggling lock and a stalling
+       actuator
+
+CFR bench checks
+----------------
+
+The CFR bench used to replay its record through a model of its own. It now
+steps ``dr_cfr_model`` of ``dv/model`` in every cycle, with the same seven
+scenarios and the same stimulus. Every check it made is kept, and four are
+wider.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Check
+     - Own model
+     - ``dv/model``
+   * - ``out`` bit-exact, including the zero output after reset
+     - Every cycle except the last 250 pairs of the record
+     - Every cycle
+   * - ``dropped[k]`` in the cycle of each dropped peak, and never
+       otherwise
+     - Every cycle except the last 250 pairs
+     - Every cycle
+   * - ``pulse_valid[k]`` against the bank flags
+     - Every cycle
+     - Every cycle
+   * - ``build_busy``
+     - High in the cycle after ``build_start``, falling in the cycle after
+       the last tap
+     - Every cycle except ``build_start`` cycles, which the bench samples
+       before it drives them
+   * - Build hold behind a swap still travelling to stage 1, and the
+       drain after a swap
+     - Through ``build_busy`` and ``pulse_valid``
+     - Through ``build_busy`` and ``pulse_valid``, and the wait is printed
+   * - No output outside the clip circle, zero outside a window, no
+       unknown bits
+     - Every cycle
+     - Every cycle
+   * - All twelve generators exhausted (``cfr_burst``), at least 1,000
+       cycles compared
+     - Once per run
+     - Once per run
+   * - Reset in mid-traffic (``cfr_reset``)
+     - Checked from the new reset on
+     - Checked before the reset and from the new reset on
+
+TDD bench checks
+----------------
+
+The register-timer bench used to run its record through a model of its own
+at the end of the run. It now steps ``dr_tdd_model`` of ``dv/model`` in
+every cycle, which the top-level model also uses for the commit decision,
+the events and the sideband. ``dr_regs_model`` predicts the identity, decode
+and shadow read-back. The table writes, arms and strobes are unchanged up to
+the mismatched strobe. From there the strobes keep the new phase, so the
+timer stays locked for two added arms at the deferral edge (the old run
+mismatched again in every later frame). A few status reads are added, and
+every check is kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Check
+     - Own model
+     - ``dv/model``
+   * - Every sideband field of both paths, ``epoch`` included
+     - Every cycle except the last 300
+     - Every cycle
+   * - ``commit`` out of ``dr_regs`` one cycle before the apply cycle
+     - High in each apply cycle
+     - High in each apply cycle and low in every other
+   * - ``commit_take`` in the decision cycle
+     - Each model take needed a design take in the same cycle
+     - Every cycle, both ways
+   * - ``EVENT_STATUS`` after the late arm, the deferral and the strobe
+       faults
+     - Against fixed values, with the model's event counts checked at the
+       end
+     - Against the model's event bits, which must also be the ones the
+       stimulus aims at, and the model's event counts at the end
+   * - ``STATUS``
+     - Once, after the first commit
+     - After the first commit, while a commit is taken and waiting, and
+       during a long build (``BUILD_BUSY``)
+   * - Deferral edge, with the stand-in build busy in the decision cycle
+       and with it ending in the cycle before
+     - Not run
+     - Deferred and taken to the cycle, 50,000 cycles in all
+   * - ``CTRL.COMMIT_ARM``
+     - Not read
+     - After the first arm and after its commit
+   * - Identity, decode and shadow read-back
+     - Fixed values
+     - ``dr_regs_model``, whole word
+
+Actuator writes and refusals, counters, interrupts, protection clears and
+back-to-back transfers are checked against fixed values from the register
+section, as before, because ``dr_regs_model`` leaves them to the tests.
+
+Engine register and arbiter benches
+-----------------------------------
+
+``adapt_regs``, ``adapt_regs_p2`` and ``dpd_arb`` keep their benches. At
+the top level the status that ``dr_adapt_regs`` forwards and the events it
+counts come from a running loop, so random status values, every event kind
+on every path and a loop that stalls its command port would each need long
+closed-loop runs. ``dr_dpd_arb`` sees software and loop requests in one
+cycle only in its bench, because the loop requests only while its lock is
+high, and only the bench stalls and refuses actuator requests at random.
+``regs_engine`` covers the register table, the holes and one event path at
+the top level.
 
 Actuator and output-stage cases
 -------------------------------
