@@ -187,8 +187,8 @@ Each row below is one ``make synth`` run (the command is given, with
 ``FLOW_F=rtl/adapt/dr_engine.f`` for the engine units). Area is the flow's
 chip area in um2 and includes the macros at their liberty area. Slack is the
 worst setup slack before placement, data pins only. The runs were made on a
-shared machine, and a full ``dr_path`` run did not finish within the time we
-had, so the path is reported unit by unit.
+shared machine, and no full ``dr_path`` run has finished yet (see "Known
+issues" in the overview), so the path is reported unit by unit.
 
 .. list-table::
    :header-rows: 1
@@ -218,6 +218,12 @@ had, so the path is reported unit by unit.
      - 2,492
      - -234
      - 64
+   * - ``dr_dpd_branch``
+     - LUT write registered in the branch, hierarchical run
+     - 15,790
+     - 2,536
+     - +1,263
+     - 0
    * - ``dr_duc_x3``
      - datapaths tied to coefficient sets
      - 117,816

@@ -220,13 +220,13 @@ placement). With the macros that register drives the address pins of two
 register files instead, and the read data leave the macro 218 ps after the
 clock at the slow corner, so the bank mux has most of the cycle.
 
-``make synth SYNTH_TOP=dr_dpd_branch`` gives one branch 15,611 cells and
-2,492 um2, of which the two macros with their write logic take 612 um2 and
+``make synth SYNTH_TOP=dr_dpd_branch`` gave one branch 15,611 cells and
+2,492 um2, of which the two macros with their write logic took 612 um2 and
 the two ``dr_cmul3`` 1,890 um2. It reported -234 ps on the write mask, where
 ``lut_write_bank`` drove all 64 mask pins of both macros through one
 unbuffered inverter (2,047 ps). In the actuator that bit left a register
 of ``dr_dpd_bank`` and reached 1,024 mask pins. Each branch now registers
-the write with a bank bit per lane (see "Banks and requests"). The
-figures after that change are in the README, section "Area and timing".
-The eight-branch actuator has not been synthesized on its own, and detailed
+the write with one flop per lane and mask half (see "Banks and requests").
+The figures after that change are in "Build and flow", section "Synthesis
+results". The eight-branch actuator has not been synthesized on its own, and detailed
 placement and routing have not been run.
