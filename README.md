@@ -138,6 +138,7 @@ area. Old figures come from the same target run on the previous RTL.
 | Actuator LUTs of one path | about 38,000 in flops (estimate from the flop cell area, not synthesized) | 16 register-file macros, 2,492 per branch with its write logic | -234 ps (LUT write-mask fanout) | `make synth SYNTH_TOP=dr_dpd_branch` |
 | DUC x3 engine | not measured | 14,942 | +908 ps | `make synth SYNTH_TOP=dr_duc_x3` |
 | `dr_solve` (one for the block) | 12,710 | 9,851 | +926 ps | `make synth SYNTH_TOP=dr_solve` |
+| `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,442 ps (write of the `dc` buffer in `dr_loop_regen`, unbuffered fanout, also in the old RTL) | `make area AREA_TOP=dr_loop` |
 
 A whole `dr_path` and the eight-path `dr_dfe` have not finished synthesis yet
 (see Known issues), so there is no per-path total. The DUC holds 216 of the
