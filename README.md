@@ -178,7 +178,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Eight-path adaptation is not tested at the top level for overpower on one path while another adapts, or for path gain changes of 1 dB and 6 dB. The gain rescale, the rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
-| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` got through coarse synthesis (its `check` pass alone took about 25 minutes) and was stopped by its 105-minute limit in the fine stage, before `abc`, with 3 GB resident. The machine ran at a load of 20 to 28 on 8 cores, and the run had about 15 CPU-minutes. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it, was stopped by its limit while still reading the design. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
+| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` got through coarse synthesis (its `check` pass alone took about 25 minutes) and was stopped by its 105-minute limit in the fine stage, before `abc`, with 3 GB resident. The machine ran at a load of 20 to 28 on 8 cores, and the run had about 15 CPU-minutes. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it so as not to slow the path run, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
 | The slack of `make area AREA_TOP=dr_cfr` after the CFR read request was registered beside the pulse table is not measured. Before the change the read select missed 2.713 ns by up to 806 ps, and a path inside `dr_cfr_pulse` by 101 ps | The rerun did not finish on the shared machine, where `abc` spent over 45 minutes on `dr_cfr_pulse` alone. The read select now starts from a register. The `dr_cfr_pulse` path, an unbuffered high-fanout net, is unchanged |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
