@@ -336,6 +336,83 @@ Only ``adapt_closed_loop``, ``adapt_targets`` and ``adapt_lstsq`` use the
 full 32 coefficients and 8,192 samples. Every test adapts path 0 of the
 two-path build, and path 1 is compared with the model throughout.
 
+Eight-path tests
+----------------
+
+These run on the eight-path build (``adapt_p8``). All eight paths transmit
+the same four carriers, each path starting the carrier files at its own
+eighth, with both CFR stages on. The adapting paths have DPD on and the
+others stay in bypass. The scoreboard compares every DAC sample of all
+eight paths with the model throughout. The build simulates only a few
+hundred cycles per second, so every test uses eight coefficients (branches
+0 to 2 with orders 4, 2 and 2, unless stated), 1,024-sample captures,
+4,096-cycle frames and a ``TRACK_INTERVAL`` of 2,000 cycles, and stays
+under 400,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - What it checks
+     - Cover points
+   * - ``adapt_gain_step``
+     - Paths 2 and 5 adapt. The window runs from frame position 2,048
+       across the strobe to 1,536, and ``CAP_TRIGGER`` (1,816) puts every
+       capture over the strobe. After three iterations per path, with the
+       NMSE of both below ``NMSE_TARGET``, one commit takes ``TX_GAIN`` of
+       path 2 from ``0x4000`` to ``0x47CF`` (+1.00 dB) and that of path 5 to
+       ``0x2000`` (-6.02 dB). It is placed at a strobe under a capture of
+       path 5, which must be rejected with ``DR_CAP_GAIN_CHANGE``
+       (``ADAPT_LAST_REJECT``, ``CNT_CAP_REJECT``). Path 2 is between visits
+       and is rescaled before its next capture. ``PATH_REF_GAIN`` of each
+       path must become its old value times old over new gain within a
+       relative 1e-6. The gain from the actuator input to the amplifier
+       output, measured over DAC positions 2,112 to 4,063 of one frame before
+       the step and after four more iterations per path, must move by the
+       commanded step within 0.31 dB. That bound is twice
+       ``20 log10(1 + sqrt(NMSE))`` at -35 dB, since a residual error of that
+       NMSE can move each of the two measurements by that much.
+       ``PATH_NMSE`` must fall below ``NMSE_TARGET`` within four iterations
+       of the step. Path 5 may count one divergence (see the known issues of
+       the README), path 2 none, and no identity reload may occur
+     - Capture over a gain commit (checked), gain up and gain down in one
+       commit (checked), rescale read back (checked), recovery (checked)
+   * - ``adapt_tdd_commit``
+     - Paths 3 and 6 adapt with branch 1 on ``u(n - 7)``, branch 2 on
+       ``r(n - 9)`` and branch 3 on ``u(n - 15)`` and ``r(n - 15)``, orders
+       2 each. The window covers the whole frame except a four-cycle gap, so
+       the last samples before it are still inside the memory taps at the
+       next on-edge. After each loop commit on path 3 the test measures how
+       far the first new-bank input (four cycles before the commit is
+       accepted) lies before the next on-edge, and moves ``CAP_TRIGGER`` so
+       that the next commit lands two cycles before it (in the gap), then
+       eight cycles before it (just before the gap). Around each on-edge
+       reached this way, from 12 cycles before to 16 cycles after, every
+       DAC sample from the new bank on is computed in the test from the
+       committed set, the recorded actuator input, the window rule of the
+       actuator section (a tap before the on-edge reads zero, a bin tap bin
+       0), the gain and the ramp table, and compared with the DAC port. Gap
+       samples must be zero. The test takes up to eight commits of path 3
+     - Commit in the gap (checked), commit just before the gap (checked),
+       signal in the taps at the on-edge (checked)
+   * - ``adapt_floor_p8``
+     - Paths 1 and 4 adapt. After three iterations per path the carriers of
+       path 4 go silent for 60,000 cycles. Its captures must be rejected
+       with ``DR_CAP_LOW_POWER`` (``ADAPT_LAST_REJECT`` on path 4,
+       ``CNT_CAP_REJECT``, ``IRQ_STATUS`` bit 22), and path 4 must keep its
+       commit count, active bank, ``PATH_NMSE``, ``PATH_REF_GAIN``,
+       ``PATH_ADAPT_STATUS``, divergence and solve-failure counts, while path
+       1 completes iterations. With the carriers back, one capture of path 4
+       is made to straddle the start of a silence. The test computes the
+       mean of the whole capture and of each quarter from the recorded
+       actuator input, and goes on only when the whole mean and the first
+       quarter are above ``CAP_POWER_FLOOR`` and the last quarter is below
+       it. The floor is judged per quarter, so that capture must be rejected
+       with ``DR_CAP_LOW_POWER`` on path 4
+     - Empty symbol on one path of eight (checked), capture straddling the
+       start of an empty symbol with its mean above the floor (checked)
+
 Measurements and model checks
 =============================
 
@@ -501,9 +578,6 @@ specification, section "Adaptation engine".
    * - Capture and reset
      - A reset during a capture gives no response, and a request offered in
        the first cycle after the reset is taken in the next one
-   * - Path gain change after convergence
-     - The reference gain is rescaled, a capture that spans the change is
-       rejected, and the commanded power holds
    * - Overpower from a diverged set
      - Protection that trips on a set newer than the last good one counts a
        divergence and commits the last good set

@@ -74,3 +74,9 @@ TESTS += adapt_lstsq adapt_drift
 $(RESULTS)/adapt_closed_loop.result $(RESULTS)/adapt_targets.result: TEST_TIMEOUT = 1800
 $(RESULTS)/adapt_lstsq.result $(RESULTS)/adapt_long.result $(RESULTS)/adapt_drift.result: \
   TEST_TIMEOUT = 1800
+
+# Gain steps, TDD on-edges after a loop commit and the power floor, on eight paths
+DR_ADAPT8_TESTS := adapt_gain_step adapt_tdd_commit adapt_floor_p8
+TESTS += $(DR_ADAPT8_TESTS)
+$(foreach name,$(DR_ADAPT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
+$(DR_ADAPT8_TESTS:%=$(RESULTS)/%.result): TEST_TIMEOUT = 1800

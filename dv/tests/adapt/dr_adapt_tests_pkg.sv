@@ -11,6 +11,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_loop_tests.svh"
   `include "dr_adapt_port_tests.svh"
   `include "dr_adapt_corner_tests.svh"
+  `include "dr_adapt_gain_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -30,6 +31,9 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_pending", dr_adapt_pending_test)
     `DR_ADAPT_TEST("adapt_empty_symbol", dr_adapt_empty_symbol_test)
     `DR_ADAPT_TEST("tx_dpd_immediate_swap", dr_tx_dpd_immediate_swap_test)
+    `DR_ADAPT_TEST("adapt_gain_step", dr_adapt_gain_step_test)
+    `DR_ADAPT_TEST("adapt_tdd_commit", dr_adapt_tdd_commit_test)
+    `DR_ADAPT_TEST("adapt_floor_p8", dr_adapt_floor_p8_test)
   endfunction
 
   `undef DR_ADAPT_TEST
