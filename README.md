@@ -168,7 +168,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The closed-loop targets are measured on one seed and on path 0 of a two-path build only | Each top-level engine run takes several minutes |
 | `adapt_long` counts four divergences in the steady state, where it expects none (known failure) | With 8 coefficients and 1,024-sample captures the NMSE varies between captures more than the test's margin allows. Not yet decided whether the margin or the judgement changes |
 | Eight-path adaptation is tested at the top level only on two or three adapting paths (`adapt_gain_step`, `adapt_tdd_commit`, `adapt_floor_p8`). Round robin over eight enabled paths, overpower on one path while another adapts, and eight distinct amplifier models are not. The rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
-| A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref`. That is the retry after a capture rejected with `DR_CAP_GAIN_CHANGE`, or any capture armed before the commit whose samples all follow it. After a 6 dB cut its NMSE is about -6 dB, so the loop rolls back the newest set, and an identity reload follows if that set was not newer. `adapt_gain_step` allows one divergence per step for this reason | Found by reading the gain-change and visit rules of the specification. Ending the visit without judgement while a rescale of the path is pending would close it |
+| A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref`. That is the retry after a capture rejected with `DR_CAP_GAIN_CHANGE`, or any capture armed before the commit whose samples all follow it. After a 6 dB cut its NMSE is about -6 dB, above `NMSE_CEILING`, so the loop rolls back a newer active set, or reloads the identity set when the active set is not newer. `adapt_gain_step` allows path 5 one divergence for this reason | Found by reading the gain-change and visit rules of the specification. Ending the visit without judgement while a rescale of the path is pending would close it |
 | A `PATH_REF_GAIN` written before the first `TX_GAIN` commit after reset is cleared, because that commit rescales `G_ref` by the old gain, zero, over the new one | The rescale rule has no exception for a zero old gain. Software writes the reference gain after the first commit |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
