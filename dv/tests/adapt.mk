@@ -79,4 +79,5 @@ $(RESULTS)/adapt_lstsq.result $(RESULTS)/adapt_long.result $(RESULTS)/adapt_drif
 DR_ADAPT8_TESTS := adapt_gain_step adapt_tdd_commit adapt_floor_p8
 TESTS += $(DR_ADAPT8_TESTS)
 $(foreach name,$(DR_ADAPT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
-$(DR_ADAPT8_TESTS:%=$(RESULTS)/%.result): TEST_TIMEOUT = 1800
+# The eight-path build runs a few hundred cycles a second, and fewer on a loaded machine
+$(DR_ADAPT8_TESTS:%=$(RESULTS)/%.result): TEST_TIMEOUT = 3600
