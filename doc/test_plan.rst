@@ -342,8 +342,187 @@ The corner cases keep simulation time down with 16 coefficients (branches
 0 to 2 with orders 8, 4 and 4) and 2,048-sample captures. ``adapt_long``
 uses eight coefficients, 1,024-sample captures and 8,192-cycle frames.
 Only ``adapt_closed_loop``, ``adapt_targets`` and ``adapt_lstsq`` use the
-full 32 coefficients and 8,192 samples. Every test adapts path 0 of the
+full 32 coefficients and 8,192 samples. Every test above adapts path 0 of the
 two-path build, and path 1 is compared with the model throughout.
+
+Eight paths
+-----------
+
+``adapt_eight`` runs on the eight-path build (``adapt_p8``). Every path
+carries the same four carriers, rotated by 1,500 carrier samples per path so
+that no two composites are alike, and every path has DPD and adaptation
+enabled. Each path drives its own amplifier, listed in the table below. The
+filters reach two or three samples back and their inverses are IIR, and the
+Saleh curves are not polynomials, so no path's basis can fit its amplifier
+exactly.
+
+.. list-table:: Amplifier of each path in ``adapt_eight``
+   :header-rows: 1
+   :widths: 8 34 34 12 12
+
+   * - Path
+     - Input filter taps
+     - Output filter taps
+     - AM/AM alpha, beta
+     - AM/PM alpha, beta
+   * - 0
+     - 0.93, 0.10 - 0.05j, -0.04 + 0.02j
+     - 0.96, -0.07 + 0.04j, 0.02 - 0.01j
+     - 1.00, 0.60
+     - 0.35, 0.60
+   * - 1
+     - 0.90, 0.14 - 0.03j, -0.06 + 0.04j, 0.02j
+     - 0.95, -0.05 + 0.06j, 0.03
+     - 1.00, 0.45
+     - 0.25, 0.80
+   * - 2
+     - 0.96, -0.08 + 0.06j, 0.03
+     - 0.92, 0.09 - 0.05j, -0.04 + 0.03j
+     - 1.00, 0.75
+     - 0.45, 0.50
+   * - 3
+     - 0.88, 0.16 + 0.02j, -0.05 - 0.03j
+     - 0.97, -0.04 - 0.03j, 0.02 + 0.02j, -0.01
+     - 0.95, 0.55
+     - 0.20, 1.00
+   * - 4
+     - 0.94, 0.06 - 0.08j, -0.03 + 0.01j
+     - 0.94, -0.09 + 0.02j, 0.04 - 0.02j
+     - 1.05, 0.85
+     - 0.30, 0.40
+   * - 5
+     - 0.91, 0.12 + 0.05j, 0.03 - 0.05j, -0.02
+     - 0.98, -0.06, 0.01 + 0.03j
+     - 1.00, 0.50
+     - 0.50, 0.90
+   * - 6
+     - 0.97, -0.05 - 0.04j, 0.04 + 0.02j
+     - 0.90, 0.11 + 0.03j, -0.05 - 0.02j
+     - 0.98, 0.70
+     - 0.15, 0.30
+   * - 7
+     - 0.89, 0.13 - 0.07j, -0.02 + 0.05j
+     - 0.95, -0.08 - 0.04j, 0.03 + 0.02j
+     - 1.02, 0.65
+     - 0.40, 0.70
+
+The middle block maps a magnitude ``r`` to ``alpha_a r / (1 + beta_a r^2)``
+and adds the phase ``alpha_p r^2 / (1 + beta_p r^2)``, as in
+``dr_pa_model``. With no predistortion the ACLR of the eight amplifier
+outputs lies between 31.7 and 36.0 dBc.
+
+The test dumps one window of every path before the loop starts, with every
+actuator in bypass. It then enables the loop on all eight paths and polls
+``CNT_ITER``. A path whose count reaches four has its adaptation enable
+cleared, so its next visit ends without an update, and once all eight are
+done the loop is stopped and a second window of every path is dumped.
+``make test-adapt_eight`` then checks:
+
+* the order of visits, taken from every change of ``obs_select`` while
+  ``obs_select_valid`` is high, against the round robin of the
+  specification over the paths whose adaptation enable is set (the first
+  visit after reset is not checked, because the specification does not name
+  it),
+* that every loop commit is an immediate one inside a visit of its own path
+  (the identity load may also come just before the first visit of its path,
+  in the housekeeping),
+* exactly four iterations, five commits and no divergence per path, and
+  ``CNT_EVENT[5]`` at 32,
+* every DAC sample of all eight paths against the model, which learns each
+  loaded set from the actuator port, so a commit that is not hitless on any
+  path fails,
+* per path, by ``dv/py/adapt.py eight``, an ACLR gain of at least 15 dB over
+  the window without predistortion and an NMSE below -35 dB, measured as in
+  ``adapt_targets``.
+
+The eight-path build simulates 800 to 1,200 cycles per second on the shared
+machine, a few times slower than the two-path build. To keep the run near
+30 minutes the test uses 16 coefficients and 2,048-sample captures, as the
+corner cases do. One visit then takes about 49,000 cycles and the whole run
+1.85 million cycles. It took 29.6 minutes, and 41 minutes with a second
+eight-path simulation running beside it, of which the NumPy measurement
+takes between two and three. The test's time limit is therefore one hour.
+The iteration-cycle target is measured on 8,192 samples and 32 coefficients
+by ``adapt_closed_loop``. ``make adapt-metrics-8`` runs the same simulation
+and prints the figures without failing on a miss.
+
+Gain steps, on-edges and the power floor
+----------------------------------------
+
+These also run on the eight-path build. All eight paths transmit
+the same four carriers, each path starting the carrier files at its own
+eighth, with both CFR stages on. The adapting paths have DPD on and the
+others stay in bypass. The scoreboard compares every DAC sample of all
+eight paths with the model throughout. The build simulates only a few
+hundred cycles per second, so every test uses eight coefficients (branches
+0 to 2 with orders 4, 2 and 2, unless stated), 1,024-sample captures,
+4,096-cycle frames and a ``TRACK_INTERVAL`` of 2,000 cycles, and stays
+under 400,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - What it checks
+     - Cover points
+   * - ``adapt_gain_step``
+     - Paths 2 and 5 adapt. The window runs from frame position 2,048
+       across the strobe to 1,536, and ``CAP_TRIGGER`` (1,816) puts every
+       capture over the strobe. After three iterations per path, once
+       ``ADAPT_STATUS`` shows both converged, one commit takes ``TX_GAIN`` of
+       path 2 from ``0x4000`` to ``0x47CF`` (+1.00 dB) and that of path 5 to
+       ``0x2000`` (-6.02 dB). It is placed at a strobe under a capture of
+       path 5, which must be rejected with ``DR_CAP_GAIN_CHANGE``
+       (``ADAPT_LAST_REJECT``, ``CNT_CAP_REJECT``). Path 2 is between visits
+       and is rescaled before its next capture. ``PATH_REF_GAIN`` of each
+       path must become its old value times old over new gain within a
+       relative 1e-6. The gain from the actuator input to the amplifier
+       output, measured over DAC positions 2,112 to 4,063 of one frame before
+       the step and after four more iterations per path, must move by the
+       commanded step within 0.31 dB. That bound is twice
+       ``20 log10(1 + sqrt(NMSE))`` at -35 dB, since a residual error of that
+       NMSE can move each of the two measurements by that much.
+       ``PATH_NMSE`` must fall below ``NMSE_TARGET`` within four iterations
+       of the step. Divergences and identity reloads are reported but not
+       checked, because the specification judges the retry of path 5 with
+       the old ``G_ref`` (see the known issues in the README)
+     - Capture over a gain commit (checked), gain up and gain down in one
+       commit (checked), rescale read back (checked), recovery (checked)
+   * - ``adapt_tdd_commit``
+     - Paths 3 and 6 adapt with branch 1 on ``u(n - 7)``, branch 2 on
+       ``r(n - 9)`` and branch 3 on ``u(n - 15)`` and ``r(n - 15)``, orders
+       2 each. The window covers the whole frame except a four-cycle gap, so
+       the last samples before it are still inside the memory taps at the
+       next on-edge. After each loop commit on path 3 the test measures how
+       far the first new-bank input (four cycles before the commit is
+       accepted) lies before the next on-edge, and moves ``CAP_TRIGGER`` so
+       that the next commit lands two cycles before it (in the gap), then
+       eight cycles before it (just before the gap). Around each on-edge
+       reached this way, from 12 cycles before to 16 cycles after, every
+       DAC sample from the new bank on is computed in the test from the
+       committed set, the recorded actuator input, the window rule of the
+       actuator section (a tap before the on-edge reads zero, a bin tap bin
+       0), the gain and the ramp table, and compared with the DAC port. Gap
+       samples must be zero. The test takes up to eight commits of path 3
+     - Commit in the gap (checked), commit just before the gap (checked),
+       signal in the taps at the on-edge (checked)
+   * - ``adapt_floor_p8``
+     - Paths 1 and 4 adapt. After three iterations per path the carriers of
+       path 4 go silent for 60,000 cycles. Its captures must be rejected
+       with ``DR_CAP_LOW_POWER`` (``ADAPT_LAST_REJECT`` on path 4,
+       ``CNT_CAP_REJECT``, ``IRQ_STATUS`` bit 22), and path 4 must keep its
+       commit count, active bank, ``PATH_NMSE``, ``PATH_REF_GAIN``,
+       ``PATH_ADAPT_STATUS``, divergence and solve-failure counts, while path
+       1 completes iterations. With the carriers back, one capture of path 4
+       is made to straddle the start of a silence. The test computes the
+       mean of the whole capture and of each quarter from the recorded
+       actuator input, and goes on only when the whole mean and the first
+       quarter are above ``CAP_POWER_FLOOR`` and the last quarter is below
+       it. The floor is judged per quarter, so that capture must be rejected
+       with ``DR_CAP_LOW_POWER`` on path 4
+     - Empty symbol on one path of eight (checked), capture straddling the
+       start of an empty symbol with its mean above the floor (checked)
 
 Measurements and model checks
 =============================
@@ -650,9 +829,6 @@ specification, section "Adaptation engine".
    * - Capture and reset
      - A reset during a capture gives no response, and a request offered in
        the first cycle after the reset is taken in the next one
-   * - Path gain change after convergence
-     - The reference gain is rescaled, a capture that spans the change is
-       rejected, and the commanded power holds
    * - Overpower from a diverged set
      - Protection that trips on a set newer than the last good one counts a
        divergence and commits the last good set

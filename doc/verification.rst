@@ -162,7 +162,8 @@ of every group whose define is set.
      - CFR measurement run and the model checks
    * - ``DR_TESTS_ADAPT``
      - ``dr_adapt_tests_pkg`` (``dv/tests/adapt``)
-     - Adaptation engine at the top level, on its own binary ``adapt_p2``
+     - Adaptation engine at the top level, on its own binaries ``adapt_p2``
+       and ``adapt_p8`` (two and eight paths)
 
 Register tests
 ==============
@@ -217,6 +218,11 @@ of the first four iterations, and measures:
 * NMSE between the actuator input and the amplifier output, after an
   integer lag found by correlation, a fractional delay to 1/64 sample and a
   least-squares complex gain.
+
+``adapt_eight`` measures every path of the eight-path build in the same way,
+from one window dumped on all paths at once before the loop starts and one
+after every path has had its own four iterations. Only the final NMSE is
+computed, because the alignment search takes about 13 seconds per window.
 
 Before it measures, the script checks itself on a NumPy composite. A copy
 delayed by 37.3 samples, scaled and with noise 40 dB down must read -40 dB

@@ -12,8 +12,9 @@ The transmit paths are complete. Every unit of the shared adaptation engine
 is built. The alignment unit (`dr_align`), the solver (`dr_solve`), the Gram
 accumulator (`dr_corr`) and the loop (`dr_loop`) are tested on their own, and
 the capture unit (`dr_cap`) has no test of its own. The engine top `dr_adapt`
-wires them into `dr_dfe`, and the closed loop on one path meets its ACLR,
-NMSE and cycle targets at the top level (see Measured results).
+wires them into `dr_dfe`, and the closed loop meets its ACLR,
+NMSE and cycle targets at the top level on one path, and its ACLR and NMSE
+targets on all eight paths at once (see Measured results).
 
 ```
                          AXI4-Lite          frame_strobe
@@ -57,7 +58,7 @@ NMSE and cycle targets at the top level (see Measured results).
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level and in the closed loop |
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, tested through the top-level engine tests |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
-| Direct-learning loop over eight paths in round robin: damped update, NMSE judgement, rollback, identity reload, convergence and tracking, reference-gain rescale at a gain change, rollback at PA protection, software sets and structure changes between iterations | built; unit level (`loop_unit`) and closed loop on one path of a two-path build; no eight-path adaptation test yet |
+| Direct-learning loop over eight paths in round robin: damped update, NMSE judgement, rollback, identity reload, convergence and tracking, reference-gain rescale at a gain change, rollback at PA protection, software sets and structure changes between iterations | built; unit level (`loop_unit`), closed loop on one path of a two-path build, and on all eight paths with eight different amplifiers (`adapt_eight`) |
 
 ## Layout
 
@@ -112,6 +113,8 @@ customer's figures.
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
 | Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 23.65 dB, -61.55 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
 | End of capture to commit (`ITER_CYCLES`) in the same run | 380,635 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
+| Closed-loop ACLR improvement per path, all eight paths adapting in round robin, each with its own amplifier, 16 coefficients, 2,048-sample captures, four iterations per path (paths 0 to 7) | 24.06, 21.27, 23.32, 20.75, 21.25, 24.13, 21.76, 22.04 dB | 15 dB | `make test-adapt_eight` (`make adapt-metrics-8` runs the same simulation) |
+| NMSE per path in the same run (paths 0 to 7) | -59.06, -48.93, -56.58, -52.90, -55.32, -53.84, -58.91, -48.89 dB | -35 dB | `make test-adapt_eight` |
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
 | Judged NMSE over the 20 iterations after convergence, same run | -57.6 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -60.89 dB against -61.46 dB (missed by 0.07 dB) | within 0.5 dB | `make test-adapt_lstsq` |
@@ -131,17 +134,21 @@ area. Old figures come from the same target run on the previous RTL.
 
 | Unit | Before | After | Worst slack after | Make target |
 |---|---|---|---|---|
-| CFR of one path (two stages, shared pulse table, clipper) | 76,367 | 53,410 | -806 ps (pulse-table read select) | `make area AREA_TOP=dr_cfr` |
+| CFR of one path (two stages, shared pulse table, clipper) | 76,367 | 53,410 | -806 ps (pulse-table read select), not yet measured with the registered read request (see Known issues) | `make area AREA_TOP=dr_cfr` |
 | CFR detector, one stage (shares one `dr_rsqrt` per path with the pulse builder) | 6,823 | 3,625 | +122 ps alone | `make area AREA_TOP=dr_cfr` (area, per-module breakdown), `AREA_TOP=dr_cfr_det` (slack) |
 | CFR generators, one stage | 23,841 | 11,291 | +242 ps alone | `make area AREA_TOP=dr_cfr` (area), `AREA_TOP=dr_cfr_gen` (slack) |
 | Clipper (seed table and one Newton step) | 9,985 | 3,805 | +86 ps alone | `make area AREA_TOP=dr_cfr` (area), `AREA_TOP=dr_clip` (slack) |
 | Actuator LUTs of one path | about 38,000 in flops (estimate from the flop cell area, not synthesized) | 16 register-file macros, 2,492 per branch with its write logic | -234 ps (LUT write-mask fanout) | `make synth SYNTH_TOP=dr_dpd_branch` |
+| Actuator branch, LUT write registered in the branch with one flop per mask half | 2,492, -234 ps | 2,536 (15,790 cells) | +1,263 ps (complex product), the write mask now has +1,996 ps | `make synth SYNTH_TOP=dr_dpd_branch` |
 | DUC x3 engine | not measured | 14,942 | +908 ps | `make synth SYNTH_TOP=dr_duc_x3` |
 | `dr_solve` (one for the block) | 12,710 | 9,851 | +926 ps | `make synth SYNTH_TOP=dr_solve` |
+| `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,442 ps (write of the `dc` buffer in `dr_loop_regen`, unbuffered fanout, also in the old RTL) | `make area AREA_TOP=dr_loop` |
 
 A whole `dr_path` and the eight-path `dr_dfe` have not finished synthesis yet
 (see Known issues), so there is no per-path total. The DUC holds 216 of the
-path's 485 multipliers.
+path's 485 multipliers. `make synth` is now hierarchical, so `abc` maps each
+module above 1,000 NAND2 equivalents on its own instead of the whole path at
+once ("Build and flow", section "Synthesis and layout").
 
 ## Proofs and faults
 
@@ -167,12 +174,13 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| The closed-loop targets are measured on one seed and on path 0 of a two-path build only | Each top-level engine run takes several minutes |
-| Eight-path adaptation is not tested at the top level: round robin over eight enabled paths, hitless commits on one path while seven transmit, overpower on one path while another adapts, path gain changes of 1 dB and 6 dB, and eight distinct amplifier models. The gain rescale, the rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
+| The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` takes 30 to 41 minutes at that size on the shared machine |
+| Eight-path adaptation is not tested at the top level for overpower on one path while another adapts. The rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
+| A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref`. That is the retry after a capture rejected with `DR_CAP_GAIN_CHANGE`, or any capture armed before the commit whose samples all follow it. After a 6 dB cut its NMSE is about -6 dB, above `NMSE_CEILING`, so the loop rolls back a newer active set, or reloads the identity set when the active set is not newer. `adapt_gain_step` allows path 5 one divergence for this reason | Found by reading the gain-change and visit rules of the specification. Ending the visit without judgement while a rescale of the path is pending would close it |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
-| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A path run did not finish on the shared machine in the time available. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
-| In `make area AREA_TOP=dr_cfr` the CFR pulse-table read select misses 2.713 ns by up to 806 ps and a path inside `dr_cfr_pulse` by 101 ps, before placement | Both are unbuffered high-fanout nets. Registering each generator's read address beside its RAM, computed from the next phase, is the planned fix |
+| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` got through coarse synthesis (its `check` pass alone took about 25 minutes) and was stopped by its 105-minute limit in the fine stage, before `abc`, with 3 GB resident. The machine ran at a load of 20 to 28 on 8 cores, and the run had about 15 CPU-minutes. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it so as not to slow the path run, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
+| The slack of `make area AREA_TOP=dr_cfr` after the CFR read request was registered beside the pulse table is not measured. Before the change the read select missed 2.713 ns by up to 806 ps, and a path inside `dr_cfr_pulse` by 101 ps | The rerun did not finish on the shared machine, where `abc` spent over 45 minutes on `dr_cfr_pulse` alone. The read select now starts from a register. The `dr_cfr_pulse` path, an unbuffered high-fanout net, is unchanged |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
@@ -188,7 +196,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate, and 0.11 for its repeated short captures |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
-| `dr_loop` has its own `dr_rsqrt` (inside `dr_loop_ratio`), used for two ratios per iteration, and keeps 64 kbit of coefficient sets for eight paths | Sharing the reciprocal square root of `dr_solve`, which is idle at that point, would save about 28,000 cells |
 | A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
 | Fault row m022 (a third lane generated for the LUT copies in `dr_dpd_branch`) is open. It looks equivalent to the original, because the extra lane only indexes two-element arrays at 2, but `tx_dpd_first_load` does not kill it and its eqy proof does not finish | The proof on `dr_dpd_branch`, read with `-Wno-index-oob` and the register-file model, did not finish in 20 minutes of pdr (the limit of a row is 600 seconds). It runs in every `make mutants` and is reported as open |
 | CI takes longer than the ten-minute aim | Each top-level testbench build takes several minutes |
