@@ -308,15 +308,21 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
     found = 0;
     k = frame_after(env.sys.cycle + 100);
 
-    // The arm goes in well before the decision, because it also starts a
-    // pulse build that would defer the commit by a frame
-    for (int attempt = 0; attempt < 60 && !found; attempt++) begin
+    // Every visit arms its capture at the same frame position, because
+    // the iteration takes a fixed number of cycles, so the status is read
+    // all the way up to the window. The arm still goes in well before the
+    // decision, because it also starts a pulse build that would defer the
+    // commit by a frame.
+    for (int attempt = 0; attempt < 30 && !found; attempt++) begin
       wait_until(frame_start(k) + frame / 4);
       poll_paths();
       rejected = rejects[LARGE];
-      wait_until(frame_start(k) + frame / 2 - 700);
-      read_status(status);
-      found = status[0] && status[3:1] == LARGE && status[6:4] == dr_adapt_map::PHASE_CAPTURE;
+      while (!found && longint'(env.sys.cycle) < frame_start(
+          k
+      ) + frame / 2 - 64) begin
+        read_status(status);
+        found = status[0] && status[3:1] == LARGE && status[6:4] == dr_adapt_map::PHASE_CAPTURE;
+      end
       if (!found) k++;
     end
     if (!found) begin
