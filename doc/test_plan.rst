@@ -336,6 +336,90 @@ Only ``adapt_closed_loop``, ``adapt_targets`` and ``adapt_lstsq`` use the
 full 32 coefficients and 8,192 samples. Every test adapts path 0 of the
 two-path build, and path 1 is compared with the model throughout.
 
+Eight-path adaptation tests
+---------------------------
+
+These run on the eight-path build (``adapt_p8``) with eight coefficients
+(branches 0 to 2 with orders 4, 2 and 2) and 1,024-sample captures,
+8,192-cycle frames with one window from position 0 to 7,680,
+``NMSE_MARGIN`` 8 and ``TRACK_INTERVAL`` 0. A visit then takes about
+20,000 cycles, which keeps a run with eight paths in the model under 20
+minutes. Every enabled path carries the four carriers of ``dv/py/cfr.py`` with
+both CFR stages on and has its own amplifier model, and the scoreboard
+compares every DAC sample of all eight paths with the model throughout.
+
+We trip PA protection on purpose in two steps. While the path is silent
+(its carrier sources play zeros) we commit ``PROTECT_THRESHOLD`` 1, and we
+then restore the carriers at a chosen cycle. The first 16 samples that
+reach the DAC trip the path about 470 cycles later, so the trip can be
+placed to within a few cycles. ``PATH_CMD`` clears it after a commit of
+threshold 0.
+
+Each test reads the visits off ``obs_select`` and checks the round robin
+at the end. For every visit, each path passed over since the previous one
+must have been unable to be visited (not adapting, protected or pending in
+the model), and the visited path must have been able to. A pass-over
+within 20,000 cycles of a change of the path's flags is not judged,
+because the loop decides at its idle point, before the loads of the visit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_protect_other``
+     - All eight paths adapt. Path 1 trips 300 cycles into the capture of
+       path 2, and path 3 trips in the middle of the solve of path 4 (the
+       trip cycle is checked against the capture cycles that the trigger
+       rule gives and against the polled solve phase). Both tripped paths
+       hold an update newer than their last good set. The iteration of
+       the captured or solved path completes and commits. After that
+       commit the tripped path commits its last good set, entry by entry
+       the set committed before its update, while it is protected, and
+       ``PATH_ADAPT_STATUS`` shows it no longer newer. The loop passes over
+       both tripped paths, serves each again once it is cleared, and in the
+       end ``CNT_DIVERGE`` reads 1 on the two tripped paths and 0 elsewhere,
+       ``CNT_EVENT`` counts two divergences and two rollbacks, and
+       ``CNT_PROTECT`` and ``IRQ_STATUS`` show the two trips
+   * - ``adapt_protect_captured``
+     - Path 2 trips 300 cycles into its own first capture. Its
+       ``ADAPT_LAST_REJECT`` reads protection on path 2 and its
+       ``CNT_CAP_REJECT`` reads 1 within 150 cycles of the trip, before the
+       capture would have ended. The retry (``CAP_RETRIES`` 1) is rejected
+       too, the retries run out and path 2 keeps the identity set. The loop
+       passes over it until it is cleared, then its capture is accepted and
+       it completes an iteration. Path 6 has its adaptation bit but is not
+       enabled, path 7 transmits without the bit, and neither is ever
+       visited or loaded. A software set committed for the strobe on path
+       4 is held pending by skipping strobes until the loop has passed path
+       4 over
+   * - ``adapt_events``
+     - Paths 0 and 1 adapt in turn through 17 visits in four kinds of
+       stage: plain adaptation, an ``NMSE_CEILING`` below any NMSE (a newer
+       set rolls back, then the identity set is reloaded), a
+       ``SOLVE_FLOOR`` of 1,000 (the first pivot fails) and a
+       ``CAP_POWER_FLOOR`` of all ones (every capture is rejected on low
+       power). The testbench predicts the events of each visit from the
+       judgement rules. When the next visit starts, each ``CNT_EVENT``,
+       the four counters of both paths and the engine bits of
+       ``IRQ_STATUS`` must match the prediction, and each set bit must
+       drive ``irq`` when it alone is enabled and clear on a write of one.
+       ``irq`` must stay low throughout while ``IRQ_ENABLE`` is zero. The
+       converged event must come exactly when ``ADAPT_STATUS`` shows the
+       path converged. Identity and rollback loads are compared entry by
+       entry with the identity set and the last good set. The last visit
+       is stopped during its alignment, so its update is dropped
+
+The cover points are the trip inside the capture and inside the solve
+(checked), the rollback at backoff (checked), the pass-over of a protected
+path (checked), of a pending path and of a path that is not adapting
+(checked in ``adapt_protect_captured``), the reject with the protection
+cause (checked), and every one of the eight engine events in at least one
+visit (checked in ``adapt_events``). The capture-reject and
+retries-exhausted events with an observation receiver that is off are
+covered by ``regs_engine``.
+
 Measurements and model checks
 =============================
 
@@ -504,8 +588,3 @@ specification, section "Adaptation engine".
    * - Path gain change after convergence
      - The reference gain is rescaled, a capture that spans the change is
        rejected, and the commanded power holds
-   * - Overpower from a diverged set
-     - Protection that trips on a set newer than the last good one counts a
-       divergence and commits the last good set
-   * - Overpower on one path while another adapts
-     - The adapting path is unaffected

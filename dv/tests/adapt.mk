@@ -74,3 +74,8 @@ TESTS += adapt_lstsq adapt_drift
 $(RESULTS)/adapt_closed_loop.result $(RESULTS)/adapt_targets.result: TEST_TIMEOUT = 1800
 $(RESULTS)/adapt_lstsq.result $(RESULTS)/adapt_long.result $(RESULTS)/adapt_drift.result: \
   TEST_TIMEOUT = 1800
+
+# PA protection and loop events on eight paths
+DR_ADAPT8_TESTS := adapt_protect_other adapt_protect_captured adapt_events
+TESTS += $(DR_ADAPT8_TESTS)
+$(foreach name,$(DR_ADAPT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))

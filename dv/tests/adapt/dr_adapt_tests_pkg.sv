@@ -11,6 +11,8 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_loop_tests.svh"
   `include "dr_adapt_port_tests.svh"
   `include "dr_adapt_corner_tests.svh"
+  `include "dr_adapt_protect_tests.svh"
+  `include "dr_adapt_event_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -30,6 +32,9 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_pending", dr_adapt_pending_test)
     `DR_ADAPT_TEST("adapt_empty_symbol", dr_adapt_empty_symbol_test)
     `DR_ADAPT_TEST("tx_dpd_immediate_swap", dr_tx_dpd_immediate_swap_test)
+    `DR_ADAPT_TEST("adapt_protect_other", dr_adapt_protect_other_test)
+    `DR_ADAPT_TEST("adapt_protect_captured", dr_adapt_protect_captured_test)
+    `DR_ADAPT_TEST("adapt_events", dr_adapt_events_test)
   endfunction
 
   `undef DR_ADAPT_TEST

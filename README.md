@@ -57,7 +57,7 @@ NMSE and cycle targets at the top level (see Measured results).
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level and in the closed loop |
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and the mean reference power | built, tested through the top-level engine tests |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
-| Direct-learning loop over eight paths in round robin: damped update, NMSE judgement, rollback, identity reload, convergence and tracking, reference-gain rescale at a gain change, rollback at PA protection, software sets and structure changes between iterations | built; unit level (`loop_unit`) and closed loop on one path of a two-path build; no eight-path adaptation test yet |
+| Direct-learning loop over eight paths in round robin: damped update, NMSE judgement, rollback, identity reload, convergence and tracking, reference-gain rescale at a gain change, rollback at PA protection, software sets and structure changes between iterations | built; unit level (`loop_unit`), closed loop on one path of a two-path build, and on the eight-path build the round robin, PA protection against the loop and every loop event (`adapt_protect_other`, `adapt_protect_captured`, `adapt_events`) |
 
 ## Layout
 
@@ -167,7 +167,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 |---|---|
 | The closed-loop targets are measured on one seed and on path 0 of a two-path build only | Each top-level engine run takes several minutes |
 | `adapt_long` counts four divergences in the steady state, where it expects none (known failure) | With 8 coefficients and 1,024-sample captures the NMSE varies between captures more than the test's margin allows. Not yet decided whether the margin or the judgement changes |
-| Eight-path adaptation is not tested at the top level: round robin over eight enabled paths, hitless commits on one path while seven transmit, overpower on one path while another adapts, path gain changes of 1 dB and 6 dB, and eight distinct amplifier models. The gain rescale, the rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
+| Path gain changes of 1 dB and 6 dB and eight distinct amplifier models are not tested at the top level, and the gain rescale is tested in `loop_unit` only | The tests were not written yet |
 | A `PATH_REF_GAIN` written before the first `TX_GAIN` commit after reset is cleared, because that commit rescales `G_ref` by the old gain, zero, over the new one | The rescale rule has no exception for a zero old gain. Software writes the reference gain after the first commit |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
