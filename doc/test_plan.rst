@@ -351,7 +351,7 @@ compares every DAC sample of all eight paths with the model throughout.
 We trip PA protection on purpose in two steps. While the path is silent
 (its carrier sources play zeros) we commit ``PROTECT_THRESHOLD`` 1, and we
 then restore the carriers at a chosen cycle. The first 16 samples that
-reach the DAC trip the path about 470 cycles later, so the trip can be
+reach the DAC trip the path 539 cycles later, so the trip can be
 placed to within a few cycles. ``PATH_CMD`` clears it after a commit of
 threshold 0.
 
@@ -370,9 +370,12 @@ because the loop decides at its idle point, before the loads of the visit.
      - What it checks
    * - ``adapt_protect_other``
      - All eight paths adapt. Path 1 trips 300 cycles into the capture of
-       path 2, and path 3 trips in the middle of the solve of path 4 (the
-       trip cycle is checked against the capture cycles that the trigger
-       rule gives and against the polled solve phase). Both tripped paths
+       path 2, and path 3 trips early in the solve of path 4 (the trip cycle
+       is checked against the capture cycles that the trigger rule gives
+       and against the polled solve phase). Path 4 alone has 32
+       coefficients (branches 0 to 5 with orders 8, 6, 6, 4, 4 and 4), so
+       that its solve lasts about 14,000 cycles, because a solve of eight
+       unknowns is over before a poll of ``ADAPT_STATUS`` can see it. Both tripped paths
        hold an update newer than their last good set. The iteration of
        the captured or solved path completes and commits. After that
        commit the tripped path commits its last good set, entry by entry

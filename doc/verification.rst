@@ -162,7 +162,8 @@ of every group whose define is set.
      - CFR measurement run and the model checks
    * - ``DR_TESTS_ADAPT``
      - ``dr_adapt_tests_pkg`` (``dv/tests/adapt``)
-     - Adaptation engine at the top level, on its own binary ``adapt_p2``
+     - Adaptation engine at the top level, on its own binaries ``adapt_p2``
+       and ``adapt_p8`` (two and eight paths)
 
 Register tests
 ==============

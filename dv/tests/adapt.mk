@@ -79,3 +79,4 @@ $(RESULTS)/adapt_lstsq.result $(RESULTS)/adapt_long.result $(RESULTS)/adapt_drif
 DR_ADAPT8_TESTS := adapt_protect_other adapt_protect_captured adapt_events
 TESTS += $(DR_ADAPT8_TESTS)
 $(foreach name,$(DR_ADAPT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
+$(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_ADAPT8_TESTS))): TEST_TIMEOUT = 3000

@@ -11,7 +11,7 @@ virtual class dr_adapt_protect_base extends dr_adapt_test_base;
   localparam longint STABLE_CYCLES = 20_000;
 
   // Cycles from restoring a silenced path's carriers to the trip
-  localparam longint SOURCE_TO_TRIP = 470;
+  localparam longint SOURCE_TO_TRIP = 540;
 
   localparam bit [31:0] TRIP_THRESHOLD = 1;
 
@@ -429,8 +429,10 @@ class dr_adapt_protect_other_test extends dr_adapt_protect_base;
          ));
   endtask
 
+  // Read once the load of the update has ended
   task check_newer(int p);
     bit [31:0] status;
+    run_cycles(100);
     path_read(dr_adapt_map::PATH_ADAPT_STATUS, p, status);
     check(status[2], $sformatf("path %0d is not newer than its last good set before its trip", p));
   endtask
@@ -445,7 +447,6 @@ class dr_adapt_protect_other_test extends dr_adapt_protect_base;
     longint capture_last;
     longint predicted;
     longint inject;
-    longint latency;
     int commits_other;
     int commits_tripped;
     int seen_path;
@@ -454,6 +455,10 @@ class dr_adapt_protect_other_test extends dr_adapt_protect_base;
 
     configure_paths();
     configure_all_engine();
+    path_write(dr_adapt_map::ADAPT_BRANCH, SOLVED, 32'h3F);
+    path_write(dr_adapt_map::ADAPT_SAMPLE_DELAY, SOLVED, 32'h0010_3210);
+    path_write(dr_adapt_map::ADAPT_BIN_DELAY, SOLVED, 32'h0001_3210);
+    path_write(dr_adapt_map::ADAPT_ORDER, SOLVED, 32'h0044_4668);
     start_paths();
     adapt.reference_path = CAPTURED;
     start_loop(adapt_mask);
@@ -472,7 +477,6 @@ class dr_adapt_protect_other_test extends dr_adapt_protect_base;
         trigger;
     inject = predicted + CAPTURE_TRIP_OFFSET - SOURCE_TO_TRIP;
     trip(CAPTURE_TRIPPED, inject, tripped);
-    latency = tripped - inject;
     read_status(seen_path, seen_phase);
     check(seen_path == CAPTURED && seen_phase == dr_adapt_map::PHASE_CAPTURE, $sformatf(
           "path 1 tripped while the loop was on path %0d in phase %0d", seen_path, seen_phase));
@@ -497,51 +501,32 @@ class dr_adapt_protect_other_test extends dr_adapt_protect_base;
           "path 2 completed %0d iterations, expected 1", iterations[CAPTURED]));
     check(rejects[CAPTURED] == 0, "a capture of path 2 was rejected");
 
-    // Path 3 adapts once and is armed to trip. Its visit gives the length
-    // of a correlation and of a solve.
-    fork
-      arm_trip(SOLVE_TRIPPED, 1_000_000);
-      phase_times(SOLVE_TRIPPED, first, last, 1_000_000);
-    join
-    note($sformatf(
-         "path 3: alignment from cycle %0d, correlation %0d, solve %0d, update %0d",
-         first[3],
-         first[4],
-         first[5],
-         first[6]
-         ));
-    check(first[4] > 0 && first[5] > first[4] && first[6] > first[5],
-          "phases of the visit of path 3 not seen");
+    // Path 3 adapts once and is armed to trip
+    arm_trip(SOLVE_TRIPPED, 1_000_000);
     wait_commit(SOLVE_TRIPPED, 2, 400_000);
     check_newer(SOLVE_TRIPPED);
 
-    // Trip in the middle of the solve of path 4
-    begin
-      longint correlation_length;
-      longint solve_length;
-      correlation_length = first[5] - first[4];
-      solve_length = first[6] - first[5];
-      wait_visit_phase(SOLVED, 4, 400_000);
-      commits_other = adapt.commit_count(SOLVED);
-      commits_tripped = adapt.commit_count(SOLVE_TRIPPED);
-      inject = longint'(env.sys.cycle) + correlation_length + solve_length / 2 - latency;
-      fork
-        trip(SOLVE_TRIPPED, inject, tripped);
-        phase_times(SOLVED, first, last, 400_000);
-      join
-      note($sformatf(
-           "path 4: solve polled from cycle %0d to %0d, path 3 tripped in %0d",
-           first[5],
-           last[5],
-           tripped
-           ));
-      check(first[5] > 0 && tripped >= first[5] && tripped <= last[5], $sformatf(
-            "trip in cycle %0d outside the solve of path 4 (polled from %0d to %0d)",
-            tripped,
-            first[5],
-            last[5]
-            ));
-    end
+    // Trip in the middle of the solve of path 4, whose 32 coefficients make
+    // the solve last about 14,000 cycles
+    wait_visit_phase(SOLVED, dr_adapt_map::PHASE_SOLVE, 400_000);
+    commits_other   = adapt.commit_count(SOLVED);
+    commits_tripped = adapt.commit_count(SOLVE_TRIPPED);
+    fork
+      trip(SOLVE_TRIPPED, longint'(env.sys.cycle) + 1, tripped);
+      phase_times(SOLVED, first, last, 400_000);
+    join
+    note($sformatf(
+         "path 4: solve polled from cycle %0d to %0d, path 3 tripped in %0d",
+         first[5],
+         last[5],
+         tripped
+         ));
+    check(first[5] > 0 && tripped >= first[5] && tripped <= last[5], $sformatf(
+          "trip in cycle %0d outside the solve of path 4 (polled from %0d to %0d)",
+          tripped,
+          first[5],
+          last[5]
+          ));
     wait_commit(SOLVED, commits_other + 1, 400_000);
     check_rollback(SOLVE_TRIPPED, commits_tripped, tripped,
                    adapt.commits[SOLVED][adapt.commit_count(SOLVED)-1].cycle);
