@@ -281,15 +281,16 @@ virtual class dr_adapt_protect_base extends dr_adapt_test_base;
     phase = status[0] ? int'(status[6:4]) : dr_adapt_map::PHASE_IDLE;
   endtask
 
-  // Waits until the loop works on path p in phase at least phase
-  task wait_visit_phase(int p, int phase, longint max_cycles);
+  // Waits until the loop works on path p in phase at least phase, or in
+  // exactly that phase
+  task wait_visit_phase(int p, int phase, longint max_cycles, bit exact = 0);
     longint deadline;
     int seen_path;
     int seen_phase;
     deadline = env.sys.cycle + max_cycles;
     forever begin
       read_status(seen_path, seen_phase);
-      if (seen_path == p && seen_phase >= phase) return;
+      if (seen_path == p && (exact ? seen_phase == phase : seen_phase >= phase)) return;
       if (longint'(env.sys.cycle) > deadline) begin
         dr_report::error($sformatf(
                          "path %0d never in phase %0d within %0d cycles", p, phase, max_cycles));
@@ -506,9 +507,11 @@ class dr_adapt_protect_other_test extends dr_adapt_protect_base;
     wait_commit(SOLVE_TRIPPED, 2, 400_000);
     check_newer(SOLVE_TRIPPED);
 
-    // Trip in the middle of the solve of path 4, whose 32 coefficients make
-    // the solve last about 14,000 cycles
-    wait_visit_phase(SOLVED, dr_adapt_map::PHASE_SOLVE, 400_000);
+    // Trip early in the solve of path 4, whose 32 coefficients make the
+    // solve last about 14,000 cycles. We wait for the correlation first,
+    // because the loads of its housekeeping can show as phase 6.
+    wait_visit_phase(SOLVED, 4, 400_000, 1);
+    wait_visit_phase(SOLVED, dr_adapt_map::PHASE_SOLVE, 400_000, 1);
     commits_other   = adapt.commit_count(SOLVED);
     commits_tripped = adapt.commit_count(SOLVE_TRIPPED);
     fork
