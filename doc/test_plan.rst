@@ -414,6 +414,12 @@ because the loop decides at its idle point, before the loads of the visit.
        entry with the identity set and the last good set. The last visit
        is stopped during its alignment, so its update is dropped
 
+``adapt_protect_captured`` and ``adapt_events`` each take 8 to 10 minutes
+of CPU time (about 350,000 and 400,000 cycles), and
+``adapt_protect_other`` somewhat more because path 4 has 32 coefficients.
+With the machine shared, their wall time reached 25 to 30 minutes, so
+``adapt.mk`` gives them a limit of 3,000 seconds.
+
 The cover points are the trip inside the capture and inside the solve
 (checked), the rollback at backoff (checked), the pass-over of a protected
 path (checked), of a pending path and of a path that is not adapting
