@@ -508,8 +508,8 @@ class dr_adapt_protect_other_test extends dr_adapt_protect_base;
     check_newer(SOLVE_TRIPPED);
 
     // Trip early in the solve of path 4, whose 32 coefficients make the
-    // solve last about 14,000 cycles. We wait for the correlation first,
-    // because the loads of its housekeeping can show as phase 6.
+    // solve last about 14,000 cycles. The judgement shows phase 6 before
+    // the solve, so we wait for phase 5 itself.
     wait_visit_phase(SOLVED, 4, 400_000, 1);
     wait_visit_phase(SOLVED, dr_adapt_map::PHASE_SOLVE, 400_000, 1);
     commits_other   = adapt.commit_count(SOLVED);

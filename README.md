@@ -184,7 +184,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Fault row m033 (reset value of `build_read_source` in `dr_loop_regen`) is open. It is equivalent by reading, because `build_read_valid` resets low and the register is overwritten in every clock before it is read | No simulation can see it, and the eqy flow cannot elaborate `dr_loop_regen` on its own because `dr_fp_cmac` and the RAM macro models are outside the loop file lists. With those files added by hand the proof did not finish in 10 minutes |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `adapt_lstsq` misses its limit. The residual after the loop's update is 0.57 dB above that of `numpy.linalg.lstsq`, against 0.5 dB allowed (known failure) | Regularization and LUT rounding explain 0.07 dB. The rest is the error of the 12-tap interpolator of `dr_align`, -71 dB against an exact delay on this capture, which the basis cannot fit (Known failures, section "Adaptation engine tests"). The capture readback in the same test passes |
-| `ADAPT_STATUS` seems to read phase 6 while the housekeeping identity load of a visit is built and loaded, where the specification gives phase 1 | Seen once in `adapt_protect_other` (seed 1): polls found path 4 in phase 6 at the start of its visit and never in phase 5 before the next phase 6. The evidence is indirect and no test checks the phase during housekeeping yet |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | The capture power floor is judged on the mean of the whole capture, so a capture that straddles the end of an empty symbol passes as long as its loaded part lifts the mean above `CAP_POWER_FLOOR`. Its NMSE then carries the receiver noise of the empty part, and alignment may see an empty middle half | Found by reading `dr_cap`, not seen in a test. Judging each quarter of the capture against the floor would bound the empty part to under a quarter |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
