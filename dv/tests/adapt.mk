@@ -42,7 +42,7 @@ test-$(1):
 endef
 
 DR_ADAPT_TESTS := adapt_port_loads adapt_overrange adapt_low_drive adapt_long adapt_structure \
-  adapt_pending adapt_empty_symbol tx_dpd_immediate_swap
+  adapt_pending adapt_empty_symbol adapt_ref_gain tx_dpd_immediate_swap
 TESTS += $(DR_ADAPT_TESTS)
 $(foreach name,$(DR_ADAPT_TESTS),$(eval $(call dr_adapt_test,$(name))))
 
@@ -74,6 +74,24 @@ TESTS += adapt_lstsq adapt_drift
 $(RESULTS)/adapt_closed_loop.result $(RESULTS)/adapt_targets.result: TEST_TIMEOUT = 1800
 $(RESULTS)/adapt_lstsq.result $(RESULTS)/adapt_long.result $(RESULTS)/adapt_drift.result: \
   TEST_TIMEOUT = 1800
+
+# Closed loop on every path of the eight-path build, one amplifier per path.
+# adapt-metrics-8 prints the figures of every path and fails only when one
+# cannot be computed. Dumps of an earlier run are removed first, so that the
+# measurement never reads them.
+.PHONY: test-adapt_eight adapt-metrics-8
+test-adapt_eight:
+	rm -f $(BUILD)/adapt_eight/loop.txt $(BUILD)/adapt_eight/pa_p*.txt $(BUILD)/adapt_eight/ref_p*.txt
+	$(call dr_adapt_run,$(BUILD)/adapt_eight,adapt_eight,8)
+	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_eight --strict
+
+adapt-metrics-8:
+	rm -f $(BUILD)/adapt_metrics_8/loop.txt $(BUILD)/adapt_metrics_8/pa_p*.txt \
+	  $(BUILD)/adapt_metrics_8/ref_p*.txt
+	$(call dr_adapt_run,$(BUILD)/adapt_metrics_8,adapt_eight,8)
+	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_metrics_8
+TESTS += adapt_eight
+$(RESULTS)/adapt_eight.result: TEST_TIMEOUT = 3600
 
 # PA protection and loop events on eight paths
 DR_ADAPT8_TESTS := adapt_protect_other adapt_protect_captured adapt_events

@@ -13,6 +13,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_corner_tests.svh"
   `include "dr_adapt_protect_tests.svh"
   `include "dr_adapt_event_tests.svh"
+  `include "dr_adapt_eight_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -24,6 +25,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_closed_loop", dr_adapt_closed_loop_test)
     `DR_ADAPT_TEST("adapt_port_loads", dr_adapt_port_loads_test)
     `DR_ADAPT_TEST("adapt_lstsq", dr_adapt_lstsq_test)
+    `DR_ADAPT_TEST("adapt_ref_gain", dr_adapt_ref_gain_test)
     `DR_ADAPT_TEST("adapt_overrange", dr_adapt_overrange_test)
     `DR_ADAPT_TEST("adapt_low_drive", dr_adapt_low_drive_test)
     `DR_ADAPT_TEST("adapt_drift", dr_adapt_drift_test)
@@ -35,6 +37,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_protect_other", dr_adapt_protect_other_test)
     `DR_ADAPT_TEST("adapt_protect_captured", dr_adapt_protect_captured_test)
     `DR_ADAPT_TEST("adapt_events", dr_adapt_events_test)
+    `DR_ADAPT_TEST("adapt_eight", dr_adapt_eight_test)
   endfunction
 
   `undef DR_ADAPT_TEST
