@@ -92,9 +92,15 @@ adapt-metrics-8:
 	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_metrics_8
 TESTS += adapt_eight
 $(RESULTS)/adapt_eight.result: TEST_TIMEOUT = 3600
-
-# PA protection and loop events on eight paths
-DR_ADAPT8_TESTS := adapt_protect_other adapt_protect_captured adapt_events
+# Gain steps, TDD on-edges after a loop commit and the power floor, on eight paths
+DR_ADAPT8_TESTS := adapt_gain_step adapt_tdd_commit adapt_floor_p8
 TESTS += $(DR_ADAPT8_TESTS)
 $(foreach name,$(DR_ADAPT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
-$(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_ADAPT8_TESTS))): TEST_TIMEOUT = 3000
+# The eight-path build runs a few hundred cycles a second, and fewer on a loaded machine
+$(DR_ADAPT8_TESTS:%=$(RESULTS)/%.result): TEST_TIMEOUT = 3600
+
+# PA protection and loop events on eight paths
+DR_PROTECT8_TESTS := adapt_protect_other adapt_protect_captured adapt_events
+TESTS += $(DR_PROTECT8_TESTS)
+$(foreach name,$(DR_PROTECT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
+$(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_PROTECT8_TESTS))): TEST_TIMEOUT = 3000
