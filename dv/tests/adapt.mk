@@ -98,3 +98,9 @@ TESTS += $(DR_ADAPT8_TESTS)
 $(foreach name,$(DR_ADAPT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
 # The eight-path build runs a few hundred cycles a second, and fewer on a loaded machine
 $(DR_ADAPT8_TESTS:%=$(RESULTS)/%.result): TEST_TIMEOUT = 3600
+
+# PA protection and loop events on eight paths
+DR_PROTECT8_TESTS := adapt_protect_other adapt_protect_captured adapt_events
+TESTS += $(DR_PROTECT8_TESTS)
+$(foreach name,$(DR_PROTECT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
+$(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_PROTECT8_TESTS))): TEST_TIMEOUT = 3000
