@@ -11,7 +11,10 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_loop_tests.svh"
   `include "dr_adapt_port_tests.svh"
   `include "dr_adapt_corner_tests.svh"
+  `include "dr_adapt_protect_tests.svh"
+  `include "dr_adapt_event_tests.svh"
   `include "dr_adapt_eight_tests.svh"
+  `include "dr_adapt_gain_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -32,7 +35,13 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_pending", dr_adapt_pending_test)
     `DR_ADAPT_TEST("adapt_empty_symbol", dr_adapt_empty_symbol_test)
     `DR_ADAPT_TEST("tx_dpd_immediate_swap", dr_tx_dpd_immediate_swap_test)
+    `DR_ADAPT_TEST("adapt_protect_other", dr_adapt_protect_other_test)
+    `DR_ADAPT_TEST("adapt_protect_captured", dr_adapt_protect_captured_test)
+    `DR_ADAPT_TEST("adapt_events", dr_adapt_events_test)
     `DR_ADAPT_TEST("adapt_eight", dr_adapt_eight_test)
+    `DR_ADAPT_TEST("adapt_gain_step", dr_adapt_gain_step_test)
+    `DR_ADAPT_TEST("adapt_tdd_commit", dr_adapt_tdd_commit_test)
+    `DR_ADAPT_TEST("adapt_floor_p8", dr_adapt_floor_p8_test)
   endfunction
 
   `undef DR_ADAPT_TEST

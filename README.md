@@ -58,7 +58,7 @@ targets on all eight paths at once (see Measured results).
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level and in the closed loop |
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, tested through the top-level engine tests |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
-| Direct-learning loop over eight paths in round robin: damped update, NMSE judgement, rollback, identity reload, convergence and tracking, reference-gain rescale at a gain change, rollback at PA protection, software sets and structure changes between iterations | built; unit level (`loop_unit`), closed loop on one path of a two-path build, and on all eight paths with eight different amplifiers (`adapt_eight`) |
+| Direct-learning loop over eight paths in round robin: damped update, NMSE judgement, rollback, identity reload, convergence and tracking, reference-gain rescale at a gain change, rollback at PA protection, software sets and structure changes between iterations | built; unit level (`loop_unit`), closed loop on one path of a two-path build, on all eight paths with eight different amplifiers (`adapt_eight`), and on the eight-path build the round robin, PA protection against the loop and every loop event (`adapt_protect_other`, `adapt_protect_captured`, `adapt_events`) |
 
 ## Layout
 
@@ -106,7 +106,7 @@ customer's figures.
 | Solver cycles for 32 unknowns | 13,902 | 60,000 budget | `make test-solve_numpy` |
 | Gram and vector accumulation, 8,192 pairs, 32 terms | 287,458 cycles | 290,000 budget | `make test-corr_numpy` |
 | Integer lag search, 8,192-sample capture | 73,855 cycles | 75,000 budget | `make test-align_numpy` |
-| Fractional delay and gain, 8,192-sample capture | 13,531 cycles | 25,000 budget | `make test-align_numpy` |
+| Fractional delay and gain, 8,192-sample capture | 17,467 cycles | 25,000 budget | `make test-align_numpy` |
 | Alignment delay error on band-limited captures at 40 dB SNR | within 1/64 sample | 1/64 sample | `make test-align_numpy` |
 | Alignment delay spread over twelve 1,024-sample captures of one amplified four-carrier-wide signal | 0.49/64 sample standard deviation, 2/64 span | 1/64 and 3/64 | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
@@ -117,7 +117,7 @@ customer's figures.
 | NMSE per path in the same run (paths 0 to 7) | -59.06, -48.93, -56.58, -52.90, -55.32, -53.84, -58.91, -48.89 dB | -35 dB | `make test-adapt_eight` |
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
 | Judged NMSE over the 20 iterations after convergence, same run | -57.6 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
-| Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -60.89 dB against -61.46 dB (missed by 0.07 dB) | within 0.5 dB | `make test-adapt_lstsq` |
+| Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -135,16 +135,21 @@ area. Old figures come from the same target run on the previous RTL.
 | Unit | Before | After | Worst slack after | Make target |
 |---|---|---|---|---|
 | CFR of one path (two stages, shared pulse table, clipper) | 76,367 | 53,410 | -806 ps (pulse-table read select) | `make area AREA_TOP=dr_cfr` |
+| CFR of one path, read request registered beside the pulse table | 53,410, -806 ps | 53,698 | -368 ps (pulse-table write enable) | `make area AREA_TOP=dr_cfr` |
 | CFR detector, one stage (shares one `dr_rsqrt` per path with the pulse builder) | 6,823 | 3,625 | +122 ps alone | `make area AREA_TOP=dr_cfr` (area, per-module breakdown), `AREA_TOP=dr_cfr_det` (slack) |
 | CFR generators, one stage | 23,841 | 11,291 | +242 ps alone | `make area AREA_TOP=dr_cfr` (area), `AREA_TOP=dr_cfr_gen` (slack) |
 | Clipper (seed table and one Newton step) | 9,985 | 3,805 | +86 ps alone | `make area AREA_TOP=dr_cfr` (area), `AREA_TOP=dr_clip` (slack) |
 | Actuator LUTs of one path | about 38,000 in flops (estimate from the flop cell area, not synthesized) | 16 register-file macros, 2,492 per branch with its write logic | -234 ps (LUT write-mask fanout) | `make synth SYNTH_TOP=dr_dpd_branch` |
+| Actuator branch, LUT write registered in the branch with one flop per mask half | 2,492, -234 ps | 2,536 (15,790 cells) | +1,263 ps (complex product), the write mask now has +1,996 ps | `make synth SYNTH_TOP=dr_dpd_branch` |
 | DUC x3 engine | not measured | 14,942 | +908 ps | `make synth SYNTH_TOP=dr_duc_x3` |
 | `dr_solve` (one for the block) | 12,710 | 9,851 | +926 ps | `make synth SYNTH_TOP=dr_solve` |
+| `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,442 ps (write of the `dc` buffer in `dr_loop_regen`, unbuffered fanout, also in the old RTL) | `make area AREA_TOP=dr_loop` |
 
 A whole `dr_path` and the eight-path `dr_dfe` have not finished synthesis yet
 (see Known issues), so there is no per-path total. The DUC holds 216 of the
-path's 485 multipliers.
+path's 485 multipliers. `make synth` is now hierarchical, so `abc` maps each
+module above 1,000 NAND2 equivalents on its own instead of the whole path at
+once ("Build and flow", section "Synthesis and layout").
 
 Of the engine only `dr_solve` has synthesis figures. We cut two parts of
 `dr_corr` by reading the RTL, and neither cut is measured yet. The Gram entry
@@ -181,12 +186,14 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Issue | Reason |
 |---|---|
 | The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` takes 30 to 41 minutes at that size on the shared machine |
-| Eight-path adaptation is not tested at the top level for overpower on one path while another adapts, or for path gain changes of 1 dB and 6 dB. The gain rescale, the rollback at PA protection and the skip of pending paths are tested in `loop_unit` only | The tests were not written yet |
+| `adapt_gain_step` has not passed (known failure). Its only run made no gain step, because it looked for the armed capture of path 5 at one frame position that every visit passed before arming | A test fault, fixed in the test but not yet rerun (Known failures, section "Eight-path gain step") |
+| A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref`. That is the retry after a capture rejected with `DR_CAP_GAIN_CHANGE`, or any capture armed before the commit whose samples all follow it. After a 6 dB cut its NMSE is about -6 dB, above `NMSE_CEILING`, so the loop rolls back a newer active set, or reloads the identity set when the active set is not newer. `adapt_gain_step` allows path 5 one divergence for this reason | Found by reading the gain-change and visit rules of the specification. Ending the visit without judgement while a rescale of the path is pending would close it |
+| `adapt_protect_other` has not been seen to pass in full (known failure) | Its last complete run failed on its own wait for the solve phase, now fixed, and the rerun takes about 45 minutes on the shared machine (Known failures, section "Protection during the solve of another path") |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | `make synth` has no figures for `dr_corr`, `dr_align`, `dr_loop` or `dr_cap`, so the engine's timing at 2,713 ps is unknown except for `dr_solve` | The `dr_corr` run spent over an hour in ABC mapping on the shared machine and did not finish in the time available, and only one synthesis runs at a time. A path we suspect by reading is the block-exponent rounding in `dr_corr`, where a RAM read, a 48-bit add and a shift share one cycle. A register after the RAM read is the planned fix if it fails |
-| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A path run did not finish on the shared machine in the time available. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
-| In `make area AREA_TOP=dr_cfr` the CFR pulse-table read select misses 2.713 ns by up to 806 ps and a path inside `dr_cfr_pulse` by 101 ps, before placement | Both are unbuffered high-fanout nets. Registering each generator's read address beside its RAM, computed from the next phase, is the planned fix |
+| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` has not finished either. It got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it so as not to slow the path run, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
+| In `make area AREA_TOP=dr_cfr` the pulse-table write misses 2.713 ns by 368 ps before placement. The read select, which missed by 806 ps, now starts from a register and is no longer among the failing paths | The write enable runs from the detector's bank state through the pulse builder's write decode into all 32 table RAMs, and its last two gates drive the whole table unbuffered (918 ps and 1,073 ps). Registering the write inside `dr_cfr_table` would cut it, but it moves every table write by a cycle against the bank release, which was not analysed. The report lists only the 20 worst endpoints, so the earlier -101 ps path inside `dr_cfr_pulse` was not checked again |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
@@ -197,7 +204,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
 | Fault row m033 (reset value of `build_read_source` in `dr_loop_regen`) is open. It is equivalent by reading, because `build_read_valid` resets low and the register is overwritten in every clock before it is read | No simulation can see it, and the eqy flow cannot elaborate `dr_loop_regen` on its own because `dr_fp_cmac` and the RAM macro models are outside the loop file lists. With those files added by hand the proof did not finish in 10 minutes |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
-| `adapt_lstsq` misses its limit. The residual after the loop's update is 0.57 dB above that of `numpy.linalg.lstsq`, against 0.5 dB allowed (known failure) | Regularization and LUT rounding explain 0.07 dB. The rest is the error of the 12-tap interpolator of `dr_align`, -71 dB against an exact delay on this capture, which the basis cannot fit (Known failures, section "Adaptation engine tests"). The capture readback in the same test passes |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate, and 0.11 for its repeated short captures |
