@@ -111,12 +111,12 @@ customer's figures.
 | Alignment delay spread over twelve 1,024-sample captures of one amplified four-carrier-wide signal | 0.49/64 sample standard deviation, 2/64 span | 1/64 and 3/64 | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,797 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 23.65 dB, -61.55 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
-| End of capture to commit (`ITER_CYCLES`) in the same run | 380,635 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
+| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 22.09 dB, -61.24 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
+| End of capture to commit (`ITER_CYCLES`) in the same run | 392,797 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
 | Closed-loop ACLR improvement per path, all eight paths adapting in round robin, each with its own amplifier, 16 coefficients, 2,048-sample captures, four iterations per path (paths 0 to 7) | 24.06, 21.27, 23.32, 20.75, 21.25, 24.13, 21.76, 22.04 dB | 15 dB | `make test-adapt_eight` (`make adapt-metrics-8` runs the same simulation) |
 | NMSE per path in the same run (paths 0 to 7) | -59.06, -48.93, -56.58, -52.90, -55.32, -53.84, -58.91, -48.89 dB | -35 dB | `make test-adapt_eight` |
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
-| Judged NMSE over the 20 iterations after convergence, same run | -57.6 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
+| Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
