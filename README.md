@@ -111,12 +111,12 @@ customer's figures.
 | Alignment delay spread over twelve 1,024-sample captures of one amplified four-carrier-wide signal | 0.49/64 sample standard deviation, 2/64 span | 1/64 and 3/64 | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,803 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 23.65 dB, -61.55 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
-| End of capture to commit (`ITER_CYCLES`) in the same run | 380,635 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
+| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 22.09 dB, -61.24 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
+| End of capture to commit (`ITER_CYCLES`) in the same run | 392,797 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
 | Closed-loop ACLR improvement per path, all eight paths adapting in round robin, each with its own amplifier, 16 coefficients, 2,048-sample captures, four iterations per path (paths 0 to 7) | 24.06, 21.27, 23.32, 20.75, 21.25, 24.13, 21.76, 22.04 dB | 15 dB | `make test-adapt_eight` (`make adapt-metrics-8` runs the same simulation) |
 | NMSE per path in the same run (paths 0 to 7) | -59.06, -48.93, -56.58, -52.90, -55.32, -53.84, -58.91, -48.89 dB | -35 dB | `make test-adapt_eight` |
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
-| Judged NMSE over the 20 iterations after convergence, same run | -57.6 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
+| Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
@@ -188,7 +188,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` takes 30 to 41 minutes at that size on the shared machine |
 | `adapt_gain_step` has not passed (known failure). Its only run made no gain step, because it looked for the armed capture of path 5 at one frame position that every visit passed before arming | A test fault, fixed in the test but not yet rerun (Known failures, section "Eight-path gain step") |
 | A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref`. That is the retry after a capture rejected with `DR_CAP_GAIN_CHANGE`, or any capture armed before the commit whose samples all follow it. After a 6 dB cut its NMSE is about -6 dB, above `NMSE_CEILING`, so the loop rolls back a newer active set, or reloads the identity set when the active set is not newer. `adapt_gain_step` allows path 5 one divergence for this reason | Found by reading the gain-change and visit rules of the specification. Ending the visit without judgement while a rescale of the path is pending would close it |
-| `adapt_protect_other` has not been seen to pass in full (known failure) | Its last complete run failed on its own wait for the solve phase, now fixed, and the rerun takes about 45 minutes on the shared machine (Known failures, section "Protection during the solve of another path") |
+| `adapt_protect_other` fails on one DAC cycle of path 1 after its protection is cleared inside a window (known failure) | The RTL drops the backoff gain one cycle before the model. The specification does not give the cycle of the `protect_clear` pulse after a `PATH_CMD` write (Known failures, section "PA protection cleared inside a window") |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | `make synth` has no figures for `dr_corr`, `dr_align`, `dr_loop` or `dr_cap`, so the engine's timing at 2,713 ps is unknown except for `dr_solve` | The `dr_corr` run spent over an hour in ABC mapping on the shared machine and did not finish in the time available, and only one synthesis runs at a time. A path we suspect by reading is the block-exponent rounding in `dr_corr`, where a RAM read, a 48-bit add and a shift share one cycle. A register after the RAM read is the planned fix if it fails |
