@@ -230,12 +230,21 @@ issues" in the overview), so the path is reported unit by unit.
      - 14,942
      - +908
      - 0
+   * - ``dr_corr``
+     - entry RAM of 1,024 words, full power select in every slot
+     - 602,531
+     - 70,487
+     - +247
+     - 0
 
-The other engine units (``dr_corr``, ``dr_align``, ``dr_loop`` and
-``dr_cap``) have no row yet. A ``dr_corr`` run spent over an hour in the
-flow's ABC step (``abc_speed.script``) on the shared machine and had not
-finished when we had to stop. These runs need a machine of their own, one
-unit at a time.
+In ``dr_corr`` the basis generator takes 40,844 um2 (386,035 cells), the
+sixteen MACs about 1,240 um2 each and the entry RAM 6,251 um2. The worst
+path runs from the ``pair`` input port into the basis squares, and the
+block-exponent rounding after the entry RAM keeps +824 ps. The run took two
+hours on the shared machine, 90 minutes of it in the flow's ABC step
+(``abc_speed.script``), so the entry RAM and power-select cuts described
+for ``dr_corr`` in the design description have not been run again.
+``dr_align``, ``dr_loop`` and ``dr_cap`` have no row yet.
 
 Mutants
 =======

@@ -143,6 +143,7 @@ area. Old figures come from the same target run on the previous RTL.
 | Actuator branch, LUT write registered in the branch with one flop per mask half | 2,492, -234 ps | 2,536 (15,790 cells) | +1,263 ps (complex product), the write mask now has +1,996 ps | `make synth SYNTH_TOP=dr_dpd_branch` |
 | DUC x3 engine | not measured | 14,942 | +908 ps | `make synth SYNTH_TOP=dr_duc_x3` |
 | `dr_solve` (one for the block) | 12,710 | 9,851 | +926 ps | `make synth SYNTH_TOP=dr_solve` |
+| `dr_corr` (one for the block), basis generator 40,844 of it | 70,487 | not run after the cuts below | +247 ps before the cuts (`pair` input port into the basis squares), no failing endpoint | `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` |
 | `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,442 ps (write of the `dc` buffer in `dr_loop_regen`, unbuffered fanout, also in the old RTL) | `make area AREA_TOP=dr_loop` |
 
 A whole `dr_path` and the eight-path `dr_dfe` have not finished synthesis yet
@@ -151,8 +152,8 @@ path's 485 multipliers. `make synth` is now hierarchical, so `abc` maps each
 module above 1,000 NAND2 equivalents on its own instead of the whole path at
 once ("Build and flow", section "Synthesis and layout").
 
-Of the engine only `dr_solve` has synthesis figures. We cut two parts of
-`dr_corr` by reading the RTL, and neither cut is measured yet. The Gram entry
+The `dr_corr` row was measured before two cuts that we then made by
+reading the RTL, and neither cut is measured yet. The Gram entry
 RAM now holds the 560 entries that 32 terms use instead of 1,024, so it maps
 to ten `fakeregfile_128x64` macros instead of sixteen, which is 1,651 um2
 less at their liberty area. Basis slots 0 to 13 only select the powers they
@@ -191,7 +192,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | `adapt_protect_other` fails on one DAC cycle of path 1 after its protection is cleared inside a window (known failure) | The RTL drops the backoff gain one cycle before the model. The specification does not give the cycle of the `protect_clear` pulse after a `PATH_CMD` write (Known failures, section "PA protection cleared inside a window") |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
-| `make synth` has no figures for `dr_corr`, `dr_align`, `dr_loop` or `dr_cap`, so the engine's timing at 2,713 ps is unknown except for `dr_solve` | The `dr_corr` run spent over an hour in ABC mapping on the shared machine and did not finish in the time available, and only one synthesis runs at a time. A path we suspect by reading is the block-exponent rounding in `dr_corr`, where a RAM read, a 48-bit add and a shift share one cycle. A register after the RAM read is the planned fix if it fails |
+| `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, so their timing at 2,713 ps is unknown, and `dr_corr` was not run again after its two area cuts | The `dr_corr` run took two hours on the shared machine, 90 minutes of it in ABC mapping, and only one synthesis runs at a time |
 | Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` has not finished either. It got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it so as not to slow the path run, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
 | In `make area AREA_TOP=dr_cfr` the pulse-table write misses 2.713 ns by 368 ps before placement. The read select, which missed by 806 ps, now starts from a register and is no longer among the failing paths | The write enable runs from the detector's bank state through the pulse builder's write decode into all 32 table RAMs, and its last two gates drive the whole table unbuffered (918 ps and 1,073 ps). Registering the write inside `dr_cfr_table` would cut it, but it moves every table write by a cycle against the bank release, which was not analysed. The report lists only the 20 worst endpoints, so the earlier -101 ps path inside `dr_cfr_pulse` was not checked again |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
