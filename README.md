@@ -178,7 +178,7 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` takes 30 to 41 minutes at that size on the shared machine |
 | `adapt_gain_step` has not passed (known failure). Its only run made no gain step, because it looked for the armed capture of path 5 at one frame position that every visit passed before arming | A test fault, fixed in the test but not yet rerun (Known failures, section "Eight-path gain step") |
 | A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref`. That is the retry after a capture rejected with `DR_CAP_GAIN_CHANGE`, or any capture armed before the commit whose samples all follow it. After a 6 dB cut its NMSE is about -6 dB, above `NMSE_CEILING`, so the loop rolls back a newer active set, or reloads the identity set when the active set is not newer. `adapt_gain_step` allows path 5 one divergence for this reason | Found by reading the gain-change and visit rules of the specification. Ending the visit without judgement while a rescale of the path is pending would close it |
-| `adapt_protect_other` fails on one DAC cycle of path 1 after its protection is cleared inside a window (known failure) | The RTL drops the backoff gain one cycle before the model. The specification does not give the cycle of the `protect_clear` pulse after a `PATH_CMD` write (Known failures, section "PA protection cleared inside a window") |
+| `adapt_protect_other` fails on one to three DAC cycles of a path whose protection is cleared inside a window (known failure) | The listener applies a `PATH_CMD` write to the model at `bvalid`, after the cycle in which the register section makes it take effect, so the model keeps the backoff gain a little longer than the RTL (Known failures, section "PA protection cleared inside a window") |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` has not finished either. It got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it so as not to slow the path run, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
