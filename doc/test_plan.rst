@@ -457,7 +457,8 @@ eight paths with the model throughout. The build simulates only a few
 hundred cycles per second, so every test uses eight coefficients (branches
 0 to 2 with orders 4, 2 and 2, unless stated), 1,024-sample captures,
 4,096-cycle frames and a ``TRACK_INTERVAL`` of 2,000 cycles, and stays
-under 400,000 cycles.
+under 400,000 cycles. Each takes three to seven minutes on a quiet machine
+and up to about 22 minutes with other eight-path runs beside it.
 
 .. list-table::
    :header-rows: 1
