@@ -607,7 +607,7 @@ because the loop decides at its idle point, before the loads of the visit.
 of CPU time (about 350,000 and 400,000 cycles), and
 ``adapt_protect_other`` about 12 minutes, more because path 4 has 32
 coefficients. With the machine shared, their wall time reached 25 to 50
-minutes, so ``adapt.mk`` gives them a limit of 3,000 seconds.
+minutes, so ``adapt.mk`` gives them a limit of 3,600 seconds.
 
 The cover points are the trip inside the capture and inside the solve
 (checked), the rollback at backoff (checked), the pass-over of a protected

@@ -103,4 +103,4 @@ $(DR_ADAPT8_TESTS:%=$(RESULTS)/%.result): TEST_TIMEOUT = 3600
 DR_PROTECT8_TESTS := adapt_protect_other adapt_protect_captured adapt_events
 TESTS += $(DR_PROTECT8_TESTS)
 $(foreach name,$(DR_PROTECT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
-$(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_PROTECT8_TESTS))): TEST_TIMEOUT = 3000
+$(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_PROTECT8_TESTS))): TEST_TIMEOUT = 3600
