@@ -231,7 +231,7 @@ issues" in the overview), so the path is reported unit by unit.
      - +908
      - 0
    * - ``dr_corr``
-     - entry RAM of 1,024 words, full power select in every slot
+     - entry RAM of 1,024 words, full power select in every slot, flat run
      - 602,531
      - 70,487
      - +247
@@ -241,8 +241,8 @@ In ``dr_corr`` the basis generator takes 40,844 um2 (386,035 cells), the
 sixteen MACs about 1,240 um2 each and the entry RAM 6,251 um2. The worst
 path runs from the ``pair`` input port into the basis squares, and the
 block-exponent rounding after the entry RAM keeps +824 ps. The run took two
-hours on the shared machine, 90 minutes of it in the flow's ABC step
-(``abc_speed.script``), so the entry RAM and power-select cuts described
+hours on the shared machine as a flat run, 90 minutes of it in the flow's
+ABC step (``abc_speed.script``), so the entry RAM and power-select cuts described
 for ``dr_corr`` in the design description have not been run again.
 ``dr_align``, ``dr_loop`` and ``dr_cap`` have no row yet.
 
