@@ -255,33 +255,36 @@ module dr_align
     endcase
   end
 
-  logic      read_valid[DR_CAP_RD_LAT];
-  read_tag_t read_tag  [DR_CAP_RD_LAT];
+  logic      read_valid;
+  read_tag_t read_tag;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < DR_CAP_RD_LAT; i++) begin
-        read_valid[i] <= 1'b0;
-      end
-    end else begin
-      read_valid[0] <= issue;
-      for (int i = 1; i < DR_CAP_RD_LAT; i++) begin
-        read_valid[i] <= read_valid[i-1];
-      end
-    end
-  end
+  dr_delay #(
+      .T    (logic),
+      .DEPTH(DR_CAP_RD_LAT),
+      .RESET(1'b1)
+  ) u_read_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (issue),
+      .out_data(read_valid)
+  );
 
-  always_ff @(posedge clk) begin
-    read_tag[0] <= '{
-        kind: read_kind,
-        sample : position >= start_position,
-        first: position == start_position,
-        last: last_read
-    };
-    for (int i = 1; i < DR_CAP_RD_LAT; i++) begin
-      read_tag[i] <= read_tag[i-1];
-    end
-  end
+  dr_delay #(
+      .T    (read_tag_t),
+      .DEPTH(DR_CAP_RD_LAT)
+  ) u_read_tag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_data(
+      '{
+          kind: read_kind,
+          sample : position >= start_position,
+          first: position == start_position,
+          last: last_read
+      }
+      ),
+      .out_data(read_tag)
+  );
 
   // Observation line, newest sample on top
   logic line_valid;
@@ -292,17 +295,17 @@ module dr_align
     if (!rst_n) begin
       line_valid <= 1'b0;
     end else begin
-      line_valid <= read_valid[DR_CAP_RD_LAT-1];
+      line_valid <= read_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid[DR_CAP_RD_LAT-1]) begin
+    if (read_valid) begin
       line[DR_ALIGN_TAPS-1] <= rd_rsp.observation;
       for (int k = 0; k < DR_ALIGN_TAPS - 1; k++) begin
         line[k] <= line[k+1];
       end
-      line_tag <= '{flags: read_tag[DR_CAP_RD_LAT-1], reference_sample: rd_rsp.reference};
+      line_tag <= '{flags: read_tag, reference_sample: rd_rsp.reference};
     end
   end
 

@@ -350,7 +350,7 @@ module dr_align_frac
   logic convert_valid;
   logic convert_busy;
   dr_float_t [1:0] converted;
-  candidate_t convert_candidate[CONVERT_LAT];
+  candidate_t convert_candidate;
 
   dr_fp_from_int #(
       .IN_W (ENERGY_W),
@@ -365,12 +365,15 @@ module dr_align_frac
       .busy     (convert_busy)
   );
 
-  always_ff @(posedge clk) begin
-    convert_candidate[0] <= m4_candidate;
-    for (int i = 1; i < CONVERT_LAT; i++) begin
-      convert_candidate[i] <= convert_candidate[i-1];
-    end
-  end
+  dr_delay #(
+      .T    (candidate_t),
+      .DEPTH(CONVERT_LAT)
+  ) u_convert_candidate (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (m4_candidate),
+      .out_data(convert_candidate)
+  );
 
   // Cross products against the best so far
   dr_float_t best_metric;
@@ -409,7 +412,7 @@ module dr_align_frac
   );
 
   always_ff @(posedge clk) begin
-    cross_candidate[0] <= convert_candidate[CONVERT_LAT-1];
+    cross_candidate[0] <= convert_candidate;
     cross_metric[0] <= converted[0];
     cross_energy[0] <= converted[1];
     for (int i = 1; i < MUL_LAT; i++) begin
