@@ -40,6 +40,10 @@ TESTS :=
 
 .PHONY: test list-tests
 
+# The longest runs start first, so that they do not set the end of the suite
+DR_LONG_TESTS ?=
+DR_ORDERED_TESTS = $(filter $(TESTS),$(DR_LONG_TESTS)) $(filter-out $(DR_LONG_TESTS),$(TESTS))
+
 list-tests:
 	@for name in $(TESTS); do echo $$name; done
 
@@ -55,7 +59,7 @@ test:
 	@echo "building $(words $(DR_TB_BINARIES)) top-level testbench binaries"
 	@$(MAKE) --no-print-directory -k -j $(JOBS) tb-binaries || true
 	@$(MAKE) --no-print-directory -k -j $(JOBS) \
-	  $(addprefix $(RESULTS)/,$(addsuffix .result,$(TESTS))) || true
+	  $(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_ORDERED_TESTS))) || true
 	@bash scripts/run_tests.sh summary $(RESULTS) $(TESTS)
 
 .PHONY: tb-binaries

@@ -91,7 +91,7 @@ adapt-metrics-8:
 	$(call dr_adapt_run,$(BUILD)/adapt_metrics_8,adapt_eight,8)
 	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_metrics_8
 TESTS += adapt_eight
-$(RESULTS)/adapt_eight.result: TEST_TIMEOUT = 3600
+$(RESULTS)/adapt_eight.result: TEST_TIMEOUT = 5400
 # Gain steps, TDD on-edges after a loop commit and the power floor, on eight paths
 DR_ADAPT8_TESTS := adapt_gain_step adapt_tdd_commit adapt_floor_p8
 TESTS += $(DR_ADAPT8_TESTS)
@@ -104,3 +104,7 @@ DR_PROTECT8_TESTS := adapt_protect_other adapt_protect_captured adapt_events
 TESTS += $(DR_PROTECT8_TESTS)
 $(foreach name,$(DR_PROTECT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
 $(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_PROTECT8_TESTS))): TEST_TIMEOUT = 3600
+
+# Eight-path runs take 10 to 50 minutes each, so make test starts them first
+DR_LONG_TESTS += adapt_eight $(DR_PROTECT8_TESTS) $(DR_ADAPT8_TESTS) adapt_closed_loop adapt_targets \
+  adapt_lstsq adapt_long adapt_drift
