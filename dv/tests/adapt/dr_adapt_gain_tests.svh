@@ -850,20 +850,27 @@ class dr_adapt_floor_p8_test extends dr_adapt_eight_base;
       longint quarters[4];
       longint whole;
       longint rejected_before;
+      bit armed;
       k = frame_after(env.sys.cycle + 1100);
       wait_until(frame_start(k) - 1000);
       poll_paths();
       rejected_before = rejects[TARGET];
-      wait_until(frame_start(k) - 400);
-      read_status(status);
-      if (!(status[0] && status[3:1] == TARGET && status[6:4] == dr_adapt_map::PHASE_CAPTURE)) begin
-        wait_until(frame_start(k) + 16);
-        continue;
-      end
 
       // The window opens at the tap LAT_TO_DAC cycles before the strobe
       length = 1 << length_log2;
       start  = frame_start(k) - LAT_TO_DAC + 8 + trigger;
+
+      // Every visit arms at the same frame position, so the status is read
+      // until shortly before the capture would start
+      armed = 0;
+      while (!armed && longint'(env.sys.cycle) < start - 64) begin
+        read_status(status);
+        armed = status[0] && status[3:1] == TARGET && status[6:4] == dr_adapt_map::PHASE_CAPTURE;
+      end
+      if (!armed) begin
+        wait_until(frame_start(k) + 16);
+        continue;
+      end
       wait_until(start + length / 4 - source_to_tap);
       silence(1);
       wait_until(start + length + 600);

@@ -187,9 +187,8 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Issue | Reason |
 |---|---|
 | The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` takes 30 to 41 minutes at that size on the shared machine |
-| `adapt_floor_p8` fails on the latest RTL (known failure). It finds no armed capture of path 4 to straddle, because it reads `ADAPT_STATUS` at one frame position and the loop now arms later in the frame | A test fault. Reading the status over the whole gap, as `adapt_gain_step` does, is the fix (Known failures, section "Power floor on eight paths") |
 | A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref`. That is the retry after a capture rejected with `DR_CAP_GAIN_CHANGE`, or any capture armed before the commit whose samples all follow it. After a 6 dB cut its NMSE is about -6 dB, above `NMSE_CEILING`, so the loop rolls back a newer active set, or reloads the identity set when the active set is not newer. In `adapt_gain_step` path 5, whose capture spanned the commit, counts one divergence after the step for this reason | Found by reading the gain-change and visit rules of the specification. Ending the visit without judgement while a rescale of the path is pending would close it |
-| `adapt_protect_other` fails on one to three DAC cycles of a path whose protection is cleared inside a window (known failure) | The listener applies a `PATH_CMD` write to the model at `bvalid`, after the cycle in which the register section makes it take effect, so the model keeps the backoff gain a little longer than the RTL (Known failures, section "PA protection cleared inside a window") |
+| The transmit listener hands a register write to the model in the cycle of its `bvalid`, while the register section puts its effect at the end of cycle `h + 1`. A `PATH_CMD` protection clear inside an open window is therefore modelled at least one cycle late | A testbench fault. An earlier run of `adapt_protect_other` on older RTL showed one to three mismatched DAC cycles at such a clear. On the final RTL and seed 1 the test passes, and the transmit tests clear protection only in window gaps, where both give zero |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, so their timing at 2,713 ps is unknown, and `dr_corr` was not run again after its two area cuts | The `dr_corr` run took two hours on the shared machine, 90 minutes of it in ABC mapping, and only one synthesis runs at a time |
