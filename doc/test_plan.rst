@@ -438,10 +438,12 @@ done the loop is stopped and a second window of every path is dumped.
 The eight-path build simulates 800 to 1,200 cycles per second on the shared
 machine, a few times slower than the two-path build. To keep the run near
 30 minutes the test uses 16 coefficients and 2,048-sample captures, as the
-corner cases do. One visit then takes about 49,000 cycles and the whole run
-1.85 million cycles. It took 29.6 minutes, and 41 minutes with a second
-eight-path simulation running beside it, of which the NumPy measurement
-takes between two and three. The test's time limit is therefore one hour.
+corner cases do. With the least-squares delay search of ``dr_align`` one
+visit takes about 65,000 cycles and the whole run 2.2 million cycles. The
+simulation took 33 minutes inside a full ``make test`` on eight cores, and
+51 minutes beside other eight-path runs on a busier machine. The NumPy
+measurement adds two to three minutes. The test's time limit is 90 minutes,
+and ``make test`` starts it first.
 The iteration-cycle target is measured on 8,192 samples and 32 coefficients
 by ``adapt_closed_loop``. ``make adapt-metrics-8`` runs the same simulation
 and prints the figures without failing on a miss.
