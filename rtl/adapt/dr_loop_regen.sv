@@ -234,9 +234,12 @@ module dr_loop_regen
       .rd_data(ram_rd_data)
   );
 
+  // The step buffer is small enough for flops, but there one address bit fans
+  // out to half the read multiplexer, so it goes into a register-file macro.
   dr_ram_1r1w #(
-      .DEPTH(DR_COEFF_MAX),
-      .WIDTH(WORD_W)
+      .DEPTH       (DR_COEFF_MAX),
+      .WIDTH       (WORD_W),
+      .PREFER_MACRO(1'b1)
   ) u_dc_ram (
       .clk    (clk),
       .rst_n  (rst_n),
