@@ -1,5 +1,7 @@
 // Flop FIFO with valid/ready on both sides. The output is driven straight from
 // the storage array, and a full FIFO takes no input even in a cycle that pops.
+// The read side keeps a one-hot pointer, so each pointer flop selects one word
+// instead of fanning out to half the read multiplexer.
 module dr_fifo #(
     parameter type T = logic [7:0],
     parameter int unsigned DEPTH = 2
@@ -20,31 +22,39 @@ module dr_fifo #(
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
 
-  T                   storage   [DEPTH];
-  logic [  PTR_W-1:0] write_ptr;
-  logic [  PTR_W-1:0] read_ptr;
-  logic [COUNT_W-1:0] count;
-  logic               push;
-  logic               pop;
+  T                    storage     [DEPTH];
+  logic [   PTR_W-1:0] write_ptr;
+  logic [   DEPTH-1:0] read_select;
+  logic [$bits(T)-1:0] read_word;
+  logic [ COUNT_W-1:0] count;
+  logic                push;
+  logic                pop;
 
   assign in_ready  = (count != COUNT_W'(DEPTH));
   assign out_valid = (count != '0);
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;
-  assign out_data  = storage[read_ptr];
+  assign out_data  = T'(read_word);
+
+  always_comb begin
+    read_word = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      read_word |= storage[i] & {$bits(T) {read_select[i]}};
+    end
+  end
 
   // Pointers and level
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      count     <= '0;
+      write_ptr   <= '0;
+      read_select <= DEPTH'(1);
+      count       <= '0;
     end else begin
       if (push) begin
         write_ptr <= (write_ptr == LAST) ? '0 : write_ptr + 1'b1;
       end
       if (pop) begin
-        read_ptr <= (read_ptr == LAST) ? '0 : read_ptr + 1'b1;
+        read_select <= (read_select << 1) | (read_select >> (DEPTH - 1));
       end
       if (push && !pop) begin
         count <= count + 1'b1;
@@ -62,6 +72,9 @@ module dr_fifo #(
   end
 
 `ifndef SYNTHESIS
+  a_read_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(read_select));
+
   a_level_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
 
