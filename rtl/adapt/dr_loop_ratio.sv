@@ -103,14 +103,16 @@ module dr_loop_ratio
       scalar_valid <= 1'b0;
 
       unique case (state)
+        // The operands follow the inputs for as long as we are idle, so their
+        // enables do not wait for start, which reaches over 200 flops.
         R_IDLE: begin
+          mode_scale <= scale_ratio;
+          numerator_q <= numerator;
+          scale_q <= scale;
+          factor_q <= factor;
+          convert_in <= (denominator == '0) ? WIDE_W'(1) : denominator;
           if (start) begin
-            mode_scale <= scale_ratio;
-            numerator_q <= numerator;
-            scale_q <= scale;
-            factor_q <= factor;
             convert_start <= 1'b1;
-            convert_in <= (denominator == '0) ? WIDE_W'(1) : denominator;
             state <= R_DENOMINATOR;
           end
         end
