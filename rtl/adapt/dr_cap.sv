@@ -89,6 +89,7 @@ module dr_cap
   state_e state;
   logic out_of_reset;
   logic [DR_PATH_W-1:0] path;
+  logic [CFG.paths-1:0] path_select;
   logic [DR_CAP_LEN_W-1:0] length_log2;
   logic [DR_TIME_W-1:0] trigger_offset;
   logic [DR_LOOP_DELAY_W-1:0] loop_delay;
@@ -137,8 +138,19 @@ module dr_cap
   logic previous_window;
   logic previous_seq;
 
+  // The tap mux is steered by a one-hot copy of the path, because each bit of
+  // the binary path would fan out to hundreds of mux inputs.
+  logic [$bits(dr_pair_t)-1:0] tap_word;
+
+  always_comb begin
+    tap_word = '0;
+    for (int p = 0; p < CFG.paths; p++) begin
+      tap_word |= capture_tap[p] & {$bits(dr_pair_t) {path_select[p]}};
+    end
+  end
+
   always_ff @(posedge clk) begin
-    tap <= capture_tap[path];
+    tap <= dr_pair_t'(tap_word);
     for (int lane = 0; lane < DR_LANES; lane++) begin
       observation[lane] <= dr_iq_t'(obs_data[lane]);
     end
@@ -312,6 +324,7 @@ module dr_cap
     if (!rst_n) begin
       state <= S_IDLE;
       path <= '0;
+      path_select <= CFG.paths'(1);
       length_log2 <= DR_CAP_LEN_W'(LEN_MIN);
       trigger_offset <= '0;
       loop_delay <= '0;
@@ -335,7 +348,8 @@ module dr_cap
         S_IDLE: begin
           if (req_fire) begin
             state <= S_ARM;
-            path  <= req.path;
+            path <= req.path;
+            path_select <= CFG.paths'(1) << req.path;
             if (req.length_log2 < DR_CAP_LEN_W'(LEN_MIN)) length_log2 <= DR_CAP_LEN_W'(LEN_MIN);
             else if (req.length_log2 > DR_CAP_LEN_W'(LEN_MAX))
               length_log2 <= DR_CAP_LEN_W'(LEN_MAX);
@@ -562,6 +576,9 @@ module dr_cap
 
   a_path_range :
   assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> 32'(req.path) < CFG.paths);
+
+  a_path_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) path_select == CFG.paths'(1) << path);
 
   a_power_only_when_judged :
   assert property (@(posedge clk) disable iff (!rst_n)
