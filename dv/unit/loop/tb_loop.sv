@@ -513,6 +513,15 @@ module tb_loop;
     end
   endtask
 
+  // Gain commit on path 0, with the old gain beside it for one cycle
+  task automatic change_gain(logic [DR_GAIN_W-1:0] gain);
+    gain_prev[0] = path_cfg[0].txout.gain;
+    path_cfg[0].txout.gain = gain;
+    gain_change[0] = 1'b1;
+    @(posedge clk);
+    gain_change[0] = 1'b0;
+  endtask
+
   task automatic send_command(dr_loop_cmd_e op, int index, real value_re, real value_im);
     @(posedge clk);
     cmd_valid <= 1'b1;
@@ -625,11 +634,7 @@ module tb_loop;
     check_luts(0, basis0, "after solve failure");
 
     // Gain change rescales G_ref by old over new gain between iterations
-    path_cfg[0].txout.gain = 16'h2000;
-    gain_prev[0] = 16'h4000;
-    gain_change[0] = 1'b1;
-    @(posedge clk);
-    gain_change[0] = 1'b0;
+    change_gain(16'h2000);
     step(0.0004);
     add_update(6);
     check_luts(0, basis0, "update across a gain change");
@@ -788,11 +793,7 @@ module tb_loop;
 
     // A cut to zero gain clears G_ref, so the next capture measures it again
     align_magnitude = 0.9;
-    path_cfg[0].txout.gain = 16'h0000;
-    gain_prev[0] = 16'h2000;
-    gain_change[0] = 1'b1;
-    @(posedge clk);
-    gain_change[0] = 1'b0;
+    change_gain(16'h0000);
     step(0.0004);
     if (from_float(align_ref_gain_seen) != 0.0) fail("alignment after a cut to zero gain");
     if (from_float(status.ref_gain[0]) != from_float(to_float(0.9)))
@@ -800,11 +801,7 @@ module tb_loop;
 
     // A G_ref written at zero gain holds through the next gain commit
     send_command(DR_LOOP_CMD_REF_GAIN, 0, 1.75, 0.0);
-    path_cfg[0].txout.gain = 16'h4000;
-    gain_prev[0] = 16'h0000;
-    gain_change[0] = 1'b1;
-    @(posedge clk);
-    gain_change[0] = 1'b0;
+    change_gain(16'h4000);
     step(0.0004);
     if (from_float(status.ref_gain[0]) != from_float(to_float(1.75)))
       fail("G_ref written at zero gain was not kept");
