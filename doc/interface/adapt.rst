@@ -1076,9 +1076,10 @@ Per-path state
    * - Run, ``converged``
      - 0, 0
      - Judged captures in a row below ``NMSE_TARGET``, and the converged flag
-   * - Identity flag
-     - 0
-     - The active set is the identity set as the loop loaded it
+   * - Identity flags
+     - 0, 0
+     - The active set, and the last good set, is the identity set as the
+       loop loaded it
 
 A set holds ``K`` complex coefficients in the solver float format, numbered
 as in `Model and basis`_. ``K`` is the sum of the orders of the enabled
@@ -1097,7 +1098,28 @@ is low and neither of its banks is pending. A converged path is visited
 only when at least ``TRACK_INTERVAL`` cycles have passed since its last
 visit ended. The loop picks the next such path in round robin, starting from
 the path after the one it visited last. With no such path the loop stays
-idle, and it lowers ``obs_select_valid`` while the loop enable is clear.
+idle.
+
+Every visit that has started counts as the last visit once it has ended,
+whichever step ended it. The rollbacks and rescales of the idle point are not
+visits. Reset makes path ``P - 1`` the one visited last, so the first visit
+after reset goes to the lowest path that can be visited. Clearing and setting
+the loop enable leaves the record alone, and the loop goes on from the path
+after its last visit. For example, with paths 0, 3 and 5 adapting on an
+eight-path build, the first visits after reset are 0, 3, 5, 0. If the enable
+is cleared during the visit of path 3 and set again later, the next visit is
+path 5.
+
+``obs_select_valid`` is low after reset and rises together with
+``obs_select`` at the settle step of the first visit. While the loop enable
+is set it stays high, between visits too, with ``obs_select`` on the path of
+the latest settle step. Clearing the enable does not lower it during a visit, so
+the switch stays on the path until the visit has ended. At the ports of
+``dr_loop``, ``obs_select_valid`` falls in the cycle after the first cycle
+in which ``status.busy`` is low and the loop enable is clear. ``dr_adapt``
+registers it once more on its way to the ``obs_select_valid`` port of
+``dr_dfe``. Setting the enable again raises it at the settle step of the
+next visit.
 
 Clearing the loop enable or a path's adaptation enable never cuts a visit
 short. The loop looks at both in two places only: at the idle point, where
@@ -1146,7 +1168,8 @@ A visit runs these steps.
    A rejected capture raises ``cap_rejected`` and updates
    ``ADAPT_LAST_REJECT``. Up to ``CAP_RETRIES`` rejected captures are
    re-armed at once. The one after that also raises ``retries_exhausted``
-   and ends the visit.
+   and ends the visit. While a ``G_ref`` rescale of the path is pending, no
+   capture is armed and no capture response is used (see `Gain changes`_).
 #. **Bank tag.** If the capture's bank differs from the committed bank, the
    active set is marked for reloading (step 1d) and the visit ends with no
    judgement. Otherwise the cycle count of ``ITER_CYCLES`` starts.
@@ -1203,6 +1226,17 @@ clear. When the run reaches ``CONVERGE_COUNT`` (or 1, if it is zero) and the
 path is not converged yet, ``converged`` sets and ``converged`` is raised.
 The identity set is never reloaded over itself, so a PA whose identity NMSE
 is above the ceiling still adapts.
+
+The identity flag goes with its set. An identity load (step 1a or an
+identity reload) sets both flags, and a software set (step 1c) clears both.
+A structure remap keeps them. An update clears the flag of the active set,
+an accept copies the active flag to the last good set, and a rollback, after
+a judgement or after PA protection, copies the last good flag back to the
+active set. A rollback onto the identity set therefore sets the identity
+flag. For example, when the identity NMSE of a path is above the ceiling,
+the identity set is accepted and solved, the update diverges and is rolled
+back onto the identity, and the next capture above the ceiling is accepted
+and solved again instead of reloading the identity.
 
 A newer set whose NMSE is below ``NMSE_TARGET`` is accepted even when it
 measures worse than ``L``. Near the receiver noise floor the NMSE of one set
@@ -1308,6 +1342,35 @@ of the loop, using the ``TX_GAIN`` active at that moment as the new gain:
 ``G_ref`` becomes ``G_ref * (1 / sqrt(new))^2 * old`` in the float format.
 Until then ``PATH_REF_GAIN`` shows the old value. For example, a cut from
 ``0x4000`` to ``0x2000`` doubles ``G_ref``.
+
+A rescale of path ``p`` is pending from the cycle after a ``gain_change[p]``
+pulse until the idle point that makes it, or until a ``PATH_REF_GAIN``
+write of the path drops it. A capture taken while it is pending follows the
+new gain, and judged against the old ``G_ref`` it would look diverged (about
+-6 dB of NMSE after a 6 dB cut). The loop therefore uses no capture of a
+path with a pending rescale:
+
+* At the end of the settle step, a pending rescale of the path ends the
+  visit before any capture is armed.
+* A capture response taken in a cycle in which a rescale of the path is
+  pending ends the visit. A rejected capture is not retried, and an accepted
+  one is neither aligned nor judged.
+
+A rejected response in this case raises ``cap_rejected``, counts in
+``CNT_CAP_REJECT`` and updates ``ADAPT_LAST_REJECT`` as any rejection does,
+but ``retries_exhausted`` is not raised. Nothing else happens. No other
+event is raised, ``G_ref`` is not measured from the capture, ``PATH_NMSE``
+and ``ITER_CYCLES`` keep their values, and the sets, ``newer``, the run and
+``converged`` do not change. The visit still counts as the path's last
+visit, so its tracking interval starts again. The rescale is then made at
+the idle point after the visit, and the path is captured again with the
+new ``G_ref`` at its next turn in the round robin. For example, when
+``TX_GAIN`` of a path is cut from ``0x4000`` to ``0x2000`` while its capture
+runs, the capture is rejected with ``DR_CAP_GAIN_CHANGE``, the visit ends
+without a retry, ``G_ref`` doubles, and the next capture of the path is
+aligned and judged with the doubled ``G_ref``. A capture whose response is
+taken no later than the cycle of the pulse was taken at the old gain. It is
+judged as usual, and its update, if any, is committed before the rescale.
 
 Two cases differ. When the new gain is zero and the old one is not,
 ``G_ref`` becomes zero and is measured again from the next accepted capture.

@@ -304,6 +304,14 @@ both stages and sets the idle bank's valid flag if ``D`` was nonzero. A
 ``build_start`` during a build restarts it from the new shadow settings and
 the partly written bank stays invalid.
 
+A restart can fall in any cycle of a build, because every ``CAR_CFG`` or
+``CAR_NCO`` write while the commit is armed restarts the build of its path.
+A ``build_start`` in the cycle of the first tap write does not stop that
+write, so the ready flag and the idle bank's valid flag of both stages are
+cleared at the end of that cycle. A ``build_start`` in the cycle of the last
+tap write keeps the flags from being set. In both cases the flags stay clear
+until the restarted build writes its own last tap.
+
 When the first pair of a new epoch enters a stage and the stage's ready flag
 is set, the active bank pointer flips and the ready flag clears, so that
 pair and every later one use the new pulse. An epoch change without a
