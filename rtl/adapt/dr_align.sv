@@ -398,8 +398,16 @@ module dr_align
   logic [WINDOW-1:0][ACC_W-1:0] window_im;
   logic [WINDOW-1:0][ACC_W-1:0] energies;
   logic request;
+  logic peak_start;
 
   assign request = req_valid && req_ready;
+
+  // The search clears over a thousand flops at its start, so we give it the
+  // request a cycle late from a register. Its first sums come much later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) peak_start <= 1'b0;
+    else peak_start <= request;
+  end
 
   dr_align_peak #(
       .LANES(LANES),
@@ -412,7 +420,7 @@ module dr_align
   ) u_peak (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (request),
+      .start     (peak_start),
       .dump_valid(mac_valid && (state == ST_LAG || state == ST_LAG_DRAIN)),
       .dump_re   (mac_re),
       .dump_im   (mac_im),
