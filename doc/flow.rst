@@ -275,22 +275,44 @@ whose unit is listed in ``dv/mutants/ci_units.txt``.
 
 Some faults cannot change the design, for example a loop bound that writes one
 element past the end of an array, which the elaboration drops. We prove such a
-row equivalent instead of testing it. ``dv/mutants/equivalent.tsv`` names the
-row, the module to compare and, where the defaults would leave the line out,
-parameter overrides (``-G RESET=1``). That column also takes other
-``read_slang`` options and extra files. Row m022 needs both, because its
-third lane indexes two-element arrays at 2, which slang rejects unless
-``-Wno-index-oob`` is given, and because ``dr_dpd_branch`` instantiates the
-``fakeregfile_128x64`` macro, whose simulation model in ``rtl/sim`` is read
-with it. The run reads that module twice with
-``read_slang -DSYNTHESIS``, once with the original line and once with the new
-one, and gives both to ``eqy`` with the settings in
-``dv/mutants/equivalent.eqy``. The row is ``equivalent`` only when ``eqy``
-proves every partition, and it then counts as killed. A failed, undecided or
-timed out proof is reported as ``error``. The proofs on
-``dr_duc_halfband``, ``dr_duc_x3``, ``dr_cfr_pulse`` and ``dr_dpd_branch``
-do not yet finish within the time limit. Their rows are listed with a reason in
-``dv/mutants/open.tsv``. They still run every time, and the summary reports
-them as ``open`` known issues, which do not fail the target. At most two
-surviving rows may be waived, each with its reason in
+row equivalent instead of testing it. ``dv/mutants/equivalent.tsv`` gives, per
+row, the proof method (``eqy`` or ``sby``), the induction depth, the registers
+left out of the match, the submodules cut out, the module to compare and its
+``read_slang`` options and extra files. Row m022, for example, needs
+``-Wno-index-oob``, because its third lane indexes two-element arrays at 2,
+and the ``fakeregfile_128x64`` model from ``rtl/sim``. The run reads the
+module twice with ``read_slang -DSYNTHESIS``, once with the original line and
+once with the new one. The row is ``equivalent`` only when the proof passes,
+and it then counts as killed. A failed, undecided or timed out proof is
+reported as ``error``.
+
+The ``eqy`` method uses the settings in ``dv/mutants/equivalent.eqy``. Only
+row m027 on the small ``dr_delay`` uses it, because eqy cuts a larger module
+into too many partitions. On ``dr_duc_halfband`` it made about 1,300, and
+two jobs proved about one every 2.5 seconds. The other rows use the ``sby`` method
+of ``dv/mutants/equivalent.sby``. It exposes every register of both copies
+as an output, so the miter compares the registers as well as the ports, and
+proves the miter by k-induction with ``smtbmc bitwuzla``. The base case
+starts both copies from the all-zero state, and the induction step starts
+from any state in which the matched registers agree. At depth 1 the result
+therefore holds for any pair of equal initial states. Undriven bits are left
+free and independent in each copy, so a difference that depends on one makes
+the proof fail. As a check of the method we changed the ``+`` of the
+``dr_duc_halfband`` pre-add to ``-``, which failed the induction step, and
+set the reset value of ``build_read_valid`` in ``dr_loop_regen`` to 1, which
+failed the base case.
+
+A register whose reset value is the fault differs between the copies during
+reset, so it is left out of the match and the depth goes up to 2. Such a
+proof holds for runs that start from the all-zero state, because its base
+case checks only that start. Row m033 is such a case. Its ``dr_loop_regen``
+also cuts out the MAC, the coefficient and update RAMs and the entry FIFO. Each is the same module in both
+copies, so its inputs are compared as outputs and its outputs become inputs
+shared by both copies. Without the cut, reading the two eight-path copies
+took about 4.5 minutes on the loaded machine, and even a two-path build ran
+out of the 600 seconds of a row in its induction step. The row also
+reads the ``dr_fp_*`` MAC files and the register-file model, which the loop
+file list leaves out.
+
+At most two surviving rows may be waived, each with its reason in
 ``dv/mutants/waivers.tsv``.

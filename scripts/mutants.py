@@ -16,6 +16,7 @@ CI_UNITS = ROOT / "dv/mutants/ci_units.txt"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
 EQY_CONFIG = ROOT / "dv/mutants/equivalent.eqy"
+SBY_CONFIG = ROOT / "dv/mutants/equivalent.sby"
 OPEN = ROOT / "dv/mutants/open.tsv"
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
 
@@ -218,32 +219,57 @@ def source_list(tree, relative):
     return names
 
 
-def prove_equivalent(tree, row, top, limit):
-    """eqy on the module before and after the change, so no test is needed."""
-    names = source_list(tree, pathlib.Path(row["file"]))
-    gate = [str(tree / name) for name in names]
-    gold = [str(tree / "gold" / name) if name == row["file"] else str(tree / name)
-            for name in names]
-    module, _, parameters = top.partition(" ")
-    config = EQY_CONFIG.read_text().format(top=module, parameters=parameters,
-                                           gold=" ".join(gold), gate=" ".join(gate))
-    (tree / "equivalent.eqy").write_text(config)
-
-    # eqy starts make in process groups of its own, so a timeout ends the whole session
-    process = subprocess.Popen(["eqy", "-f", "-d", "eqy", "equivalent.eqy"], cwd=tree,
-                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+def start_proof(tree, command, limit):
+    """Run a prover in a session of its own, so a timeout ends everything it started."""
+    process = subprocess.Popen(command, cwd=tree, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True,
                                env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
     try:
         log, _ = process.communicate(timeout=limit)
     except subprocess.TimeoutExpired:
         subprocess.run(["pkill", "-KILL", "-s", str(process.pid)], check=False)
         log, _ = process.communicate()
-        return log + "\ntimeout\n", "error"
-    proved = process.returncode == 0 and "Successfully proved designs equivalent" in log
+        return log + "\ntimeout\n", None
+    return log, process.returncode
+
+
+def prove_equivalent(tree, row, proof, limit):
+    """eqy, or a k-induction miter in sby, on the module before and after the change."""
+    names = source_list(tree, pathlib.Path(row["file"]))
+    gate = [str(tree / name) for name in names]
+    gold = [str(tree / "gold" / name) if name == row["file"] else str(tree / name)
+            for name in names]
+    # sby runs yosys in a folder of its own, so extra files get absolute paths
+    parameters = " ".join(str(tree / word) if (tree / word).is_file() else word
+                          for word in proof["parameters"].split())
+    fields = dict(top=proof["top"], parameters=parameters, gold=" ".join(gold),
+                  gate=" ".join(gate))
+
+    if proof["method"] == "eqy":
+        (tree / "equivalent.eqy").write_text(EQY_CONFIG.read_text().format(**fields))
+        log, code = start_proof(tree, ["eqy", "-f", "-d", "eqy", "equivalent.eqy"], limit)
+        proved = code == 0 and "Successfully proved designs equivalent" in log
+        return log, "equivalent" if proved else "error"
+
+    # Registers left out of the correspondence stay free in the induction step
+    fields["expose"] = " ".join(["gold/* gate/* %u"] + [
+        f"{side}/{name} %d" for name in proof["unmatched"] for side in ("gold", "gate")])
+    fields["depth"] = proof["depth"]
+    fields["keep"] = ""
+    fields["evert"] = ""
+    if proof["cut"]:
+        modules = " ".join(f"{module}*" for module in proof["cut"])
+        fields["keep"] = f"setattr -mod -set keep_hierarchy 1 {modules}"
+        fields["evert"] = f"expose -evert {proof['top']}/c:*"
+    (tree / "equivalent.sby").write_text(SBY_CONFIG.read_text().format(**fields))
+    log, code = start_proof(tree, ["sby", "-f", "-d", "sby", "equivalent.sby"], limit)
+    status_file = tree / "sby" / "status"
+    status = status_file.read_text().split() if status_file.exists() else []
+    proved = code == 0 and status[:1] == ["PASS"] and "successful proof by k-induction" in log
     return log, "equivalent" if proved else "error"
 
 
-def run_row(row, build, limit, top):
+def run_row(row, build, limit, proof):
     tree = build / row["id"]
     copy_tree(tree)
     target = tree / row["file"]
@@ -253,14 +279,14 @@ def run_row(row, build, limit, top):
         return "no test"
     if index >= len(lines) or lines[index].strip() != row["old"]:
         return "line gone"
-    if top:
+    if proof:
         (tree / "gold" / row["file"]).parent.mkdir(parents=True, exist_ok=True)
         shutil.copyfile(target, tree / "gold" / row["file"])
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    if top:
-        log, outcome = prove_equivalent(tree, row, top, limit)
+    if proof:
+        log, outcome = prove_equivalent(tree, row, proof, limit)
         (tree / "mutant.log").write_text(log)
         return outcome
     log, return_code, timed_out = run_test(tree, row["test"], limit)
@@ -281,11 +307,28 @@ def read_waivers():
 
 
 def read_equivalent():
-    """Rows proved equivalent instead of tested: id, top module, optional parameters."""
+    """Rows proved equivalent instead of tested, with the method, its induction depth,
+    registers left unmatched, submodules cut out, the top module and its read_slang
+    options."""
     if not EQUIVALENT.exists():
         return {}
-    rows = [line.split("\t") for line in EQUIVALENT.read_text().splitlines()[1:] if line.strip()]
-    return {fields[0]: " ".join(fields[1:]) for fields in rows}
+    proofs = {}
+    for line in EQUIVALENT.read_text().splitlines()[1:]:
+        if not line.strip():
+            continue
+        fields = line.split("\t")
+        identifier, method, depth, unmatched, cut, top = fields[:6]
+        if method not in ("eqy", "sby"):
+            raise SystemExit(f"mutants: row {identifier} has unknown proof method {method}")
+        proofs[identifier] = {
+            "method": method,
+            "depth": depth,
+            "unmatched": [] if unmatched == "-" else unmatched.split(","),
+            "cut": [] if cut == "-" else cut.split(","),
+            "top": top,
+            "parameters": " ".join(fields[6:]),
+        }
+    return proofs
 
 
 def read_open():

@@ -178,9 +178,26 @@ concurrent SVA, which the simulations check.
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
 row. Thirty-six rows were drawn. One left the table when the unused function
 that held its line was removed, and one (m015) when the actuator's LUT write
-enable became a single line. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
-original with eqy instead. Row m017 is waived in `dv/mutants/waivers.tsv`,
-with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
+enable became a single line.
+
+The rows below cannot change the design. They are proved equal to the
+original instead of tested, with the settings in `dv/mutants/equivalent.tsv`.
+The `sby` rows compare every register of the two copies and are proved by
+k-induction, which is unbounded (the flow description, section "Mutants",
+has the method).
+
+| Row | Module | Why the fault cannot change the design | Proof |
+|---|---|---|---|
+| m020 | `dr_duc_halfband` | The extra pass of the pre-add loop writes `folded_i[u][12]` past the end of the array, and elaboration drops the write | sby, depth 1 |
+| m022 | `dr_dpd_branch` | The extra lane builds a third LUT copy whose read data goes to index 2 of two-element arrays, so the copy drives nothing | sby, depth 1 |
+| m024 | `dr_duc_x3` | The extra pass of the reset loop clears `live_pipe[c][4]` past the end of the array | sby, depth 1 |
+| m025 | `dr_duc_halfband` | The extra pass of the multiply loop writes `product_i[u][12]` past the end of the array | sby, depth 1 |
+| m026 | `dr_cfr_pulse` | `> DR_RATE_30M72` and `>= DR_RATE_30M72` both give `DR_RATE_30M72` for that code, so the rate is the same for every input | sby, depth 1 |
+| m027 | `dr_delay` | The extra pass of the shift loop writes past the end of the delay line | eqy |
+| m033 | `dr_loop_regen` | The reset value of `build_read_source` is read only while `build_read_valid` is high, and reset clears that flag, so the register is overwritten before it is read | sby, depth 2, from the all-zero state, with `build_read_source` left unmatched and the MAC, RAMs and entry FIFO cut out |
+
+Row m017 is waived in `dv/mutants/waivers.tsv`, with its reason. No row is
+open.
 
 ## Known issues
 
@@ -201,15 +218,12 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | Counter saturation at `0xFFFFFFFF` is not tested | 2^32 events cannot be reached in simulation |
 | `make coverage` does not exist, so line and branch coverage of the RTL is not measured against the 90% target and CI does not run it | Every unit now runs at the top level, so the requirement applies. Instrumenting the top-level runs was not done yet, and the suite already takes about an hour |
 | The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper's reciprocal bound is checked on every input by `scripts/gen_clip_seed.py`, but no SymbiYosys proof of the output bound is written yet, and neither is the NCO proof |
-| Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
-| Fault row m033 (reset value of `build_read_source` in `dr_loop_regen`) is open. It is equivalent by reading, because `build_read_valid` resets low and the register is overwritten in every clock before it is read | No simulation can see it, and the eqy flow cannot elaborate `dr_loop_regen` on its own because `dr_fp_cmac` and the RAM macro models are outside the loop file lists. With those files added by hand the proof did not finish in 10 minutes |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate, and 0.11 for its repeated short captures |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
 | A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
-| Fault row m022 (a third lane generated for the LUT copies in `dr_dpd_branch`) is open. It looks equivalent to the original, because the extra lane only indexes two-element arrays at 2, but `tx_dpd_first_load` does not kill it and its eqy proof does not finish | The proof on `dr_dpd_branch`, read with `-Wno-index-oob` and the register-file model, did not finish in 20 minutes of pdr (the limit of a row is 600 seconds). It runs in every `make mutants` and is reported as open |
 | CI takes about an hour, against the half-hour aim | Each top-level testbench build takes several minutes, and the eight-path adaptation tests run for 10 to 50 minutes each. `make test` starts the longest runs first |
 | The specification does not say which path the loop visits first after reset, whether a rollback onto the identity set sets the identity flag, or when `obs_select_valid` falls after the loop enable is cleared in the middle of a visit | Found while writing the eight-path tests, which avoid all three cases |
 | A pulse build started in the cycle of the previous build's first table write clears the valid flags as the old CFR bench modelled it, but the specification does not give that case | The register rule starts a build only after a commit is applied, which should keep it from happening. No test reaches it |
