@@ -95,7 +95,8 @@ one of each and starts them before the test's ``startup`` task.
    * - ``dr_listener``
      - Base class of anything that observes traffic. Override
        ``carrier_beat``, ``dac_sample``, ``frame_strobe``, ``reset`` or
-       ``axil_done`` and hand it to ``env.add_listener``.
+       ``axil_write_accepted`` or ``axil_done`` and hand it to
+       ``env.add_listener``.
 
 Every monitor reads the ports just after a rising edge, so the value seen is
 the one the design presents to that edge, and every reported cycle is the
@@ -105,6 +106,18 @@ the design at edge ``n``, a strobe at edge ``n`` is the specification's
 strobe in cycle ``n``, and a read accepted at edge ``h`` samples its
 register in cycle ``h + 1``. A DAC sample at edge ``n`` was driven by a
 register that was updated at edge ``n - 1``.
+
+The transmit listener hands every register write to the reference model at
+the end of the cycle in which the write takes effect, not when its response
+comes. A write whose address and data were taken at edge ``h`` takes effect
+at the end of the cycle before its ``bvalid`` rises, which is ``h + 1``
+unless it waited, and a write through ``LUT_DATA``, ``STRUCT_WRITE`` or
+``DPD_COMMIT`` reaches the actuator in ``h + 1``. The driver records the
+first edge with ``bvalid`` high for each write. The listener steps the model
+one edge behind the clock and applies a write just before it steps the cycle
+after its effect, so the write is always known by then, and it never goes in
+ahead of the samples of an earlier cycle. The response of an actuator write
+is compared with the model's prediction once it arrives.
 
 The reset helpers of ``dr_env`` are ``reset_assert`` (drops ``rst_n`` at a
 random point inside a cycle, or at ``+RESET_PHASE_PS=<n>`` after an edge),

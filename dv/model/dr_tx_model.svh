@@ -29,6 +29,10 @@ class dr_tx_model;
   bit                     actuator_from_port = 0;
   bit                     protect_clear[DR_MAX_PATHS];
 
+  // A PATH_CMD clear reaches dr_txout one cycle after the write takes
+  // effect, because the path registers it once
+  bit                     protect_clear_written[DR_MAX_PATHS];
+
   // Time
   bit            running;
   longint        origin;
@@ -58,6 +62,7 @@ class dr_tx_model;
       bin_delay[p] = 0;
       dpd_requests[p].delete();
       protect_clear[p] = 0;
+      protect_clear_written[p] = 0;
     end
     shadow_table = '0;
     shadow_enable = '0;
@@ -80,7 +85,8 @@ class dr_tx_model;
     return running && cycle > origin;
   endfunction
 
-  // Register write completed in cycle, returns the expected response
+  // Register write that took effect at the end of cycle, returns the
+  // expected response
   function bit [1:0] write(bit [17:0] address, bit [31:0] data, longint cycle);
     int p;
     bit [11:0] offset;
@@ -151,7 +157,7 @@ class dr_tx_model;
       end
       12'h064: shadow[p].txout.protect_threshold = data;
       12'h068: shadow[p].txout.meter_log2 = data[3:0];
-      12'h084: if (data[0]) protect_clear[p] = 1;
+      12'h084: if (data[0]) protect_clear_written[p] = 1;
       12'h090: begin
         lut_bin[p] = data[6:0];
         lut_branch[p] = data[10:8];
@@ -230,7 +236,8 @@ class dr_tx_model;
       for (int b = 0; b < 2; b++) pending_before[p][b] = path[p].dpd.bank_pending[b];
       dac[p] = path[p].step(t, active[p], commit, frame_strobe, beat_valid[p], beat_data[p],
                             sync_phase, side, protect_clear[p]);
-      protect_clear[p] = 0;
+      protect_clear[p] = protect_clear_written[p];
+      protect_clear_written[p] = 0;
       if (frame_strobe) path[p].dpd.frame_strobe(pending_before[p]);
     end
   endfunction

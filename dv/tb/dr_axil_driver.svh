@@ -96,6 +96,10 @@ class dr_axil_driver;
     end
   endtask
 
+  local function void write_accepted(dr_axil_item item);
+    foreach (listeners[i]) listeners[i].axil_write_accepted(item);
+  endfunction
+
   local function void finish_item(dr_axil_item item);
     item.done = 1;
     foreach (listeners[i]) listeners[i].axil_done(item);
@@ -139,15 +143,19 @@ class dr_axil_driver;
 
     // Handshakes at this edge
     if (vif.awvalid && vif.awready && aw_item != null) begin
-      aw_item.addr_sent = 1;
+      aw_item.addr_sent  = 1;
       aw_item.addr_cycle = cycle;
+      if (aw_item.data_sent) write_accepted(aw_item);
       aw_item = null;
     end
     if (vif.wvalid && vif.wready && w_item != null) begin
-      w_item.data_sent = 1;
+      w_item.data_sent  = 1;
       w_item.data_cycle = cycle;
+      if (w_item.addr_sent) write_accepted(w_item);
       w_item = null;
     end
+    if (vif.bvalid && b_pending.size() != 0 && b_pending[0].bvalid_cycle == 0)
+      b_pending[0].bvalid_cycle = cycle;
     if (vif.arvalid && vif.arready && ar_item != null) begin
       ar_item.addr_sent = 1;
       ar_item.addr_cycle = cycle;

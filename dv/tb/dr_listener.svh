@@ -26,6 +26,7 @@ class dr_axil_item;
   longint unsigned        issue_cycle;
   longint unsigned        addr_cycle;
   longint unsigned        data_cycle;
+  longint unsigned        bvalid_cycle;
   longint unsigned        resp_cycle;
 endclass
 
@@ -44,6 +45,10 @@ class dr_listener;
 
   // rst_n seen low or high again at an edge
   virtual function void reset(bit asserted, longint unsigned cycle);
+  endfunction
+
+  // Write whose address and data have both been taken, at that edge
+  virtual function void axil_write_accepted(dr_axil_item item);
   endfunction
 
   // Completed AXI4-Lite transfer, including aborted ones

@@ -14,8 +14,12 @@ class dr_tx_listener extends dr_listener;
   beats_t           beats[longint];
   bit               strobes[longint];
   dr_dac_sample_t   dac[DR_MAX_PATHS][longint];
-  dr_axil_item      writes[longint][$];
   bit               resets[longint];
+
+  // Accepted writes in order, and actuator writes whose response is still due
+  dr_axil_item      accepted[$];
+  dr_axil_item      unanswered[$];
+  bit [1:0]         unanswered_expected[$];
   longint           next_cycle;
 
   // Paths scored, and the cycles from which and until which they are
@@ -51,8 +55,8 @@ class dr_tx_listener extends dr_listener;
     resets[cycle] = asserted;
   endfunction
 
-  virtual function void axil_done(dr_axil_item item);
-    if (item.write && !item.aborted) writes[item.resp_cycle].push_back(item);
+  virtual function void axil_write_accepted(dr_axil_item item);
+    accepted.push_back(item);
   endfunction
 
   local function bit is_actuator_write(bit [17:0] address);
@@ -62,16 +66,91 @@ class dr_tx_listener extends dr_listener;
            (offset == 12'h094 || offset == 12'h0A0 || offset == 12'h0A4);
   endfunction
 
+  local function bit is_forwarded(bit [17:0] address);
+    return address >= 18'h09000;
+  endfunction
+
+  // Cycle at whose end the write takes effect, or -1 while that is unknown.
+  // A local write takes effect in the cycle before its bvalid rises, which
+  // is h + 1 unless it waited. An actuator write reaches the actuator in
+  // h + 1 and its response comes later.
+  local function longint effect_cycle(dr_axil_item item);
+    longint handshake;
+    handshake = longint'(item.addr_cycle);
+    if (item.data_cycle > item.addr_cycle) handshake = longint'(item.data_cycle);
+    if (is_actuator_write(item.addr)) return handshake + 1;
+    if (item.bvalid_cycle == 0) return -1;
+    if (longint'(item.bvalid_cycle) < handshake + 2)
+      dr_report::error($sformatf(
+                       "write 0x%05h: bvalid at cycle %0d, less than two cycles after its handshake at %0d",
+                       item.addr,
+                       item.bvalid_cycle,
+                       handshake
+                       ));
+    return longint'(item.bvalid_cycle) - 1;
+  endfunction
+
+  // Hands the model every write that took effect at the end of cycle n
+  local function void apply_writes(longint n);
+    while (accepted.size() > 0) begin
+      dr_axil_item item;
+      longint effect;
+      bit [1:0] expected_resp;
+      item = accepted[0];
+      if (item.aborted) begin
+        void'(accepted.pop_front());
+        continue;
+      end
+      if (is_forwarded(item.addr)) begin
+        void'(accepted.pop_front());
+        continue;
+      end
+      effect = effect_cycle(item);
+      if (effect < 0 || effect > n) break;
+      void'(accepted.pop_front());
+      expected_resp = model.write(item.addr, item.data, effect);
+      if (is_actuator_write(item.addr) && !model.actuator_from_port) begin
+        unanswered.push_back(item);
+        unanswered_expected.push_back(expected_resp);
+      end
+    end
+  endfunction
+
+  local function void check_responses();
+    while (unanswered.size() > 0 && (unanswered[0].done || unanswered[0].aborted)) begin
+      dr_axil_item item;
+      bit [1:0] expected_resp;
+      item = unanswered.pop_front();
+      expected_resp = unanswered_expected.pop_front();
+      if (item.aborted) continue;
+      checked_responses++;
+      if (expected_resp != item.resp) begin
+        response_errors++;
+        dr_report::error($sformatf(
+                         "actuator write 0x%05h data 0x%08h at cycle %0d: response %0d, model expects %0d",
+                         item.addr,
+                         item.data,
+                         item.resp_cycle,
+                         item.resp,
+                         expected_resp
+                         ));
+      end
+    end
+  endfunction
+
   // Called after the model has stepped edge n, before its writes apply
   virtual function void after_step(longint n);
   endfunction
 
-  // Runs the model over every edge before the current one
+  // Runs the model over every edge before the current one. A write that
+  // took effect at the end of cycle n - 1 is applied just before step n,
+  // because its bvalid may only be seen at edge n.
   function void advance(longint current);
     if (next_cycle < 0) next_cycle = current;
     while (next_cycle < current) begin
       longint n;
       n = next_cycle;
+      apply_writes(n - 1);
       if (resets.exists(n)) begin
         if (resets[n]) model.reset_asserted();
         else model.reset_released(n);
@@ -94,27 +173,12 @@ class dr_tx_listener extends dr_listener;
           end
         end
       end
-      if (writes.exists(n)) begin
-        foreach (writes[n][i]) begin
-          bit [1:0] expected_resp;
-          expected_resp = model.write(writes[n][i].addr, writes[n][i].data, n);
-          if (is_actuator_write(writes[n][i].addr) && !model.actuator_from_port) begin
-            checked_responses++;
-            if (expected_resp != writes[n][i].resp) begin
-              response_errors++;
-              dr_report::error($sformatf(
-                  "actuator write 0x%05h data 0x%08h at cycle %0d: response %0d, model expects %0d",
-                  writes[n][i].addr, writes[n][i].data, n, writes[n][i].resp, expected_resp));
-            end
-          end
-        end
-        writes.delete(n);
-      end
       if (beats.exists(n)) beats.delete(n);
       if (strobes.exists(n)) strobes.delete(n);
       for (int p = 0; p < paths; p++) if (dac[p].exists(n)) dac[p].delete(n);
       next_cycle++;
     end
+    check_responses();
   endfunction
 
 endclass

@@ -38,6 +38,7 @@ package dr_tx_tests_pkg;
     `DR_TX_TEST("tx_nco_sync", dr_tx_nco_sync_test)
     `DR_TX_TEST("tx_peak_burst", dr_tx_peak_burst_test)
     `DR_TX_TEST("tx_protect", dr_tx_protect_test)
+    `DR_TX_TEST("tx_protect_clear", dr_tx_protect_clear_test)
     `DR_TX_TEST("tx_reset", dr_tx_reset_test)
     `DR_TX_TEST("tx_random", dr_tx_random_test)
     `DR_TX_TEST("tx_strobe_move", dr_tx_strobe_move_test)

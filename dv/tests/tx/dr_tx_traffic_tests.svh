@@ -189,6 +189,121 @@ class dr_tx_protect_test extends dr_tx_test_base;
 
 endclass
 
+// Counts protection clears that the DAC can see: the model's protect falls
+// while the pair that takes the restored gain is inside a window
+class dr_protect_clear_listener extends dr_tx_listener;
+
+  bit     was_protected[DR_MAX_PATHS];
+  int     visible_clears[DR_MAX_PATHS];
+  longint last_clear[DR_MAX_PATHS];
+
+  function new(dr_tx_model model, dr_scoreboard scoreboard, int unsigned paths);
+    super.new(model, scoreboard, paths);
+    foreach (visible_clears[p]) begin
+      was_protected[p] = 0;
+      visible_clears[p] = 0;
+      last_clear[p] = -1;
+    end
+  endfunction
+
+  virtual function void after_step(longint n);
+    for (int p = 0; p < int'(paths); p++) begin
+      dr_txout_model txout;
+      txout = model.path[p].txout;
+      if (was_protected[p] && !txout.protect) begin
+        last_clear[p] = n;
+        if (txout.held.side.window && txout.held.lane[0] != '0) visible_clears[p]++;
+      end
+      was_protected[p] = txout.protect;
+    end
+  endfunction
+
+endclass
+
+// Protection cleared with PATH_CMD in the middle of open windows on two
+// paths. The full gain returns at the DAC until the path trips again, and
+// every cycle around each clear is scored against the model.
+class dr_tx_protect_clear_test extends dr_tx_test_base;
+
+  localparam int CLEARS_PER_PATH = 6;
+
+  dr_protect_clear_listener clear_listener;
+
+  function new();
+    cycle_limit = 300_000;
+  endfunction
+
+  virtual function dr_tx_listener make_listener();
+    clear_listener = new(model, scoreboard, env.paths);
+    return clear_listener;
+  endfunction
+
+  virtual task run();
+    int paths;
+    int done[DR_MAX_PATHS];
+    int k;
+    paths = (env.paths < 2) ? env.paths : 2;
+
+    // The threshold sits between the backoff and the full output power, so a
+    // clear always shows the full gain for a few cycles before the next trip
+    basic_table(frame_length, 64, frame_length - 64, 4);
+    for (int p = 0; p < env.paths; p++) begin
+      set_path_ctrl(p, 0, 0);
+      random_carriers(p, 1, 8192);
+      set_tx_gain(p, 16'h4000, 16'h0400);
+      reg_write("PROTECT_THRESHOLD", (p < paths) ? 32'h0200_0000 : 32'd0, p);
+    end
+    arm_commit();
+    start_strobes(3000);
+    wait_until(first_strobe + 2);
+    start_all_sources();
+
+    // Clears at random points well inside the window, alternating paths
+    foreach (done[p]) done[p] = 0;
+    k = 1;
+    while (done[0] < CLEARS_PER_PATH || (paths > 1 && done[1] < CLEARS_PER_PATH)) begin
+      longint frame_start;
+      longint deadline;
+      int p;
+      p = (paths > 1 && done[1] < done[0]) ? 1 : 0;
+      frame_start = strobe_cycle(k);
+      if (longint'(env.sys.cycle) < frame_start + 400) wait_until(frame_start + 400);
+      if (longint'(env.sys.cycle) > frame_start + frame_length - 600) begin
+        k++;
+        continue;
+      end
+      deadline = env.sys.cycle + 2000;
+      while (!model.path[p].txout.protect && longint'(env.sys.cycle) < deadline)
+        @(posedge env.sys.clk);
+      check(model.path[p].txout.protect, $sformatf(
+            "path %0d not protected before clear %0d", p, done[p]));
+      run_cycles($urandom_range(200, 40));
+      if (longint'(env.sys.cycle) > frame_start + frame_length - 600) begin
+        k++;
+        continue;
+      end
+      reg_write("PATH_CMD", 32'd1, p);
+      done[p]++;
+      run_cycles(100);
+    end
+    wait_until(env.sys.cycle + 500);
+    for (int p = 0; p < paths; p++) check_path_status(p);
+    quiesce_and_check_counters();
+  endtask
+
+  virtual function void final_check();
+    super.final_check();
+    for (int p = 0; p < ((env.paths < 2) ? env.paths : 2); p++) begin
+      info($sformatf("path %0d: %0d clears seen at the DAC inside a window", p,
+                     clear_listener.visible_clears[p]));
+      check(clear_listener.visible_clears[p] >= CLEARS_PER_PATH, $sformatf(
+            "path %0d: only %0d of %0d clears fell inside a window with signal", p,
+            clear_listener.visible_clears[p], CLEARS_PER_PATH));
+    end
+  endfunction
+
+endclass
+
 // Reset asserted in mid-traffic, then a second run from scratch
 class dr_tx_reset_test extends dr_tx_test_base;
 
