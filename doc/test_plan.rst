@@ -167,6 +167,14 @@ build unless named otherwise.
      - Low thresholds so that peaks exhaust all twelve generators
    * - ``tx_protect``
      - Overpower on path 0 while path 1 keeps transmitting
+   * - ``tx_protect_clear``
+     - Six ``PATH_CMD`` clears per path on both paths, each 40 to 200
+       cycles after a trip and well inside a window, with random response
+       stalls. The threshold lies between the backoff and the full output
+       power, so each clear brings the full gain back to the DAC until the
+       path trips again, and every sample around it is compared. A clear
+       counts only when the model's protection falls while the pair that
+       takes the restored gain is inside a window and not zero
    * - ``tx_reset``
      - Reset in mid-traffic, then a second run from scratch
    * - ``tx_strobe_move``
@@ -237,10 +245,10 @@ lock refuses never reaches it. Register writes then only move the model's
 LUT address. Each accepted commit also keeps a copy of the committed bank.
 
 The transmit tests in ``dv/tests/tx`` apply an actuator request to the
-model when its register write is answered, which is later than the cycle in
-which the actuator accepted it. They can therefore check an immediate swap
-only in a window gap, where both banks give zero. ``tx_dpd_immediate_swap`` is built
-here instead, so that its swaps inside windows are scored from the port.
+model in the cycle after the handshake of its register write, the cycle in
+which the register section sends it to the actuator, without looking at the
+port. ``tx_dpd_immediate_swap`` is built here, so that its swaps inside
+windows are scored from the port itself.
 
 .. list-table::
    :header-rows: 1
@@ -619,6 +627,54 @@ cause (checked), and every one of the eight engine events in at least one
 visit (checked in ``adapt_events``). The capture-reject and
 retries-exhausted events with an observation receiver that is off are
 covered by ``regs_engine``.
+
+Loop rules on two paths
+-----------------------
+
+These run on the two-path build with the settings of the eight-path
+protection tests, both paths transmitting and adapting, ``CAP_RETRIES`` 1
+and ``SWITCH_SETTLE`` 2,000. The visits alternate, so each one shows as a
+change of ``obs_select``, and the counters read when a visit starts tell
+what the previous one did.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_visit_order``
+     - ``obs_select_valid`` stays low from reset until the first settle and
+       rises with it. The first four visits go to paths 0, 1, 0 and 1, with
+       ``obs_select_valid`` high throughout. The loop enable is then cleared
+       in the alignment of path 0. ``obs_select_valid`` and ``obs_select``
+       hold while ``ADAPT_STATUS`` reads busy, and ``obs_select_valid`` is
+       low two cycles after the response of the first read that shows the
+       loop idle. For 30,000 cycles no visit starts and path 0 commits
+       nothing, since its solve ended after the clear. Set again, the loop
+       goes on with path 1. Then every capture fails the power floor, and
+       four visits that end on exhausted retries still alternate, each
+       counting two rejects and one ``retries_exhausted``
+   * - ``adapt_identity_rollback``
+     - The stage machinery of ``adapt_events`` with an ``NMSE_CEILING``
+       below any NMSE on every one of eight visits. The identity set is
+       accepted and solved, its update is rolled back onto the identity set,
+       and the next capture is accepted and solved again with no identity
+       reload. Events, counters and interrupt bits are predicted per visit,
+       and each rollback load is compared entry by entry with the identity
+       set
+   * - ``adapt_rescale_capture``
+     - The window runs from 600 cycles before the frame strobe to 1,500
+       after it and ``CAP_TRIGGER`` is 300, so every capture spans a strobe.
+       A ``TX_GAIN`` cut of path 0 from 0x4000 to 0x2000 is committed while
+       the loop waits for that capture. The visit ends on one
+       ``DR_CAP_GAIN_CHANGE`` reject with no retry and no other event,
+       ``PATH_NMSE``, ``ITER_CYCLES`` and the sets stay as they were,
+       ``PATH_REF_GAIN`` doubles, path 1 comes next, and the following visit
+       of path 0 makes an iteration with no divergence. Then a raise back to
+       0x4000 is committed during a settle step of 20,000 cycles. That visit
+       never reaches the capture phase, raises no event, and ends no earlier
+       than its settle time, and ``PATH_REF_GAIN`` halves
 
 Measurements and model checks
 =============================

@@ -105,6 +105,12 @@ TESTS += $(DR_PROTECT8_TESTS)
 $(foreach name,$(DR_PROTECT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
 $(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_PROTECT8_TESTS))): TEST_TIMEOUT = 3600
 
+# Loop rules on two paths: visit order and obs_select_valid, the identity
+# flag after a rollback, and captures while a G_ref rescale is pending
+DR_RULES_TESTS := adapt_visit_order adapt_identity_rollback adapt_rescale_capture
+TESTS += $(DR_RULES_TESTS)
+$(foreach name,$(DR_RULES_TESTS),$(eval $(call dr_adapt_test,$(name))))
+
 # Eight-path runs take 10 to 50 minutes each, so make test starts them first
 DR_LONG_TESTS += adapt_eight $(DR_PROTECT8_TESTS) $(DR_ADAPT8_TESTS) adapt_closed_loop adapt_targets \
   adapt_lstsq adapt_long adapt_drift

@@ -52,6 +52,9 @@ class dr_adapt_events_test extends dr_adapt_protect_base;
   int converged_events;
   int outcome_visits[DR_ADAPT_EVENTS];
 
+  // Every engine event must have come up in some visit
+  bit require_every_event = 1;
+
   // IRQ_ENABLE as last written, and the cycle of that write
   bit [31:0] irq_enable;
   longint irq_enable_cycle;
@@ -164,16 +167,15 @@ class dr_adapt_events_test extends dr_adapt_protect_base;
       return;
     end
 
-    // Rollback and identity reload need the ceiling, and the plan never
-    // rolls back onto the identity set, whose flag the rollback leaves open
+    // Rollback and identity reload need the ceiling. A rollback brings the
+    // identity flag of the last good set back with it.
     if (stage == STAGE_CEILING && newer[p]) begin
-      if (good_identity[p]) dr_report::error("the plan rolls back onto the identity set");
       expected_events[dr_adapt_map::EVENT_DIVERGED] = 1;
       expected_events[dr_adapt_map::EVENT_ROLLED_BACK] = 1;
       expected_divergences = 1;
       active_commit[p] = expect_load(p, LOAD_ROLLBACK);
       newer[p] = 0;
-      identity[p] = 0;
+      identity[p] = good_identity[p];
       return;
     end
     if (stage == STAGE_CEILING && !identity[p]) begin
@@ -412,7 +414,8 @@ class dr_adapt_events_test extends dr_adapt_protect_base;
          outcome_visits[6],
          outcome_visits[7]
          ));
-    for (int e = 0; e < DR_ADAPT_EVENTS; e++)
-      check(outcome_visits[e] > 0, $sformatf("no visit raised engine event %0d", e));
+    if (require_every_event)
+      for (int e = 0; e < DR_ADAPT_EVENTS; e++)
+        check(outcome_visits[e] > 0, $sformatf("no visit raised engine event %0d", e));
   endtask
 endclass

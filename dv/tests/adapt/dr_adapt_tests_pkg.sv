@@ -15,6 +15,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_event_tests.svh"
   `include "dr_adapt_eight_tests.svh"
   `include "dr_adapt_gain_tests.svh"
+  `include "dr_adapt_rules_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -42,6 +43,9 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_gain_step", dr_adapt_gain_step_test)
     `DR_ADAPT_TEST("adapt_tdd_commit", dr_adapt_tdd_commit_test)
     `DR_ADAPT_TEST("adapt_floor_p8", dr_adapt_floor_p8_test)
+    `DR_ADAPT_TEST("adapt_visit_order", dr_adapt_visit_order_test)
+    `DR_ADAPT_TEST("adapt_identity_rollback", dr_adapt_identity_rollback_test)
+    `DR_ADAPT_TEST("adapt_rescale_capture", dr_adapt_rescale_capture_test)
   endfunction
 
   `undef DR_ADAPT_TEST
