@@ -289,8 +289,8 @@ reported as ``error``.
 The ``eqy`` method uses the settings in ``dv/mutants/equivalent.eqy``. Only
 row m027 on the small ``dr_delay`` uses it, because eqy cuts a larger module
 into too many partitions. On ``dr_duc_halfband`` it made about 1,300, and
-two jobs proved about one every 2.5 seconds. The other rows use the ``sby`` method
-of ``dv/mutants/equivalent.sby``. It exposes every register of both copies
+two jobs proved about one every 2.5 seconds. The other rows use the ``sby``
+method of ``dv/mutants/equivalent.sby``. It exposes every register of both copies
 as an output, so the miter compares the registers as well as the ports, and
 proves the miter by k-induction with ``smtbmc bitwuzla``. The base case
 starts both copies from the all-zero state, and the induction step starts
@@ -306,13 +306,13 @@ A register whose reset value is the fault differs between the copies during
 reset, so it is left out of the match and the depth goes up to 2. Such a
 proof holds for runs that start from the all-zero state, because its base
 case checks only that start. Row m033 is such a case. Its ``dr_loop_regen``
-also cuts out the MAC, the coefficient and update RAMs and the entry FIFO. Each is the same module in both
-copies, so its inputs are compared as outputs and its outputs become inputs
-shared by both copies. Without the cut, reading the two eight-path copies
-took about 4.5 minutes on the loaded machine, and even a two-path build ran
-out of the 600 seconds of a row in its induction step. The row also
-reads the ``dr_fp_*`` MAC files and the register-file model, which the loop
-file list leaves out.
+also cuts out the MAC, the coefficient and update RAMs and the entry FIFO.
+Each is the same module in both copies, so its inputs are compared as
+outputs and its outputs become inputs shared by both copies. Without the cut,
+reading the two eight-path copies took about 4.5 minutes on the loaded
+machine, and even a two-path build ran out of the 600 seconds of a row in
+its induction step. The row also reads the ``dr_fp_*`` MAC files and the
+register-file model, which the loop file list leaves out.
 
 At most two surviving rows may be waived, each with its reason in
 ``dv/mutants/waivers.tsv``.
