@@ -244,7 +244,86 @@ block-exponent rounding after the entry RAM keeps +824 ps. The run took two
 hours on the shared machine as a flat run, 90 minutes of it in the flow's
 ABC step (``abc_speed.script``), so the entry RAM and power-select cuts described
 for ``dr_corr`` in the design description have not been run again.
-``dr_align``, ``dr_loop`` and ``dr_cap`` have no row yet.
+``dr_align``, ``dr_loop`` and ``dr_cap`` have no ``make synth`` row yet.
+
+Quick area and timing
+=====================
+
+``make area AREA_TOP=<module>`` (``syn/area.sh``) is a short run outside the
+flow. Yosys reads the product file list, keeps the hierarchy, maps the flops
+with ``dfflibmap`` and the logic with ``abc -D 2713`` to the ASAP7
+slow-corner RVT cells, and OpenSTA times the netlist at 2,713 ps with an
+ideal clock, data pins only. Areas include the macros at their liberty area.
+
+Note that this run does not buffer high-fanout nets. In the first
+``dr_loop`` run one ``INVx1`` drove 1,010 inputs and took 6.5 ns by itself.
+A failing path in this report is therefore first a fanout to look at, and
+the flow's own ``abc`` script (which ends with ``buffer -c`` and gate sizing)
+may still close it. We fix such nets in the RTL where that is cheap, with
+one-hot selects, macros or a register in front of a wide clear.
+
+.. list-table:: Engine units in ``make area``, 2,713 ps, slow corner
+   :header-rows: 1
+   :widths: 16 36 10 10 12 16
+
+   * - ``AREA_TOP=``
+     - Design
+     - Cells
+     - Area
+     - Slack (ps)
+     - Worst path
+   * - ``dr_loop``
+     - ``dc`` buffer in flops
+     - 66,754
+     - 12,067
+     - -7,445
+     - ``dc`` buffer read address
+   * - ``dr_loop``
+     - ``dc`` buffer in a ``fakeregfile_64x64``, one-hot FIFO read, ratio
+       operands loaded while idle
+     - 55,018
+     - 10,645
+     - -1,805
+     - job-completion enable of the set registers in ``dr_loop_sets``
+   * - ``dr_cap``
+     - tap mux on the binary path
+     - 10,124
+     - 28,207
+     - -170
+     - path bits into the tap mux
+   * - ``dr_cap``
+     - tap mux on a one-hot path
+     - 9,779
+     - 28,185
+     - +781
+     - into the observation buffer registers
+   * - ``dr_align``
+     - peak search started by the request port
+     - 166,357
+     - 23,229
+     - -7,136
+     - ``req_valid`` into the clear of the correlation history
+   * - ``dr_align``
+     - peak search started from a register
+     - 166,360
+     - 23,231
+     - -6,108
+     - start register into the clear of the correlation history
+
+After the changes, 1,315 ``dr_loop`` endpoints still fail. 995 of them are
+in ``dr_loop_sets``, where the completion of a job enables the per-path
+set registers through one net of 840 loads. The other failing nets have
+200 to 300 loads each. They are in the sequencer of ``dr_loop`` (-327 ps),
+on a net from ``dr_loop_sets`` into ``dr_loop_paths`` (-180 ps), on one
+register of ``dr_loop_regen`` (-100 ps) and on the idle decode of
+``dr_loop_ratio`` (-60 ps).
+
+In ``dr_align`` the peak search clears its 13-entry correlation history
+(1,196 flops) at the start of a request and loads it on every new sum. The
+clear and the load share one enable, which reaches every history flop
+through a ``NOR2x1`` and an ``AND5x1`` left unbuffered (2.8 ns and 4.6 ns).
+Taking the start from a register removed the 800 ps input delay of
+``req_valid`` from that path, but not the fanout.
 
 Mutants
 =======

@@ -190,13 +190,13 @@ buffer request registers and the sequencer. There is one ``dr_cap`` for all
 eight paths, so we kept the exact squares rather than trade them for a
 cheaper estimate of the power.
 
-For timing we mapped the same design to the ASAP7 slow-corner RVT cells
-(``dfflibmap``, then ABC with ``map -D 2713``, fanout buffering and gate
-sizing) and ran OpenSTA at 2,713 ps with an ideal clock and no wire load.
-That gives 12,768 cells and 1,139 um2 without the macros, and the worst
-register-to-register path has 473 ps of slack. The sequencer decision that
-drives every buffer write enable is about 950 ps deep before its fanout. None of this replaces a run of the real flow, which has not
-been made for ``dr_cap``.
+``make area AREA_TOP=dr_cap`` maps the unit to the ASAP7 slow-corner RVT
+cells and times it at 2,713 ps before placement. It gives 9,779 cells and
+28,185 um2, of which 26,831 um2 are the eight macros, and the worst setup
+slack is +781 ps. The tap mux is steered by a one-hot copy of the path,
+because in that run each bit of the binary path drove about 570 mux inputs
+unbuffered and missed by 170 ps. The full flow (``make synth``) has not been
+run on ``dr_cap``.
 
 Verification
 ~~~~~~~~~~~~
@@ -627,6 +627,13 @@ change above removes, and 17 other nets, apart from the clock, have 300 to
 through the layout flow, which has to buffer these nets and confirm the
 timing.
 
+``make area AREA_TOP=dr_align`` gives 166,360 cells and 23,231 um2 with the
+same cells. Its worst path misses 2,713 ps by 6,108 ps, on the enable that
+clears and loads the 1,196 flops of the correlation history in
+``dr_align_peak`` (flow notes, section "Quick area and timing"). The peak
+search takes its start from a register one cycle after the request, which
+is long before its first sums arrive, so no cycle count changes.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -803,7 +810,9 @@ computes the NMSE and the ``G_ref`` rescale.
        sets, slot 3 the software set. For eight paths that is 64 kbit, so
        it maps onto register-file macros.
    * - ``dc`` buffer
-     - ``dr_ram_1r1w``, 32 x 64 bits (flops), filled from the solve beats
+     - ``dr_ram_1r1w``, 32 x 64 bits in a ``fakeregfile_64x64``, filled
+       from the solve beats. In flops, one read-address bit drove over
+       2,000 mux inputs.
    * - MAC
      - One ``dr_fp_cmac``, shared by set builds, Horner steps and the scalar
        products of the NMSE and the ``G_ref`` rescale

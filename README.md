@@ -144,7 +144,10 @@ area. Old figures come from the same target run on the previous RTL.
 | DUC x3 engine | not measured | 14,942 | +908 ps | `make synth SYNTH_TOP=dr_duc_x3` |
 | `dr_solve` (one for the block) | 12,710 | 9,851 | +926 ps | `make synth SYNTH_TOP=dr_solve` |
 | `dr_corr` (one for the block), basis generator 40,844 of it | 70,487 | not run after the cuts below | +247 ps before the cuts (`pair` input port into the basis squares), no failing endpoint | `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` |
-| `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,442 ps (write of the `dc` buffer in `dr_loop_regen`, unbuffered fanout, also in the old RTL) | `make area AREA_TOP=dr_loop` |
+| `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,445 ps (read of the `dc` buffer in `dr_loop_regen`, where one address bit and its inverse drive 2,050 mux inputs unbuffered, also in the old RTL) | `make area AREA_TOP=dr_loop` |
+| `dr_loop`, `dc` buffer in a register-file macro, one-hot FIFO read, ratio operands loaded while idle | 12,067, -7,445 ps | 10,645 | -1,805 ps (job-completion enable of the per-path set registers in `dr_loop_sets`, 840 loads unbuffered), 1,315 failing endpoints | `make area AREA_TOP=dr_loop` |
+| `dr_cap`, tap mux steered by a one-hot path instead of the binary path | 28,207 (10,124 cells), -170 ps (path bits into the tap mux, about 570 loads unbuffered) | 28,185 (9,779 cells, 26,831 of it the eight `fakeram7_2048x39`) | +781 ps | `make area AREA_TOP=dr_cap` |
+| `dr_align`, peak search started from a register instead of the request port | 23,229 (166,357 cells), -7,136 ps (`req_valid` into the clear of the correlation history) | 23,231 (166,360 cells) | -6,108 ps (the shared clear and load enable of the 1,196 history flops in `dr_align_peak`, unbuffered) | `make area AREA_TOP=dr_align` |
 
 A whole `dr_path` and the eight-path `dr_dfe` have not finished synthesis yet
 (see Known issues), so there is no per-path total. The DUC holds 216 of the
@@ -207,7 +210,9 @@ open.
 | A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref` (known failure `adapt_rescale_capture`). The capture that spans the commit is rejected with `DR_CAP_GAIN_CHANGE`, but it is retried and the retry is judged, and a visit whose settle ends with the rescale pending still arms a capture. After the 6 dB cut of that test the path counts a divergence and rolls back. In `adapt_gain_step` path 5, whose capture spanned the commit, counts one divergence after the step for this reason | The specification now says that the loop uses no capture while a rescale of the path is pending (Adaptation engine, section "Gain changes"), and the RTL change was not on main when the test was run |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
-| `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, so their timing at 2,713 ps is unknown, and `dr_corr` was not run again after its two area cuts | The `dr_corr` run took two hours on the shared machine, 90 minutes of it in ABC mapping, and only one synthesis runs at a time |
+| `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, and none for `dr_corr` after its two area cuts. The first three have only the quick `make area` figures, which leave fanout unbuffered | The last flat `dr_corr` run took two hours, 90 minutes of it in ABC mapping. A hierarchical `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` was started at nice 5 on a machine at a load of about 34 and was still in Yosys's coarse optimization after an hour, and only one synthesis runs at a time |
+| In `make area AREA_TOP=dr_loop` 1,315 endpoints miss 2,713 ps, the worst by 1,805 ps. 995 of them are in `dr_loop_sets`, where the completion of a regeneration job enables the per-path set registers through one net of 840 loads | That run does not buffer fanout, and every failing net has 200 to 840 loads (flow notes, section "Quick area and timing"). The planned fix is a registered copy of the job completion per path in `dr_loop_sets`, then a `make synth SYNTH_TOP=dr_loop` run, whose `abc` script buffers |
+| In `make area AREA_TOP=dr_align` the worst path misses 2,713 ps by 6,108 ps. The clear and the load of the 13-entry correlation history in `dr_align_peak` share one enable that reaches all 1,196 history flops through two unbuffered gates | The planned fix is a registered copy of that enable per history entry (about 92 loads each), kept apart in synthesis, then a `make synth SYNTH_TOP=dr_align` run, whose `abc` script buffers |
 | Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` has not finished either. It got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it so as not to slow the path run, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
 | In `make area AREA_TOP=dr_cfr` the pulse-table write misses 2.713 ns by 368 ps before placement. The read select, which missed by 806 ps, now starts from a register and is no longer among the failing paths | The write enable runs from the detector's bank state through the pulse builder's write decode into all 32 table RAMs, and its last two gates drive the whole table unbuffered (918 ps and 1,073 ps). Registering the write inside `dr_cfr_table` would cut it, but it moves every table write by a cycle against the bank release, which was not analysed. The report lists only the 20 worst endpoints, so the earlier -101 ps path inside `dr_cfr_pulse` was not checked again |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
