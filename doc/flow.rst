@@ -47,8 +47,9 @@ Targets
        The peak proof of ``dr_cfr_det`` is by k-induction at depth 4, the
        bank proof of ``dr_cfr_gen`` is bounded at depth 40 with three
        generators, the actuator bank proofs are by k-induction at depths
-       8 and 16, and the loop's idle-bank proof on ``dr_loop_regen`` is
-       bounded at depth 24 with two paths
+       8 and 16, the loop's idle-bank proof on ``dr_loop_regen`` is
+       bounded at depth 24 with two paths, and the NCO phase proof on
+       ``dr_duc_nco`` is by k-induction at depth 8
      - A proof that fails, is undecided or does not run
    * - ``mults``
      - Counts the multipliers of one actuator (``dr_dpd_act``)

@@ -18,6 +18,7 @@ jobs=(
   "formal/dpd/dr_dpd.sby bank"
   "formal/dpd/dr_dpd.sby act"
   "formal/loop/dr_loop.sby bank"
+  "formal/duc/duc_nco.sby phase"
 )
 
 status=0

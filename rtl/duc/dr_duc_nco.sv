@@ -107,16 +107,96 @@ module dr_duc_nco
   end
 
 `ifndef SYNTHESIS
-  // Phase continuity: the step of the cycle, twice, unless the sync load fires
+  // Sync loads expected from the commit, enable and sync inputs alone
+  logic [CARRIERS-1:0] enable_seen;
+  logic [CARRIERS-1:0] load_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_seen   <= '0;
+      load_expected <= '0;
+    end else begin
+      enable_seen   <= enable;
+      load_expected <= {CARRIERS{commit && sync_enable}} & enable & ~enable_seen;
+    end
+  end
+
+  // Sample phases step by the step of their cycle, lane 1 to the next lane 0 included
   for (genvar c = 0; c < CARRIERS; c++) begin : g_continuity
+    a_lane1_phase :
+    assert property (@(posedge clk) disable iff (!rst_n) lane1_phase[c] == phase[c] + step[c]);
+
     a_phase_continuous :
-    assert property (@(posedge clk) disable iff (!rst_n) !sync_load[c] |=> phase[c] == $past(
-        phase[c]
-    ) + {$past(
-        step[c][30:0]
-    ), 1'b0});
+    assert property (@(posedge clk) disable iff (!rst_n) !load_expected[c] |=> phase[c] == $past(
+        lane1_phase[c] + step[c]
+    ));
+
+    a_sync_load :
+    assert property (@(posedge clk) disable iff (!rst_n) load_expected[c] |=> phase[c] == $past(
+        sync_phase[c] + {step[c][29:0], 2'b00}
+    ));
+
     a_sync_after_commit :
     assert property (@(posedge clk) disable iff (!rst_n) sync_load[c] |-> $past(commit));
+  end
+`endif
+
+`ifdef FORMAL
+  // Proofs start in reset
+  logic formal_started = 1'b0;
+
+  always_ff @(posedge clk) formal_started <= 1'b1;
+
+  always_comb begin
+    if (!formal_started) assume (!rst_n);
+  end
+
+  // Previous cycle, and the sync rule of the specification (load in the cycle after the commit)
+  logic                      formal_past_valid;
+  logic [CARRIERS-1:0]       formal_enable_seen;
+  logic [CARRIERS-1:0]       formal_load;
+  logic [CARRIERS-1:0]       formal_past_load;
+  logic [CARRIERS-1:0][31:0] formal_past_lane1;
+  logic [CARRIERS-1:0][31:0] formal_past_step;
+  logic [CARRIERS-1:0][31:0] formal_past_sync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      formal_past_valid  <= 1'b0;
+      formal_enable_seen <= '0;
+      formal_load        <= '0;
+      formal_past_load   <= '0;
+    end else begin
+      formal_past_valid  <= 1'b1;
+      formal_enable_seen <= enable;
+      formal_load        <= {CARRIERS{commit && sync_enable}} & enable & ~formal_enable_seen;
+      formal_past_load   <= formal_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    formal_past_lane1 <= lane1_phase;
+    formal_past_step  <= step;
+    formal_past_sync  <= sync_phase;
+  end
+
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_formal_phase
+    f_reset_phase :
+    assert property (@(posedge clk) !rst_n || formal_past_valid || phase[c] == '0);
+
+    f_lane1_phase :
+    assert property (@(posedge clk) !rst_n || lane1_phase[c] == phase[c] + step[c]);
+
+    f_phase_continuous :
+    assert property (@(posedge clk)
+      !rst_n || !formal_past_valid || formal_past_load[c] ||
+      phase[c] == formal_past_lane1[c] + formal_past_step[c]);
+
+    f_sync_load :
+    assert property (@(posedge clk)
+      !rst_n || !formal_past_valid || !formal_past_load[c] ||
+      phase[c] == formal_past_sync[c] + {formal_past_step[c][29:0], 2'b00});
+
   end
 `endif
 
