@@ -228,25 +228,61 @@ module dr_clip
 
     a_clip_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     (filled && scale_tag_5[l].clip) |-> out_power <= limit)
+                     (filled && scale_tag_5[l].threshold != '0) |-> out_power <= limit)
     else $error("dr_clip: lane %0d above the clip threshold", l);
   end
 `endif
 
 `ifdef FORMAL
+  // Proofs start in reset
+  logic formal_started = 1'b0;
+
+  always_ff @(posedge clk) formal_started <= 1'b1;
+
   always_comb begin
-    for (int l = 0; l < DR_LANES; l++) begin
-      if (rst_n && scale_tag_5[l].clip)
-        assert (32'($signed(
-            result.lane[l].i
-        ) * $signed(
-            result.lane[l].i
-        )) + 32'($signed(
-            result.lane[l].q
-        ) * $signed(
-            result.lane[l].q
-        )) <= 32'(scale_tag_5[l].threshold * scale_tag_5[l].threshold));
-    end
+    if (!formal_started) assume (!rst_n);
+  end
+
+  // Scale and product inputs, one cycle back
+  logic [DR_LANES-1:0][31:0] formal_product_4;
+  logic [DR_LANES-1:0][ 3:0] formal_shift_4;
+  logic [DR_LANES-1:0][15:0] formal_scale_5;
+
+  always_ff @(posedge clk) begin
+    formal_product_4 <= scale_product_3;
+    formal_shift_4   <= scale_shift_3;
+    formal_scale_5   <= scale_4;
+  end
+
+  for (genvar l = 0; l < DR_LANES; l++) begin : g_formal_bound
+    logic [DR_POWER_W-1:0] formal_power;
+    logic [DR_POWER_W-1:0] formal_limit;
+    assign formal_power = DR_POWER_W'($signed(
+        result.lane[l].i
+    ) * $signed(
+        result.lane[l].i
+    )) + DR_POWER_W'($signed(
+        result.lane[l].q
+    ) * $signed(
+        result.lane[l].q
+    ));
+    assign formal_limit = DR_POWER_W'(scale_tag_5[l].threshold * scale_tag_5[l].threshold);
+
+    // Both truncations round down
+    f_scale_floor :
+    assert property (@(posedge clk)
+      !rst_n || !filled ||
+      (48'(scale_4[l]) << 14) <= (48'(formal_product_4[l]) << formal_shift_4[l]));
+
+    f_product_floor :
+    assert property (@(posedge clk)
+      !rst_n || !filled ||
+      ((48'(magnitude_i_5[l][31:16]) << 16) <= 48'(scale_tag_5[l].size_i) * 48'(formal_scale_5[l]) &&
+       (48'(magnitude_q_5[l][31:16]) << 16) <= 48'(scale_tag_5[l].size_q) * 48'(formal_scale_5[l])));
+
+    f_clip_bound :
+    assert property (@(posedge clk)
+      !rst_n || !filled || scale_tag_5[l].threshold == '0 || formal_power <= formal_limit);
   end
 `endif
 

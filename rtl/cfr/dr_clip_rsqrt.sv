@@ -156,4 +156,47 @@ module dr_clip_rsqrt
   else $error("dr_clip_rsqrt: reciprocal above 1/sqrt(P)");
 `endif
 
+`ifdef FORMAL
+  // Proofs start in reset
+  logic formal_started = 1'b0;
+
+  always_ff @(posedge clk) formal_started <= 1'b1;
+
+  always_comb begin
+    if (!formal_started) assume (!rst_n);
+  end
+
+  logic [LATENCY-1:0][31:0] formal_power;
+  logic [  LATENCY:0]       formal_primed;
+
+  always_ff @(posedge clk) formal_power <= {formal_power[LATENCY-2:0], in_power};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) formal_primed <= '0;
+    else formal_primed <= {formal_primed[LATENCY-1:0], 1'b1};
+  end
+
+  // The bound is checked against P' rounded up at bit 17, which covers every P' with the same top bits
+  logic [31:0] formal_normalized;
+  logic [15:0] formal_top;
+  logic [31:0] formal_square;
+  logic [47:0] formal_bound;
+
+  assign formal_normalized = formal_power[LATENCY-1] << {out_shift, 1'b0};
+  assign formal_top = 16'(formal_normalized[31:17]) + 16'd1;
+  assign formal_square = 32'(out_reciprocal) * 32'(out_reciprocal);
+  assign formal_bound = 48'(formal_square) * 48'(formal_top);
+
+  f_normalized :
+  assert property (@(posedge clk)
+    !rst_n || !formal_primed[LATENCY] || formal_power[LATENCY-1] == '0 ||
+    (formal_normalized[31:30] != 2'b00 &&
+     (formal_normalized >> {out_shift, 1'b0}) == formal_power[LATENCY-1]));
+
+  f_reciprocal_bound :
+  assert property (@(posedge clk)
+    !rst_n || !formal_primed[LATENCY] || formal_power[LATENCY-1] == '0 ||
+    formal_bound <= (48'd1 << 43));
+`endif
+
 endmodule
