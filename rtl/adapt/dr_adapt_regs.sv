@@ -340,8 +340,34 @@ module dr_adapt_regs
   logic [DR_ADAPT_EVENTS-1:0][31:0] event_counts;
   logic [CFG.paths-1:0][PATH_COUNTERS-1:0][31:0] path_counts;
   logic read_now;
+  logic [DR_ADAPT_EVENTS-1:0] event_clear;
+  logic [CFG.paths-1:0][PATH_COUNTERS-1:0] path_clear;
 
   assign read_now = state == ST_ACCESS && !write_q;
+
+  // Each counter gets its own clear flop, set at the accept of a read and
+  // high in exactly the access cycle, so no decode net reaches all 40
+  // counters.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_clear <= '0;
+      path_clear  <= '0;
+    end else begin
+      event_clear <= '0;
+      path_clear  <= '0;
+      if (state == ST_IDLE && accept && !reg_req.write) begin
+        for (int e = 0; e < DR_ADAPT_EVENTS; e++) begin
+          event_clear[e] <= sel_in.id == ENG_CNT_EVENT && sel_in.index == 3'(e);
+        end
+        for (int p = 0; p < CFG.paths; p++) begin
+          for (int k = 0; k < PATH_COUNTERS; k++) begin
+            path_clear[p][k] <= sel_in.id == ENG_CNT_PATH && sel_in.path == DR_PATH_W'(p)
+                && sel_in.index == 3'(k);
+          end
+        end
+      end
+    end
+  end
 
   for (genvar e = 0; e < DR_ADAPT_EVENTS; e++) begin : g_event_counter
     dr_regs_counter #(
@@ -350,7 +376,7 @@ module dr_adapt_regs
         .clk      (clk),
         .rst_n    (rst_n),
         .increment(status.event_pulse[e]),
-        .clear    (read_now && sel_q.id == ENG_CNT_EVENT && sel_q.index == 3'(e)),
+        .clear    (event_clear[e]),
         .count    (event_counts[e])
     );
   end
@@ -372,8 +398,7 @@ module dr_adapt_regs
           .clk(clk),
           .rst_n(rst_n),
           .increment(events[k]),
-          .clear    (read_now && sel_q.id == ENG_CNT_PATH && sel_q.path == DR_PATH_W'(p) &&
-                     sel_q.index == 3'(k)),
+          .clear(path_clear[p][k]),
           .count(path_counts[p][k])
       );
     end
@@ -485,6 +510,10 @@ module dr_adapt_regs
 
   a_no_accept_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> state == ST_IDLE);
+
+  a_clear_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|event_clear || |path_clear) |-> read_now && (sel_q.id inside {ENG_CNT_EVENT, ENG_CNT_PATH}));
 `endif
 
 endmodule
