@@ -310,6 +310,18 @@ one-hot selects, macros or a register in front of a wide clear.
      - 23,231
      - -6,108
      - start register into the clear of the correlation history
+   * - ``dr_adapt_regs``
+     - counter clears decoded from the held access
+     - 13,993
+     - 2,103
+     - -600
+     - access decode into the 40 counter clears
+   * - ``dr_adapt_regs``
+     - one clear flop per counter
+     - 14,355
+     - 2,141
+     - -180
+     - held access decode into the register file
 
 After the changes, 1,315 ``dr_loop`` endpoints still fail. 995 of them are
 in ``dr_loop_sets``, where the completion of a job enables the per-path
