@@ -321,7 +321,7 @@ one-hot selects, macros or a register in front of a wide clear.
      - 14,355
      - 2,141
      - -180
-     - held access decode into the register file
+     - a decode of the held access, about 240 loads
 
 After the changes, 1,315 ``dr_loop`` endpoints still fail. 995 of them are
 in ``dr_loop_sets``, where the completion of a job enables the per-path

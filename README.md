@@ -148,7 +148,7 @@ area. Old figures come from the same target run on the previous RTL.
 | `dr_loop`, `dc` buffer in a register-file macro, one-hot FIFO read, ratio operands loaded while idle | 12,067 (66,754 cells), -7,445 ps | 10,645 (55,018 cells) | -1,805 ps (job-completion enable of the per-path set registers in `dr_loop_sets`, 840 loads unbuffered), 1,315 failing endpoints | `make area AREA_TOP=dr_loop` |
 | `dr_cap`, tap mux steered by a one-hot path instead of the binary path | 28,207 (10,124 cells), -170 ps (path bits into the tap mux, about 570 loads unbuffered) | 28,185 (9,779 cells, 26,831 of it the eight `fakeram7_2048x39`) | +781 ps | `make area AREA_TOP=dr_cap` |
 | `dr_align`, peak search started from a register instead of the request port | 23,229 (166,357 cells), -7,136 ps (`req_valid` into the clear of the correlation history) | 23,231 (166,360 cells) | -6,108 ps (the shared clear and load enable of the 1,196 history flops in `dr_align_peak`, unbuffered) | `make area AREA_TOP=dr_align` |
-| `dr_adapt_regs`, one clear flop per event counter, set when a read is taken | 2,103 (13,993 cells), -600 ps (the read decode into the clears of all 40 counters) | 2,141 (14,355 cells) | -180 ps (a decode of the held access into the register file, about 240 loads unbuffered) | `make area AREA_TOP=dr_adapt_regs` |
+| `dr_adapt_regs`, one clear flop per event counter, set when a read is taken | 2,103 (13,993 cells), -600 ps (the read decode into the clears of all 40 counters) | 2,141 (14,355 cells) | -180 ps (a decode of the held access, about 240 loads unbuffered) | `make area AREA_TOP=dr_adapt_regs` |
 
 A whole `dr_path` and the eight-path `dr_dfe` have not finished synthesis yet
 (see Known issues), so there is no per-path total. The DUC holds 216 of the
@@ -215,7 +215,7 @@ open.
 | `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, and none for `dr_corr` after its two area cuts. The first three have only the quick `make area` figures, which leave fanout unbuffered | The last flat `dr_corr` run took two hours, 90 minutes of it in ABC mapping. A hierarchical `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` was started at nice 5 on a machine at a load of about 34 and was still in Yosys's coarse optimization after an hour, and only one synthesis runs at a time |
 | In `make area AREA_TOP=dr_loop` 1,315 endpoints miss 2,713 ps, the worst by 1,805 ps. 995 of them are in `dr_loop_sets`, where the completion of a regeneration job enables the per-path set registers through one net of 840 loads | That run does not buffer fanout, and every failing net has 200 to 840 loads (flow notes, section "Quick area and timing"). The planned fix is a registered copy of the job completion per path in `dr_loop_sets`, then a `make synth SYNTH_TOP=dr_loop` run, whose `abc` script buffers |
 | In `make area AREA_TOP=dr_align` the worst path misses 2,713 ps by 6,108 ps. The clear and the load of the 13-entry correlation history in `dr_align_peak` share one enable that reaches all 1,196 history flops through two unbuffered gates | The planned fix is a registered copy of that enable per history entry (about 92 loads each), kept apart in synthesis, then a `make synth SYNTH_TOP=dr_align` run, whose `abc` script buffers |
-| In `make area AREA_TOP=dr_adapt_regs` the worst path misses 2,713 ps by 180 ps, on a decode of the held access that drives about 240 inputs of the register-file write and read logic unbuffered | Found in the last `make area` run. The planned fix is a registered one-hot select per register group, set when the access is taken, as was done for the counter clears |
+| In `make area AREA_TOP=dr_adapt_regs` the worst path misses 2,713 ps by 180 ps, on a decode of the held access that drives about 240 inputs unbuffered | Found in the last `make area` run. The planned fix is a registered one-hot select per register group, set when the access is taken, as was done for the counter clears |
 | Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` has not finished either. It got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it so as not to slow the path run, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
 | In `make area AREA_TOP=dr_cfr` the pulse-table write misses 2.713 ns by 368 ps before placement. The read select, which missed by 806 ps, now starts from a register and is no longer among the failing paths | The write enable runs from the detector's bank state through the pulse builder's write decode into all 32 table RAMs, and its last two gates drive the whole table unbuffered (918 ps and 1,073 ps). Registering the write inside `dr_cfr_table` would cut it, but it moves every table write by a cycle against the bank release, which was not analysed. The report lists only the 20 worst endpoints, so the earlier -101 ps path inside `dr_cfr_pulse` was not checked again |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
