@@ -111,7 +111,7 @@ customer's figures.
 | Alignment delay spread over twelve 1,024-sample captures of one amplified four-carrier-wide signal | 0.49/64 sample standard deviation, 2/64 span | 1/64 and 3/64 | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,803 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 22.09 dB, -61.24 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
+| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build, seeds 1, 2 and 3 | 22.09, 22.28 and 19.88 dB, -61.24, -61.50 and -61.05 dB | 15 dB, -35 dB | `make test-adapt_closed_loop SEED=<n>` (`make adapt-metrics` runs the same simulation) |
 | End of capture to commit (`ITER_CYCLES`) in the same run | 392,797 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
 | Closed-loop ACLR improvement per path, all eight paths adapting in round robin, each with its own amplifier, 16 coefficients, 2,048-sample captures, four iterations per path (paths 0 to 7) | 24.67, 21.13, 21.18, 21.13, 21.28, 24.85, 21.84, 21.34 dB | 15 dB | `make test-adapt_eight` (`make adapt-metrics-8` runs the same simulation) |
 | NMSE per path in the same run (paths 0 to 7) | -58.55, -49.61, -57.18, -55.29, -55.77, -57.67, -59.59, -50.38 dB | -35 dB | `make test-adapt_eight` |
@@ -204,7 +204,7 @@ open.
 
 | Issue | Reason |
 |---|---|
-| The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` simulates for about 33 minutes at that size |
+| The closed-loop targets are measured on three seeds of one stimulus on one path, and on eight paths only on one seed with 16 coefficients and 2,048-sample captures | The simulation seed changes the receiver noise and the register bus timing but not the carrier symbols, which `dv/py/cfr.py` draws from a fixed seed. Each top-level engine run takes several minutes, and `adapt_eight` simulates for about 33 minutes at that size |
 | A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref` (known failure `adapt_rescale_capture`). The capture that spans the commit is rejected with `DR_CAP_GAIN_CHANGE`, but it is retried and the retry is judged, and a visit whose settle ends with the rescale pending still arms a capture. After the 6 dB cut of that test the path counts a divergence and rolls back. In `adapt_gain_step` path 5, whose capture spanned the commit, counts one divergence after the step for this reason | The specification now says that the loop uses no capture while a rescale of the path is pending (Adaptation engine, section "Gain changes"), and the RTL change was not on main when the test was run |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
