@@ -132,6 +132,7 @@ module dr_loop
   logic [P-1:0] need_identity;
   logic [P-1:0] apply_pending;
   logic [P-1:0][DR_GAIN_W-1:0] rescale_gain;
+  logic [P-1:0] rescale_pending;
   logic next_found;
   path_t next_path;
   logic trip_found;
@@ -158,37 +159,38 @@ module dr_loop
   dr_loop_paths #(
       .CFG(CFG)
   ) u_paths (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .loop_enable   (cfg.loop_enable),
-      .path_enable   (cfg.path_enable),
-      .track_interval(cfg.track_interval),
-      .path_cfg      (path_cfg),
-      .dpd_status    (dpd_status),
-      .protect       (protect),
-      .gain_change   (gain_change),
-      .gain_prev     (gain_prev),
-      .converged     (converged),
-      .newer         (newer),
-      .apply_request (cmd_take && cmd.op == DR_LOOP_CMD_APPLY),
-      .ref_gain_write(cmd_take && cmd.op == DR_LOOP_CMD_REF_GAIN),
-      .command_path  (cmd.path),
-      .visit_end     (visit_end),
-      .identity_taken(identity_taken),
-      .apply_taken   (apply_taken),
-      .trip_taken    (trip_taken),
-      .rescale_taken (rescale_taken),
-      .taken_path    (taken_path),
-      .visit_allowed (visit_allowed),
-      .need_identity (need_identity),
-      .apply_pending (apply_pending),
-      .rescale_gain  (rescale_gain),
-      .next_found    (next_found),
-      .next_path     (next_path),
-      .trip_found    (trip_found),
-      .trip_path     (trip_path),
-      .rescale_found (rescale_found),
-      .rescale_path  (rescale_path)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .loop_enable    (cfg.loop_enable),
+      .path_enable    (cfg.path_enable),
+      .track_interval (cfg.track_interval),
+      .path_cfg       (path_cfg),
+      .dpd_status     (dpd_status),
+      .protect        (protect),
+      .gain_change    (gain_change),
+      .gain_prev      (gain_prev),
+      .converged      (converged),
+      .newer          (newer),
+      .apply_request  (cmd_take && cmd.op == DR_LOOP_CMD_APPLY),
+      .ref_gain_write (cmd_take && cmd.op == DR_LOOP_CMD_REF_GAIN),
+      .command_path   (cmd.path),
+      .visit_end      (visit_end),
+      .identity_taken (identity_taken),
+      .apply_taken    (apply_taken),
+      .trip_taken     (trip_taken),
+      .rescale_taken  (rescale_taken),
+      .taken_path     (taken_path),
+      .visit_allowed  (visit_allowed),
+      .need_identity  (need_identity),
+      .apply_pending  (apply_pending),
+      .rescale_gain   (rescale_gain),
+      .rescale_pending(rescale_pending),
+      .next_found     (next_found),
+      .next_path      (next_path),
+      .trip_found     (trip_found),
+      .trip_path      (trip_path),
+      .rescale_found  (rescale_found),
+      .rescale_path   (rescale_path)
   );
 
   // Settings taken at the first arm of a visit
@@ -320,6 +322,13 @@ module dr_loop
   assign corr_rsp_ready = (state == S_CORR_WAIT);
   assign solve_rsp_ready = (state == S_SOLVE);
   assign dc_write = solve_rsp_valid && solve_rsp_ready && !solve_rsp.failed;
+
+  // While a rescale of the path waits we arm no capture and use no response,
+  // because a capture after a gain commit would be judged against the old
+  // G_ref and look diverged. The visit ends and the idle point rescales.
+  logic gain_pending;
+
+  assign gain_pending = rescale_pending[current];
 
   // Sequencer working registers
   logic [15:0] settle_count;
@@ -475,7 +484,9 @@ module dr_loop
         end
 
         S_SETTLE: begin
-          if (settle_count == '0) begin
+          if (settle_count == '0 && gain_pending) begin
+            state <= S_DONE;
+          end else if (settle_count == '0) begin
             cap_req_valid <= 1'b1;
             state <= S_ARM;
           end else begin
@@ -495,6 +506,10 @@ module dr_loop
             if (cap_rsp.status != DR_CAP_OK) begin
               last_reject <= cap_rsp.status;
               last_reject_path <= current;
+            end
+            if (gain_pending) begin
+              state <= S_DONE;
+            end else if (cap_rsp.status != DR_CAP_OK) begin
               if (attempts < snap.cap_retries) begin
                 attempts <= attempts + 4'd1;
                 cap_req_valid <= 1'b1;
@@ -663,7 +678,7 @@ module dr_loop
     event_path_next = current;
     if (state == S_CAPTURE && cap_rsp_valid && cap_rsp.status != DR_CAP_OK) begin
       event_next.cap_rejected = 1'b1;
-      event_next.retries_exhausted = (attempts >= snap.cap_retries);
+      event_next.retries_exhausted = (attempts >= snap.cap_retries) && !gain_pending;
     end
     if (state == S_JUDGE) begin
       if (diverged) begin
@@ -788,6 +803,11 @@ module dr_loop
       sets_valid && sets_op == DR_LOOP_SET_UPDATE |-> $past(
       state == S_SOLVE && solve_rsp_valid && solve_rsp.last && !solve_bad
   ));
+
+  a_no_capture_used_while_rescale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_rsp_valid && cap_rsp_ready && gain_pending |=> state == S_DONE && !cap_req_valid
+      && !align_req_valid);
 
   a_events_one_path :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -37,6 +37,7 @@ module dr_loop_paths
     output logic [P-1:0] need_identity,
     output logic [P-1:0] apply_pending,
     output logic [P-1:0][DR_GAIN_W-1:0] rescale_gain,
+    output logic [P-1:0] rescale_pending,
 
     output logic                 next_found,
     output logic [DR_PATH_W-1:0] next_path,
@@ -52,7 +53,6 @@ module dr_loop_paths
   logic [P-1:0] adapt_enable_q;
   logic [P-1:0] protect_q;
   logic [P-1:0] trip_pending;
-  logic [P-1:0] rescale_pending;
   logic [P-1:0] eligible;
   logic [31:0] visit_timer[P];
   path_t last_visit;

@@ -112,6 +112,7 @@ module dr_loop_sets
   slot_t active_slot[P];
   slot_t good_slot[P];
   logic [P-1:0] stale;
+  logic [P-1:0] good_identity;
   logic [P-1:0] structure_changed;
   logic [P-1:0] bank_lost;
   slot_t spare;
@@ -188,6 +189,7 @@ module dr_loop_sets
       fresh <= 1'b0;
       newer <= '0;
       identity_set <= '0;
+      good_identity <= '0;
       good_valid <= '0;
       basis <= '0;
       stale <= '0;
@@ -220,6 +222,7 @@ module dr_loop_sets
               end
               DR_LOOP_SET_ACCEPT: begin
                 good_slot[request_path] <= active_slot[request_path];
+                good_identity[request_path] <= identity_set[request_path];
                 good_valid[request_path] <= 1'b1;
                 newer[request_path] <= 1'b0;
                 done <= 1'b1;
@@ -228,6 +231,7 @@ module dr_loop_sets
               DR_LOOP_SET_ROLLBACK: begin
                 newer[request_path] <= 1'b0;
                 active_slot[request_path] <= good_slot[request_path];
+                identity_set[request_path] <= good_identity[request_path];
                 stale[request_path] <= 1'b1;
                 job.load <= 1'b1;
                 job.source <= good_slot[request_path];
@@ -313,6 +317,7 @@ module dr_loop_sets
                 good_valid[current] <= 1'b1;
                 newer[current] <= 1'b0;
                 identity_set[current] <= 1'b1;
+                good_identity[current] <= 1'b1;
                 stale[current] <= 1'b1;
                 basis[current] <= job.basis;
                 fresh <= 1'b1;
@@ -323,6 +328,7 @@ module dr_loop_sets
                 good_valid[current] <= 1'b1;
                 newer[current] <= 1'b0;
                 identity_set[current] <= 1'b0;
+                good_identity[current] <= 1'b0;
                 stale[current] <= 1'b1;
                 fresh <= 1'b1;
               end
@@ -398,6 +404,10 @@ module dr_loop_sets
       job_valid && !job.load |-> job.target != slot_t'(SOFT_SLOT));
 
   for (genvar p = 0; p < P; p++) begin : g_path_checks
+    a_identity_follows_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active_slot[p] == good_slot[p] |-> identity_set[p] == good_identity[p]);
+
     a_slot_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         active_slot[p] != slot_t'(SOFT_SLOT) && good_slot[p] != slot_t'(SOFT_SLOT));

@@ -513,6 +513,30 @@ module tb_loop;
     end
   endtask
 
+  task automatic pulse_gain(logic [DR_GAIN_W-1:0] gain, logic [DR_GAIN_W-1:0] previous);
+    @(negedge clk);
+    path_cfg[0].txout.gain = gain;
+    gain_prev[0] = previous;
+    gain_change[0] = 1'b1;
+    @(negedge clk);
+    gain_change[0] = 1'b0;
+  endtask
+
+  // No capture may be armed between a gain change and its rescale
+  task automatic wait_rescale(real ref_gain, string what);
+    int guard = 0;
+    int armed;
+    armed = captures;
+    while (!near(
+        from_float(status.ref_gain[0]), ref_gain, 1.0e-5
+    ) && guard < WATCHDOG_CYCLES) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= WATCHDOG_CYCLES) fail({what, ": no rescale"});
+    if (captures != armed) fail({what, ": capture armed before the rescale"});
+  endtask
+
   task automatic send_command(dr_loop_cmd_e op, int index, real value_re, real value_im);
     @(posedge clk);
     cmd_valid <= 1'b1;
@@ -635,6 +659,48 @@ module tb_loop;
     check_luts(0, basis0, "update across a gain change");
     if (!near(from_float(status.ref_gain[0]), 1.6, 1.0e-5)) fail("G_ref after a gain change");
 
+    // A gain change rejects the running capture, and the visit ends without a retry
+    nmse_script.push_back(0.0004);
+    add_update(6);
+    while (nmse_script.size() != 0) @(posedge clk);
+    while (!cap_busy) @(posedge clk);
+    events_seen = '0;
+    cap_script.push_back(DR_CAP_GAIN_CHANGE);
+    pulse_gain(16'h1000, 16'h2000);
+    wait_rescale(3.2, "a capture rejected at a gain change");
+    if (!events_seen.cap_rejected || events_seen.retries_exhausted)
+      fail("reject events at a gain change");
+    if (events_seen.diverged || events_seen.identity_reload || events_seen.iter_done)
+      fail("a capture rejected at a gain change was judged");
+    if (status.last_reject != DR_CAP_GAIN_CHANGE) fail("last reject after a gain change");
+    checkpoint();
+    if (from_float(align_ref_gain_seen) != from_float(status.ref_gain[0]))
+      fail("capture after a gain change not aligned with the rescaled G_ref");
+    check_luts(0, basis0, "update before a gain change");
+
+    // A capture accepted after a gain commit is not judged either
+    nmse_script.push_back(0.0004);
+    add_update(6);
+    while (nmse_script.size() != 0) @(posedge clk);
+    while (!cap_busy) @(posedge clk);
+    events_seen = '0;
+    pulse_gain(16'h0800, 16'h1000);
+    wait_rescale(6.4, "a capture accepted after a gain change");
+    if (events_seen != '0) fail("events from a capture accepted after a gain change");
+    checkpoint();
+    if (from_float(align_ref_gain_seen) != from_float(status.ref_gain[0]))
+      fail("capture after a second gain change not aligned with the rescaled G_ref");
+
+    // A gain change before the arm ends the visit with no capture
+    nmse_script.push_back(0.0004);
+    add_update(6);
+    while (nmse_script.size() != 0) @(posedge clk);
+    while (status.phase != DR_PHASE_SETTLE) @(posedge clk);
+    pulse_gain(16'h2000, 16'h0800);
+    wait_rescale(1.6, "a gain change during the settle step");
+    checkpoint();
+    check_luts(0, basis0, "update across three gain changes");
+
     // Rejected captures with retries, then a good one
     events_seen = '0;
     cap_script.push_back(DR_CAP_OVERRANGE);
@@ -666,6 +732,25 @@ module tb_loop;
     if (!events_seen.identity_reload) fail("no identity reload");
     set_identity(basis0);
     check_luts(0, basis0, "identity reload");
+
+    // The identity above the ceiling is accepted, and so is a rollback onto it
+    events_seen = '0;
+    step(0.2);
+    add_update(6);
+    if (events_seen.identity_reload || !events_seen.iter_done)
+      fail("identity above the ceiling not solved");
+    check_luts(0, basis0, "update from an identity above the ceiling");
+    events_seen = '0;
+    step(0.5);
+    if (!events_seen.rolled_back) fail("no rollback onto the identity");
+    set_identity(basis0);
+    check_luts(0, basis0, "rollback onto the identity");
+    events_seen = '0;
+    step(0.2);
+    add_update(6);
+    if (events_seen.identity_reload) fail("identity reloaded over itself after a rollback");
+    if (!events_seen.iter_done) fail("no update from the identity after a rollback");
+    check_luts(0, basis0, "update after a rollback onto the identity");
 
     // One update, then a structure change to 32 terms remaps both sets
     step(0.01);
@@ -810,6 +895,25 @@ module tb_loop;
       fail("G_ref written at zero gain was not kept");
     if (from_float(align_ref_gain_seen) != from_float(to_float(1.75)))
       fail("G_ref written at zero gain was not used");
+
+    // The switch stays on the path until a visit cut by the loop enable has ended
+    events_seen = '0;
+    cfg.loop_enable = 1'b0;
+    nmse_script.push_back(0.0004);
+    @(negedge clk);
+    while (status.busy) begin
+      if (!obs_select_valid) fail("obs_select_valid low during a visit");
+      @(negedge clk);
+    end
+    if (!obs_select_valid) fail("obs_select_valid low in the first idle cycle");
+    @(negedge clk);
+    if (obs_select_valid) fail("obs_select_valid high after the visit ended");
+    if (events_seen.iter_done) fail("update loaded with the loop enable clear");
+    begin
+      captures_before = captures;
+      wait_cycles(2000);
+      if (captures != captures_before || obs_select_valid) fail("visit with the loop enable clear");
+    end
 
     if (errors == 0) $display("PASS");
     else begin
