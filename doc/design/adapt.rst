@@ -880,6 +880,24 @@ The NMSE needs a ratio. We turn both energies into floats, take
 cycles. The ``G_ref`` rescale uses the same chain with the two gains. It
 runs only at the loop's idle point, where the MAC is free.
 
+A gain commit during a visit leaves the rescale pending in
+``dr_loop_paths`` until the idle point, and ``dr_loop`` reads that flag in
+two places. At the end of the settle step it ends the visit instead of
+arming, and at a capture response it ends the visit instead of retrying or
+aligning. Judged against the old ``G_ref``, a capture taken after a 6 dB
+cut reads as an NMSE of about -6 dB and rolls back a good set. Rescaling on
+the spot and aligning the capture anyway goes wrong when the commit lands
+between the end of the capture and its response, because the samples then
+belong to the old gain. So we drop the capture and lose one turn of the
+path instead.
+
+``dr_loop_sets`` keeps an identity flag for the last good set beside the
+one for the active set. An accept copies the active flag across and a
+rollback copies it back, and an assertion checks that the two agree whenever
+both pointers name the same slot. Without the second flag a rollback onto
+the identity set left the flag clear, and the next capture above the ceiling
+reloaded the identity over itself.
+
 The root is the one inside ``dr_solve``, which we borrow through its
 ``root_*`` ports, so the loop and the solver share one ``dr_rsqrt``. This is
 safe because both ratios fall where the solver is idle. The judgement comes
@@ -912,8 +930,11 @@ set. After each step the LUTs and structure of the active bank are compared
 with a model in real arithmetic, within one LSB. The test covers the
 identity load, the first update with ``G_ref`` fixed from ``|g|``, a
 rollback, convergence, a failed solve, a gain change, rejected captures with
-retries, a software set with ``COEFF_LOAD``, an identity reload from the
-ceiling, a structure change from 6 to 32 terms that remaps both sets, a
+retries, gain changes during a rejected capture, an accepted capture and a
+settle step (each must end the visit and align the next capture with the
+rescaled ``G_ref``), a software set with ``COEFF_LOAD``, an identity reload
+from the ceiling, a rollback onto the identity set that must not reload it, a
+structure change from 6 to 32 terms that remaps both sets, a
 protection trip on a converged path with a newer set, a pending bank that
 keeps the path out, and a software bank swap that makes the loop reload its
 set. Two update loads are then abandoned, one by a refused LUT write and one
@@ -921,7 +942,9 @@ by a bank that software made pending just as the load started. We check that
 no request follows the refusal or reaches the pending path, that no update is
 made, and that the next visit reloads the active set. The last case is a
 software set whose values reach 200 (for example 3 + 3r on branch 0), so
-every LUT code of branches 0 to 3 saturates at -32,768 or 32,767. The
+every LUT code of branches 0 to 3 saturates at -32,768 or 32,767. At the
+end the loop enable is cleared during a visit, and ``obs_select_valid`` must
+stay high until the cycle after ``status.busy`` falls. The
 assertions in the loop modules check the handshakes, that only the idle bank
 is written and that at most one actuator request is outstanding.
 

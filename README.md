@@ -186,8 +186,9 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
+| No test restarts a CFR pulse build in the cycle of the previous build's first or last table write, which the CFR section of the specification now gives | The restart needs a carrier write while the commit is armed, placed to the cycle, and the CFR bench has no such case |
+| The top-level tests do not yet cover the loop rules on a capture during a pending `G_ref` rescale, the identity flag after a rollback onto the identity set, the first path after reset, or `obs_select_valid` after the loop enable is cleared mid-visit. `adapt_gain_step` only counts divergences after the step | `loop_unit` covers the first two and `obs_select_valid` against models of the other units |
 | The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` simulates for about 33 minutes at that size |
-| A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref`. That is the retry after a capture rejected with `DR_CAP_GAIN_CHANGE`, or any capture armed before the commit whose samples all follow it. After a 6 dB cut its NMSE is about -6 dB, above `NMSE_CEILING`, so the loop rolls back a newer active set, or reloads the identity set when the active set is not newer. In `adapt_gain_step` path 5, whose capture spanned the commit, counts one divergence after the step for this reason | Found by reading the gain-change and visit rules of the specification. Ending the visit without judgement while a rescale of the path is pending would close it |
 | The transmit listener hands a register write to the model in the cycle of its `bvalid`, while the register section puts its effect at the end of cycle `h + 1`. A `PATH_CMD` protection clear inside an open window is therefore modelled at least one cycle late | A testbench fault. An earlier run of `adapt_protect_other` on older RTL showed one to three mismatched DAC cycles at such a clear. On the final RTL and seed 1 the test passes, and the transmit tests clear protection only in window gaps, where both give zero |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
@@ -211,5 +212,3 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 | A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
 | Fault row m022 (a third lane generated for the LUT copies in `dr_dpd_branch`) is open. It looks equivalent to the original, because the extra lane only indexes two-element arrays at 2, but `tx_dpd_first_load` does not kill it and its eqy proof does not finish | The proof on `dr_dpd_branch`, read with `-Wno-index-oob` and the register-file model, did not finish in 20 minutes of pdr (the limit of a row is 600 seconds). It runs in every `make mutants` and is reported as open |
 | CI takes about an hour, against the half-hour aim | Each top-level testbench build takes several minutes, and the eight-path adaptation tests run for 10 to 50 minutes each. `make test` starts the longest runs first |
-| The specification does not say which path the loop visits first after reset, whether a rollback onto the identity set sets the identity flag, or when `obs_select_valid` falls after the loop enable is cleared in the middle of a visit | Found while writing the eight-path tests, which avoid all three cases |
-| A pulse build started in the cycle of the previous build's first table write clears the valid flags as the old CFR bench modelled it, but the specification does not give that case | The register rule starts a build only after a commit is applied, which should keep it from happening. No test reaches it |
