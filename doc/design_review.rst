@@ -202,3 +202,16 @@ Second review
        reference gain can be measured at zero gain. A cut to zero still
        clears it.
      - ``adapt_ref_gain`` (top level), ``loop_unit``
+   * - S9
+     - A capture taken after a ``TX_GAIN`` commit but before the rescale of
+       ``G_ref`` is judged with the old ``G_ref``. That is the retry after a
+       ``DR_CAP_GAIN_CHANGE`` reject, or a capture armed before the commit
+       whose samples all follow it. After a 6 dB cut it measures about
+       -6 dB, so the loop rolls back a newer set or reloads the identity.
+     - high
+     - No capture of a path is armed or used while a rescale of that path is
+       pending. The visit ends, and the rescale runs at the idle point
+       after it.
+     - ``loop_unit`` (a gain change during a rejected capture, an accepted
+       capture and a settle step). ``adapt_gain_step`` (top level) counts
+       the divergences after its step but does not check them.

@@ -383,6 +383,43 @@ module tb_cfr;
     run(300);
     commit(random_settings(2));
     run(1500);
+
+    // Restarts in the cycle of the first table write and of the last one.
+    // Each is followed by a commit, which must not swap, because the first
+    // write has cleared the ready flag and the last one did not set it.
+    start_build(random_carriers());
+    wait_build();
+    run(10);
+    start_build(random_carriers());
+    run(int'(model.FIRST_WRITE) - 1);
+    start_build(random_carriers());
+    run(5);
+    commit(random_settings(2));
+    run(int'(model.FIRST_WRITE + model.LAST_WRITE) - 6);
+    start_build(random_carriers());
+    run(5);
+    commit(random_settings(2));
+    wait_build();
+    run(300);
+    commit(random_settings(2));
+    run(1500);
+    check_restart_edges();
+  endtask
+
+  // The model keeps the start and first write of every build, so we can see
+  // that the two restarts above really met the writes they aim at
+  task automatic check_restart_edges();
+    int builds;
+    longint first;
+    builds = model.build_start_cycle.size();
+    first  = model.first_write_cycle[builds-3];
+    $display("restart at the first write in cycle %0d", model.build_start_cycle[builds-2]);
+    if (first < 0 || model.build_start_cycle[builds-2] != first)
+      report($sformatf("the restart missed the first table write in cycle %0d", first));
+    first = model.first_write_cycle[builds-2];
+    $display("restart at the last write in cycle %0d", model.build_start_cycle[builds-1]);
+    if (first < 0 || model.build_start_cycle[builds-1] != first + model.LAST_WRITE)
+      report($sformatf("the restart missed the last table write after cycle %0d", first));
   endtask
 
   // Reset in mid-traffic, with peaks playing and a build running, then start

@@ -186,7 +186,6 @@ with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
 
 | Issue | Reason |
 |---|---|
-| No test restarts a CFR pulse build in the cycle of the previous build's first or last table write, which the CFR section of the specification now gives | The restart needs a carrier write while the commit is armed, placed to the cycle, and the CFR bench has no such case |
 | The top-level tests do not yet cover the loop rules on a capture during a pending `G_ref` rescale, the identity flag after a rollback onto the identity set, the first path after reset, or `obs_select_valid` after the loop enable is cleared mid-visit. `adapt_gain_step` only counts divergences after the step | `loop_unit` covers the first two and `obs_select_valid` against models of the other units |
 | The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` simulates for about 33 minutes at that size |
 | The transmit listener hands a register write to the model in the cycle of its `bvalid`, while the register section puts its effect at the end of cycle `h + 1`. A `PATH_CMD` protection clear inside an open window is therefore modelled at least one cycle late | A testbench fault. An earlier run of `adapt_protect_other` on older RTL showed one to three mismatched DAC cycles at such a clear. On the final RTL and seed 1 the test passes, and the transmit tests clear protection only in window gaps, where both give zero |
