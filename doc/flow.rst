@@ -48,8 +48,10 @@ Targets
        bank proof of ``dr_cfr_gen`` is bounded at depth 40 with three
        generators, the actuator bank proofs are by k-induction at depths
        8 and 16, the loop's idle-bank proof on ``dr_loop_regen`` is
-       bounded at depth 24 with two paths, and the NCO phase proof on
-       ``dr_duc_nco`` is by k-induction at depth 8
+       bounded at depth 24 with two paths, the NCO phase proof on
+       ``dr_duc_nco`` is by k-induction at depth 8, and the three clipper
+       proofs are bounded at depths 11 and 15 (the CFR design description,
+       section "Formal", gives their sizes)
      - A proof that fails, is undecided or does not run
    * - ``mults``
      - Counts the multipliers of one actuator (``dr_dpd_act``)

@@ -19,6 +19,9 @@ jobs=(
   "formal/dpd/dr_dpd.sby act"
   "formal/loop/dr_loop.sby bank"
   "formal/duc/duc_nco.sby phase"
+  "formal/cfr/cfr_clip.sby rsqrt"
+  "formal/cfr/cfr_clip.sby steps"
+  "formal/cfr/cfr_clip.sby small4"
 )
 
 status=0

@@ -226,6 +226,25 @@ module dr_clip
     ));
     assign limit = DR_POWER_W'(scale_tag_5[l].threshold * scale_tag_5[l].threshold);
 
+    // Both truncations round down
+    a_scale_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     filled |-> (48'(scale_4[l]) << 14) <= (48'($past(
+        scale_product_3[l]
+    )) << $past(
+        scale_shift_3[l]
+    )))
+    else $error("dr_clip: lane %0d scale rounded up", l);
+
+    a_product_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     filled |-> (48'(magnitude_i_5[l][31:16]) << 16) <= 48'(scale_tag_5[l].size_i) * 48'($past(
+        scale_4[l]
+    )) && (48'(magnitude_q_5[l][31:16]) << 16) <= 48'(scale_tag_5[l].size_q) * 48'($past(
+        scale_4[l]
+    )))
+    else $error("dr_clip: lane %0d product rounded up", l);
+
     a_clip_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
                      (filled && scale_tag_5[l].threshold != '0) |-> out_power <= limit)
