@@ -513,15 +513,6 @@ module tb_loop;
     end
   endtask
 
-  task automatic pulse_gain(logic [DR_GAIN_W-1:0] gain, logic [DR_GAIN_W-1:0] previous);
-    @(negedge clk);
-    path_cfg[0].txout.gain = gain;
-    gain_prev[0] = previous;
-    gain_change[0] = 1'b1;
-    @(negedge clk);
-    gain_change[0] = 1'b0;
-  endtask
-
   // No capture may be armed between a gain change and its rescale
   task automatic wait_rescale(real ref_gain, string what);
     int guard = 0;
@@ -535,6 +526,15 @@ module tb_loop;
     end
     if (guard >= WATCHDOG_CYCLES) fail({what, ": no rescale"});
     if (captures != armed) fail({what, ": capture armed before the rescale"});
+  endtask
+
+  // Gain commit on path 0, with the old gain beside it for one cycle
+  task automatic change_gain(logic [DR_GAIN_W-1:0] gain);
+    gain_prev[0] = path_cfg[0].txout.gain;
+    path_cfg[0].txout.gain = gain;
+    gain_change[0] = 1'b1;
+    @(posedge clk);
+    gain_change[0] = 1'b0;
   endtask
 
   task automatic send_command(dr_loop_cmd_e op, int index, real value_re, real value_im);
@@ -649,11 +649,7 @@ module tb_loop;
     check_luts(0, basis0, "after solve failure");
 
     // Gain change rescales G_ref by old over new gain between iterations
-    path_cfg[0].txout.gain = 16'h2000;
-    gain_prev[0] = 16'h4000;
-    gain_change[0] = 1'b1;
-    @(posedge clk);
-    gain_change[0] = 1'b0;
+    change_gain(16'h2000);
     step(0.0004);
     add_update(6);
     check_luts(0, basis0, "update across a gain change");
@@ -666,7 +662,7 @@ module tb_loop;
     while (!cap_busy) @(posedge clk);
     events_seen = '0;
     cap_script.push_back(DR_CAP_GAIN_CHANGE);
-    pulse_gain(16'h1000, 16'h2000);
+    change_gain(16'h1000);
     wait_rescale(3.2, "a capture rejected at a gain change");
     if (!events_seen.cap_rejected || events_seen.retries_exhausted)
       fail("reject events at a gain change");
@@ -684,7 +680,7 @@ module tb_loop;
     while (nmse_script.size() != 0) @(posedge clk);
     while (!cap_busy) @(posedge clk);
     events_seen = '0;
-    pulse_gain(16'h0800, 16'h1000);
+    change_gain(16'h0800);
     wait_rescale(6.4, "a capture accepted after a gain change");
     if (events_seen != '0) fail("events from a capture accepted after a gain change");
     checkpoint();
@@ -696,7 +692,7 @@ module tb_loop;
     add_update(6);
     while (nmse_script.size() != 0) @(posedge clk);
     while (status.phase != DR_PHASE_SETTLE) @(posedge clk);
-    pulse_gain(16'h2000, 16'h0800);
+    change_gain(16'h2000);
     wait_rescale(1.6, "a gain change during the settle step");
     checkpoint();
     check_luts(0, basis0, "update across three gain changes");
@@ -873,11 +869,7 @@ module tb_loop;
 
     // A cut to zero gain clears G_ref, so the next capture measures it again
     align_magnitude = 0.9;
-    path_cfg[0].txout.gain = 16'h0000;
-    gain_prev[0] = 16'h2000;
-    gain_change[0] = 1'b1;
-    @(posedge clk);
-    gain_change[0] = 1'b0;
+    change_gain(16'h0000);
     step(0.0004);
     if (from_float(align_ref_gain_seen) != 0.0) fail("alignment after a cut to zero gain");
     if (from_float(status.ref_gain[0]) != from_float(to_float(0.9)))
@@ -885,11 +877,7 @@ module tb_loop;
 
     // A G_ref written at zero gain holds through the next gain commit
     send_command(DR_LOOP_CMD_REF_GAIN, 0, 1.75, 0.0);
-    path_cfg[0].txout.gain = 16'h4000;
-    gain_prev[0] = 16'h0000;
-    gain_change[0] = 1'b1;
-    @(posedge clk);
-    gain_change[0] = 1'b0;
+    change_gain(16'h4000);
     step(0.0004);
     if (from_float(status.ref_gain[0]) != from_float(to_float(1.75)))
       fail("G_ref written at zero gain was not kept");

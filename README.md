@@ -49,7 +49,7 @@ targets on all eight paths at once (see Measured results).
 | Carrier FIFO underflow with zero insertion, debt rule and restart, so a late source neither shifts nor mutes its carrier | built |
 | TDD timer with up to four windows per pattern, raised-cosine ramps, strobe prediction and all-or-nothing commits | built |
 | Two CFR stages with six cancellation generators each, pulse built at configuration time from the active carriers, double-banked pulses switched by configuration epoch | built |
-| Polar hard clipper whose output never exceeds its threshold | built, asserted |
+| Polar hard clipper whose output never exceeds its threshold | built, asserted, proved at reduced size |
 | LUT predistorter with eight branches of 128 complex entries, sample and bin delays up to 15, two banks with structure per bank, refusal of writes to the active or pending bank | built, 52 multipliers |
 | Output gain, ramps, gate, PA protection to backoff within 16 cycles, average and peak power meters | built |
 | AXI4-Lite register file with shadow commit, interrupts, saturating counters, byte-strobe check, C header (`rtl/regs/dr_regs.h`) | built |
@@ -144,7 +144,10 @@ area. Old figures come from the same target run on the previous RTL.
 | DUC x3 engine | not measured | 14,942 | +908 ps | `make synth SYNTH_TOP=dr_duc_x3` |
 | `dr_solve` (one for the block) | 12,710 | 9,851 | +926 ps | `make synth SYNTH_TOP=dr_solve` |
 | `dr_corr` (one for the block), basis generator 40,844 of it | 70,487 | not run after the cuts below | +247 ps before the cuts (`pair` input port into the basis squares), no failing endpoint | `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` |
-| `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,442 ps (write of the `dc` buffer in `dr_loop_regen`, unbuffered fanout, also in the old RTL) | `make area AREA_TOP=dr_loop` |
+| `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,445 ps (read of the `dc` buffer in `dr_loop_regen`, where one address bit and its inverse drive 2,050 mux inputs unbuffered, also in the old RTL) | `make area AREA_TOP=dr_loop` |
+| `dr_loop`, `dc` buffer in a register-file macro, one-hot FIFO read, ratio operands loaded while idle | 12,067 (66,754 cells), -7,445 ps | 10,645 (55,018 cells) | -1,805 ps (job-completion enable of the per-path set registers in `dr_loop_sets`, 840 loads unbuffered), 1,315 failing endpoints | `make area AREA_TOP=dr_loop` |
+| `dr_cap`, tap mux steered by a one-hot path instead of the binary path | 28,207 (10,124 cells), -170 ps (path bits into the tap mux, about 570 loads unbuffered) | 28,185 (9,779 cells, 26,831 of it the eight `fakeram7_2048x39`) | +781 ps | `make area AREA_TOP=dr_cap` |
+| `dr_align`, peak search started from a register instead of the request port | 23,229 (166,357 cells), -7,136 ps (`req_valid` into the clear of the correlation history) | 23,231 (166,360 cells) | -6,108 ps (the shared clear and load enable of the 1,196 history flops in `dr_align_peak`, unbuffered) | `make area AREA_TOP=dr_align` |
 
 A whole `dr_path` and the eight-path `dr_dfe` have not finished synthesis yet
 (see Known issues), so there is no per-path total. The DUC holds 216 of the
@@ -174,6 +177,9 @@ concurrent SVA, which the simulations check.
 | Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
 | The loop names only the idle bank in a LUT or structure write, and has at most one actuator request outstanding, with software committing or making banks pending while the lock is low | `dr_loop_regen`, two paths, MAC and RAM outputs cut free | bounded, depth 24 |
 | NCO phase is continuous across a retune: every sample is one step of its cycle ahead of the sample before it, except after a sync load, which gives the source phase plus four steps | `dr_duc_nco`, four carriers, 32-bit accumulators | k-induction, depth 8 |
+| The clipper's reciprocal square root never exceeds 1/sqrt(P), from a correctly normalized P | `dr_clip_rsqrt`, full width | bounded, depth 11, which checks every input because the pipeline has no feedback |
+| The clipper's scale and output products round down | `dr_clip`, full width | bounded, depth 15, every input |
+| The clipper's output never leaves the circle of its threshold (y.i^2 + y.q^2 <= C^2 for every nonzero C), with the reciprocal bound assumed | `dr_clip`, samples up to 8 in magnitude and thresholds below 16 | bounded, depth 15, every input of that size |
 
 `make mutants` applies each of the 34 one-line faults in
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
@@ -207,7 +213,9 @@ open.
 | The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` simulates for about 33 minutes at that size |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
-| `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, so their timing at 2,713 ps is unknown, and `dr_corr` was not run again after its two area cuts | The `dr_corr` run took two hours on the shared machine, 90 minutes of it in ABC mapping, and only one synthesis runs at a time |
+| `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, and none for `dr_corr` after its two area cuts. The first three have only the quick `make area` figures, which leave fanout unbuffered | The last flat `dr_corr` run took two hours, 90 minutes of it in ABC mapping. A hierarchical `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` was started at nice 5 on a machine at a load of about 34 and was still in Yosys's coarse optimization after an hour, and only one synthesis runs at a time |
+| In `make area AREA_TOP=dr_loop` 1,315 endpoints miss 2,713 ps, the worst by 1,805 ps. 995 of them are in `dr_loop_sets`, where the completion of a regeneration job enables the per-path set registers through one net of 840 loads | That run does not buffer fanout, and every failing net has 200 to 840 loads (flow notes, section "Quick area and timing"). The planned fix is a registered copy of the job completion per path in `dr_loop_sets`, then a `make synth SYNTH_TOP=dr_loop` run, whose `abc` script buffers |
+| In `make area AREA_TOP=dr_align` the worst path misses 2,713 ps by 6,108 ps. The clear and the load of the 13-entry correlation history in `dr_align_peak` share one enable that reaches all 1,196 history flops through two unbuffered gates | The planned fix is a registered copy of that enable per history entry (about 92 loads each), kept apart in synthesis, then a `make synth SYNTH_TOP=dr_align` run, whose `abc` script buffers |
 | Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` has not finished either. It got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it so as not to slow the path run, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
 | In `make area AREA_TOP=dr_cfr` the pulse-table write misses 2.713 ns by 368 ps before placement. The read select, which missed by 806 ps, now starts from a register and is no longer among the failing paths | The write enable runs from the detector's bank state through the pulse builder's write decode into all 32 table RAMs, and its last two gates drive the whole table unbuffered (918 ps and 1,073 ps). Registering the write inside `dr_cfr_table` would cut it, but it moves every table write by a cycle against the bank release, which was not analysed. The report lists only the 20 worst endpoints, so the earlier -101 ps path inside `dr_cfr_pulse` was not checked again |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
@@ -216,7 +224,7 @@ open.
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
 | Counter saturation at `0xFFFFFFFF` is not tested | 2^32 events cannot be reached in simulation |
 | `make coverage` does not exist, so line and branch coverage of the RTL is not measured against the 90% target and CI does not run it | Every unit now runs at the top level, so the requirement applies. Instrumenting the top-level runs was not done yet, and the suite already takes about an hour |
-| The clipper bound is checked by SVA in simulation but not proved in SymbiYosys | The clipper's reciprocal bound is checked on every input by `scripts/gen_clip_seed.py`, but no SymbiYosys proof of the output bound is written yet |
+| The clipper's output bound is proved end to end only at a reduced size (samples up to 8 in magnitude, thresholds below 16) | At full width bitwuzla did not decide it within 25 minutes, nor with samples up to 32 and thresholds below 64 within 22 minutes. The full-width bound follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
