@@ -211,7 +211,6 @@ open.
 | Issue | Reason |
 |---|---|
 | The closed-loop targets are measured on three seeds of one stimulus on one path, and on eight paths only on one seed with 16 coefficients and 2,048-sample captures | The simulation seed changes the receiver noise and the register bus timing but not the carrier symbols, which `dv/py/cfr.py` draws from a fixed seed. Each top-level engine run takes several minutes, and `adapt_eight` simulates for about 33 minutes at that size |
-| A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref` (known failure `adapt_rescale_capture`). The capture that spans the commit is rejected with `DR_CAP_GAIN_CHANGE`, but it is retried and the retry is judged, and a visit whose settle ends with the rescale pending still arms a capture. After the 6 dB cut of that test the path counts a divergence and rolls back. In `adapt_gain_step` path 5, whose capture spanned the commit, counts one divergence after the step for this reason | The specification now says that the loop uses no capture while a rescale of the path is pending (Adaptation engine, section "Gain changes"), and the RTL change was not on main when the test was run |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, and none for `dr_corr` after its two area cuts. The first three have only the quick `make area` figures, which leave fanout unbuffered | The last flat `dr_corr` run took two hours, 90 minutes of it in ABC mapping. A hierarchical `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` was started at nice 5 on a machine at a load of about 34 and was still in Yosys's coarse optimization after an hour, and only one synthesis runs at a time |
