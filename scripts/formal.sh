@@ -21,7 +21,7 @@ jobs=(
   "formal/duc/duc_nco.sby phase"
   "formal/cfr/cfr_clip.sby rsqrt"
   "formal/cfr/cfr_clip.sby steps"
-  "formal/cfr/cfr_clip.sby small4"
+  "formal/cfr/cfr_clip.sby small6"
 )
 
 status=0

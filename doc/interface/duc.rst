@@ -277,7 +277,10 @@ both accumulators are equal from cycle ``E+2`` on while the two carriers use
 the same step. Running carriers are never loaded.
 
 The phase of lane 0 in cycle ``u`` is ``A[c](u)`` and the phase of lane 1 is
-``A[c](u) + step[c](u)``. Only the top 12 bits ``P`` of a phase are used.
+``A[c](u) + step[c](u)``. Outside a sync load, every sample's phase is
+therefore the previous sample's phase plus the step of that previous
+sample's cycle, and lane 1 of the commit cycle is the first sample one new
+step ahead. Only the top 12 bits ``P`` of a phase are used.
 With ``o = P[11:9]``, ``i = P[8:0]`` and ``i' = 511 - i``, the cosine and
 sine ``(C, S)`` come from a 512-entry octant table
 

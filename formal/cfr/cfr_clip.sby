@@ -1,7 +1,6 @@
 [tasks]
 rsqrt
 steps
-small4 small
 small6 small
 bound
 
@@ -20,7 +19,6 @@ smtbmc bitwuzla
 rsqrt: read_slang -DFORMAL -DSYNTHESIS --top dr_clip_rsqrt dr_pkg.sv dr_cfr_tables_pkg.sv dr_cfr_pkg.sv dr_clip_seed.sv dr_clip_rsqrt.sv
 rsqrt: prep -top dr_clip_rsqrt
 steps: read_slang -DFORMAL -DSYNTHESIS --top dr_clip dr_pkg.sv dr_cfr_tables_pkg.sv dr_cfr_pkg.sv dr_clip_seed.sv dr_clip_rsqrt.sv dr_delay.sv dr_clip.sv
-small4: read_slang -DFORMAL -DSYNTHESIS --top dr_clip_formal -G SIZE_W=4 dr_pkg.sv dr_cfr_tables_pkg.sv dr_cfr_pkg.sv dr_clip_seed.sv dr_clip_rsqrt.sv dr_delay.sv dr_clip.sv dr_clip_formal.sv
 small6: read_slang -DFORMAL -DSYNTHESIS --top dr_clip_formal -G SIZE_W=6 dr_pkg.sv dr_cfr_tables_pkg.sv dr_cfr_pkg.sv dr_clip_seed.sv dr_clip_rsqrt.sv dr_delay.sv dr_clip.sv dr_clip_formal.sv
 bound: read_slang -DFORMAL -DSYNTHESIS --top dr_clip dr_pkg.sv dr_cfr_tables_pkg.sv dr_cfr_pkg.sv dr_clip_seed.sv dr_clip_rsqrt.sv dr_delay.sv dr_clip.sv
 steps: prep -top dr_clip

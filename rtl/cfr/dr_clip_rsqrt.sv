@@ -176,7 +176,7 @@ module dr_clip_rsqrt
     else formal_primed <= {formal_primed[LATENCY-1:0], 1'b1};
   end
 
-  // The bound is checked against P' rounded up at bit 17, which covers every P' with the same top bits
+  // We check against P' rounded up at bit 17, which covers every P' with the same top bits
   logic [31:0] formal_normalized;
   logic [15:0] formal_top;
   logic [31:0] formal_square;

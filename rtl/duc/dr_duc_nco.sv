@@ -121,7 +121,7 @@ module dr_duc_nco
     end
   end
 
-  // Sample phases step by the step of their cycle, lane 1 to the next lane 0 included
+  // Each sample one step ahead of the one before
   for (genvar c = 0; c < CARRIERS; c++) begin : g_continuity
     a_lane1_phase :
     assert property (@(posedge clk) disable iff (!rst_n) lane1_phase[c] == phase[c] + step[c]);
@@ -151,7 +151,7 @@ module dr_duc_nco
     if (!formal_started) assume (!rst_n);
   end
 
-  // Previous cycle, and the sync rule of the specification (load in the cycle after the commit)
+  // Previous cycle, and the sync loads expected one cycle after the commit
   logic                      formal_past_valid;
   logic [CARRIERS-1:0]       formal_enable_seen;
   logic [CARRIERS-1:0]       formal_load;

@@ -176,10 +176,10 @@ concurrent SVA, which the simulations check.
 | No two generators read one pulse-table bank in the same cycle | `dr_cfr_gen`, three generators | bounded, depth 40 |
 | Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
 | The loop names only the idle bank in a LUT or structure write, and has at most one actuator request outstanding, with software committing or making banks pending while the lock is low | `dr_loop_regen`, two paths, MAC and RAM outputs cut free | bounded, depth 24 |
-| NCO phase is continuous across a retune: every sample is one step of its cycle ahead of the sample before it, except after a sync load, which gives the source phase plus four steps | `dr_duc_nco`, four carriers, 32-bit accumulators | k-induction, depth 8 |
+| NCO phase is continuous across a retune: each sample's phase is the previous sample's phase plus the step of the previous sample's cycle, except after a sync load, which gives the source phase plus four steps | `dr_duc_nco`, four carriers, 32-bit accumulators | k-induction, depth 8 |
 | The clipper's reciprocal square root never exceeds 1/sqrt(P), from a correctly normalized P | `dr_clip_rsqrt`, full width | bounded, depth 11, which checks every input because the pipeline has no feedback |
 | The clipper's scale and output products round down | `dr_clip`, full width | bounded, depth 15, every input |
-| The clipper's output never leaves the circle of its threshold (y.i^2 + y.q^2 <= C^2 for every nonzero C), with the reciprocal bound assumed | `dr_clip`, samples up to 8 in magnitude and thresholds below 16 | bounded, depth 15, every input of that size |
+| The clipper's output never leaves the circle of its threshold (y.i^2 + y.q^2 <= C^2 for every nonzero C), with the reciprocal bound assumed | `dr_clip`, samples up to 32 in magnitude and thresholds below 64 | bounded, depth 15, every input of that size |
 
 `make mutants` applies each of the 34 one-line faults in
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
@@ -225,7 +225,7 @@ open.
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
 | Counter saturation at `0xFFFFFFFF` is not tested | 2^32 events cannot be reached in simulation |
 | `make coverage` does not exist, so line and branch coverage of the RTL is not measured against the 90% target and CI does not run it | Every unit now runs at the top level, so the requirement applies. Instrumenting the top-level runs was not done yet, and the suite already takes about an hour |
-| The clipper's output bound is proved end to end only at a reduced size (samples up to 8 in magnitude, thresholds below 16) | At full width bitwuzla did not decide it within 25 minutes, nor with samples up to 32 and thresholds below 64 within 22 minutes. The full-width bound follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
+| The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide it within 29 minutes. The full-width bound follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
