@@ -27,18 +27,41 @@ module dr_cfr_table
   assign write_index = write.tap[INDEX_W:1];
   assign write_odd   = write.tap[0];
 
+  // Write decode, one cycle ahead of the RAMs
+  // We register the decoded write and apply it a cycle late, because the
+  // builder's enable starts at the detector's bank state and cannot also fan
+  // out to every RAM in one cycle. The last write of a build lands 47 cycles
+  // before any generator can read that bank.
+  logic   [       DR_CFR_BANKS-1:0] even_write_q;
+  logic   [       DR_CFR_BANKS-1:0] odd_write_q;
+  logic   [DR_CFR_TABLE_ADDR_W-1:0] write_addr_q;
+  dr_iq_t                           write_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      even_write_q <= '0;
+      odd_write_q  <= '0;
+    end else begin
+      for (int b = 0; b < DR_CFR_BANKS; b++) begin
+        even_write_q[b] <= write_valid && !write_odd &&
+            write_index[INDEX_W-1:OFFSET_W] == BANK_W'(b);
+        odd_write_q[b] <= write_valid && write_odd && write_index[INDEX_W-1:OFFSET_W] == BANK_W'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_addr_q  <= {write_bank, write_index[OFFSET_W-1:0]};
+    write_value_q <= write.value;
+  end
+
   for (genvar b = 0; b < DR_CFR_BANKS; b++) begin : g_bank
-    logic                                              even_write;
-    logic                                              odd_write;
     logic [DR_CFR_STAGES-1:0]                          even_en;
     logic [DR_CFR_STAGES-1:0]                          odd_en;
     logic [DR_CFR_STAGES-1:0][DR_CFR_TABLE_ADDR_W-1:0] even_addr;
     logic [DR_CFR_STAGES-1:0][DR_CFR_TABLE_ADDR_W-1:0] odd_addr;
     logic [DR_CFR_STAGES-1:0][           TAP_BITS-1:0] even_data;
     logic [DR_CFR_STAGES-1:0][           TAP_BITS-1:0] odd_data;
-
-    assign even_write = write_valid && !write_odd && write_index[INDEX_W-1:OFFSET_W] == BANK_W'(b);
-    assign odd_write  = write_valid && write_odd && write_index[INDEX_W-1:OFFSET_W] == BANK_W'(b);
 
     for (genvar s = 0; s < DR_CFR_STAGES; s++) begin : g_stage
       assign even_en[s]          = req[s].even_en[b];
@@ -55,9 +78,9 @@ module dr_cfr_table
     ) u_even (
         .clk    (clk),
         .rst_n  (rst_n),
-        .wr_en  (even_write),
-        .wr_addr({write_bank, write_index[OFFSET_W-1:0]}),
-        .wr_data(write.value),
+        .wr_en  (even_write_q[b]),
+        .wr_addr(write_addr_q),
+        .wr_data(write_value_q),
         .rd_en  (even_en),
         .rd_addr(even_addr),
         .rd_data(even_data)
@@ -69,13 +92,19 @@ module dr_cfr_table
     ) u_odd (
         .clk    (clk),
         .rst_n  (rst_n),
-        .wr_en  (odd_write),
-        .wr_addr({write_bank, write_index[OFFSET_W-1:0]}),
-        .wr_data(write.value),
+        .wr_en  (odd_write_q[b]),
+        .wr_addr(write_addr_q),
+        .wr_data(write_value_q),
         .rd_en  (odd_en),
         .rd_addr(odd_addr),
         .rd_data(odd_data)
     );
   end
+
+`ifndef SYNTHESIS
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({even_write_q, odd_write_q}))
+  else $error("dr_cfr_table: more than one pulse RAM written in a cycle");
+`endif
 
 endmodule
