@@ -33,11 +33,16 @@ module dr_txout_meter
   logic                                     summing;
   logic                                     sum_ready;
   logic [      RING_W-1:0]                  sum_step;
-  logic [      RING_W-1:0]                  sum_read;
+  logic [        RING-1:0]                  sum_select;
   logic [             2:0]                  sum_log2;
   logic [WINDOW_SUM_W-1:0]                  window_sum;
+  logic [ BLOCK_SUM_W-1:0]                  newest_sum;
+  logic [ BLOCK_SUM_W-1:0]                  ring_read;
+  logic [ BLOCK_SUM_W-1:0]                  older_sum;
+  logic                                     older_add;
 
   assign block_done = sample_valid && (block_count == '1);
+  assign newest_sum = block_sum + BLOCK_SUM_W'(pair_power);
 
   // Block sums
   always_ff @(posedge clk or negedge rst_n) begin
@@ -49,7 +54,7 @@ module dr_txout_meter
     end else if (sample_valid) begin
       block_count <= block_count + 1'b1;
       if (block_done) begin
-        ring[ring_head] <= block_sum + BLOCK_SUM_W'(pair_power);
+        ring[ring_head] <= newest_sum;
         ring_head       <= ring_head + 1'b1;
         block_sum       <= '0;
       end else begin
@@ -59,32 +64,49 @@ module dr_txout_meter
   end
 
   // Window sum, newest block first
+  // The newest block goes straight into the sum, and each older one is read
+  // from the ring a cycle before it is added. A one-hot select keeps the
+  // fanout of the ring read small, and the update cycle stays as it was.
+  always_comb begin
+    ring_read = '0;
+    for (int k = 0; k < RING; k++) begin
+      if (sum_select[k]) ring_read |= ring[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    older_sum <= ring_read;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       summing    <= 1'b0;
       sum_ready  <= 1'b0;
       sum_step   <= '0;
-      sum_read   <= '0;
+      sum_select <= '0;
       sum_log2   <= '0;
+      older_add  <= 1'b0;
       window_sum <= '0;
       meter_avg  <= '0;
     end else begin
       sum_ready <= 1'b0;
+      older_add <= 1'b0;
       if (block_done) begin
         summing    <= 1'b1;
         sum_step   <= '0;
-        sum_read   <= ring_head;
+        sum_select <= RING'(1) << (ring_head - 1'b1);
         sum_log2   <= (meter_log2 > 4'(MAX_LOG2)) ? 3'(MAX_LOG2) : meter_log2[2:0];
-        window_sum <= '0;
-      end else if (summing) begin
-        if ((5'(sum_step) >> sum_log2) == '0) begin
-          window_sum <= window_sum + WINDOW_SUM_W'(ring[sum_read]);
-        end
-        sum_read <= sum_read - 1'b1;
-        sum_step <= sum_step + 1'b1;
-        if (sum_step == '1) begin
-          summing   <= 1'b0;
-          sum_ready <= 1'b1;
+        window_sum <= WINDOW_SUM_W'(newest_sum);
+      end else begin
+        if (older_add) window_sum <= window_sum + WINDOW_SUM_W'(older_sum);
+        if (summing) begin
+          older_add  <= ((5'(sum_step) + 5'd1) >> sum_log2) == '0;
+          sum_select <= {sum_select[0], sum_select[RING-1:1]};
+          if (sum_step == '1) begin
+            summing   <= 1'b0;
+            sum_ready <= 1'b1;
+          end
+          sum_step <= sum_step + 1'b1;
         end
       end
       if (sum_ready) begin
@@ -105,6 +127,9 @@ module dr_txout_meter
 `ifndef SYNTHESIS
   a_sum_in_block :
   assert property (@(posedge clk) disable iff (!rst_n) block_done |-> !summing);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) summing |-> $onehot(sum_select));
 
   a_peak_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) !meter_peak_clear |=> meter_peak >= $past(
