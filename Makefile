@@ -113,8 +113,15 @@ elab:
 formal:
 	@bash scripts/formal.sh $(BUILD)/formal
 
+# The limit applies to the actuator. Another MULT_TOP is counted without one.
+MULT_TOP ?= dr_dpd_act
+
 mults:
-	@bash syn/mults.sh $(BUILD)/mults $(MULT_LIMIT) rtl/common/common.f rtl/dpd/dr_dpd_act.f
+ifeq ($(MULT_TOP),dr_dpd_act)
+	@bash syn/mults.sh $(BUILD)/mults dr_dpd_act $(MULT_LIMIT) rtl/common/common.f rtl/dpd/dr_dpd_act.f
+else
+	@bash syn/mults.sh $(BUILD)/mults/$(MULT_TOP) $(MULT_TOP) 0 $(PRODUCT_F)
+endif
 
 # Synthesis and layout in the OpenROAD flow, outside CI
 

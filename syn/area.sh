@@ -68,13 +68,44 @@ link_design $top
 read_sdc $(dirname "$0")/constraint.sdc
 set_false_path -to [get_pins -hierarchical */RESETN]
 set_false_path -to [get_pins -hierarchical */SETN]
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -digits 1 -fields {slew cap} -format end
-report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -digits 1
+
+# Worst slack and failing endpoints of every instance two levels down
+set units {}
+foreach path_end [find_timing_paths -path_delay max -group_path_count 10000000 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack] {
+  set levels [lrange [split [get_full_name [\$path_end pin]] /] 0 end-2]
+  set unit [join [lrange \$levels 0 1] /]
+  if { \$unit eq "" } { set unit "(top)" }
+  set slack [\$path_end slack]
+  if { ![dict exists \$units \$unit] } { dict set units \$unit [list \$slack 0 0] }
+  lassign [dict get \$units \$unit] worst failing endpoints
+  if { \$slack < 0 } { incr failing }
+  dict set units \$unit [list \$worst \$failing [expr { \$endpoints + 1 }]]
+}
+puts [format "%-40s %10s %8s %10s" unit worst_ps failing endpoints]
+foreach unit [lsort [dict keys \$units]] {
+  lassign [dict get \$units \$unit] worst failing endpoints
+  puts [format "%-40s %10s %8d %10d" \$unit [sta::format_time \$worst 1] \$failing \$endpoints]
+}
+set failing_total 0
+set endpoint_total 0
+foreach unit [dict keys \$units] {
+  lassign [dict get \$units \$unit] worst failing endpoints
+  incr failing_total \$failing
+  incr endpoint_total \$endpoints
+}
+puts "failing endpoints \$failing_total of \$endpoint_total"
+puts ""
+
+report_checks -path_delay max -group_path_count 500 -endpoint_path_count 1 -digits 1 -fields {slew cap} -format end
+report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -digits 1 -fields {fanout cap slew}
 report_worst_slack -max -digits 1
 exit
 EOF
 sta -no_splash "$out/timing.tcl" >"$out/timing.txt" 2>&1 || fail "sta, see $out/timing.txt"
 grep -q '^worst slack' "$out/timing.txt" || fail "no worst slack in $out/timing.txt"
+grep -q '^failing endpoints' "$out/timing.txt" || fail "no endpoint count in $out/timing.txt"
 
 echo "area $top: $(grep 'Chip area for' "$out/stat.txt" | tail -n 1 | sed 's/.*: //') um^2," \
-  "$(grep '^worst slack' "$out/timing.txt" | sed 's/worst slack/worst setup slack/') ps"
+  "$(grep '^worst slack' "$out/timing.txt" | sed 's/worst slack/worst setup slack/') ps," \
+  "$(grep '^failing endpoints' "$out/timing.txt")"

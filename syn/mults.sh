@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Count the multipliers of one actuator: mults.sh OUTDIR LIMIT FILE_LIST...
+# Count the multipliers of one module: mults.sh OUTDIR TOP LIMIT FILE_LIST...
+# A LIMIT of 0 counts without a limit.
 set -uo pipefail
 
 out=$1
-limit=$2
-shift 2
-top=dr_dpd_act
+top=$2
+limit=$3
+shift 3
 
 export TMPDIR=/tmp
 mkdir -p "$out"
@@ -59,8 +60,12 @@ if [ -z "$count" ]; then
   echo "mults: no count in $out/count.txt"
   exit 1
 fi
-echo "mults: $top has $count multipliers (limit $limit)"
-if [ "$count" -gt "$limit" ]; then
+if [ "$limit" -eq 0 ]; then
+  echo "mults: $top has $count multipliers (no limit)"
+else
+  echo "mults: $top has $count multipliers (limit $limit)"
+fi
+if [ "$limit" -gt 0 ] && [ "$count" -gt "$limit" ]; then
   echo "mults: FAILED, above the limit"
   exit 1
 fi
