@@ -180,6 +180,20 @@ counted for the unit of the first named register or output port that it
 drives. ``make synth`` prints the table, and it does not fail on negative
 slack, which is for the layout to judge.
 
+``make area AREA_TOP=<module>`` (``syn/area.sh``) is a quicker check outside
+the flow. It maps the module with Yosys and ABC at the 2,713 ps target, with
+no buffering or gate sizing, and times it in OpenSTA with the same
+constraints, data pins only. Its ``timing.txt`` gives the worst slack,
+failing endpoints and endpoints of every instance two levels down, the
+total of failing endpoints, the 500 worst endpoints and the three worst
+paths with their fanout. A net with a large fanout is timed there as one
+small gate driving every load, so a failing path in this report must be
+read with its fanout column before it is taken for a logic-depth problem.
+
+``make mults`` counts the ``$mul`` cells of the actuator after coarse
+synthesis and fails above 56. ``make mults MULT_TOP=<module>`` counts any
+other module of the product without a limit.
+
 Synthesis results
 =================
 
