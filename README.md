@@ -124,13 +124,55 @@ composite rms, with four 30.72 MS/s carriers on path 0.
 
 ## Area and timing
 
-Area per path sets the die size, so the path's units were synthesized one by
-one and cut where they were largest. `make area AREA_TOP=<module>` runs Yosys
-and ABC with the ASAP7 slow-corner cells and OpenSTA, and `make synth
-SYNTH_TOP=<module>` runs the OpenROAD flow's synthesis (engine units with
-`FLOW_F=rtl/adapt/dr_engine.f`). Both time data pins only, before placement,
-at 2,713 ps. Areas are in um2 and include memory macros at their liberty
-area. Old figures come from the same target run on the previous RTL.
+Area per path sets the die size. `make area AREA_TOP=<module>` maps a module
+with Yosys and ABC to the ASAP7 slow-corner cells and times it in OpenSTA at
+2,713 ps, data pins only, before placement, and lists the worst slack and
+failing endpoints of every instance. `make synth SYNTH_TOP=<module>` runs the OpenROAD
+flow's synthesis (engine units with `FLOW_F=rtl/adapt/dr_engine.f`). Areas
+are in um2 and include the memory macros at their liberty area.
+
+Note that `make area` adds no buffers, so a net with a large fanout is timed
+as one small gate driving every load. The flow's own mapping in `make synth`
+buffers and sizes gates. For example, the x3 engine inside the path fails by
+11,973 ps under `make area` but meets 2,713 ps with +908 ps under `make
+synth SYNTH_TOP=dr_duc_x3`. Negative slack from `make area` therefore points
+at a fanout or a long path, and only the flow can say whether it closes.
+
+### One path
+
+The table comes from one `make area AREA_TOP=dr_path` run, which took 91
+minutes on the RTL before the two timing fixes listed below it. The flow's
+`make synth` of a whole path has not finished (see Known issues). Blocks
+shared by the eight paths (`dr_regs`, `dr_tdd`, `dr_dpd_arb` and the
+adaptation engine) are outside `dr_path` and not counted.
+
+| Unit | Cells | Area | Multipliers | Worst slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|
+| `dr_duc` | 265,539 | 38,006 | 216 | -63,985 (half-band tap select) | 16,763 |
+| `dr_cfr` | 365,841 | 53,533 | 131 | -334 (pulse-table write) | 4,480 |
+| `dr_dpd_act` (16 `fakeregfile_128x64`) | 108,174 | 19,965 | 52 | +397 | 0 |
+| `dr_txout` | 23,385 | 3,149 | 12 | -2,400 (average meter) | 145 |
+| `dr_path` configuration copy and event flags | 1,120 | 237 | 0 | +920 | 0 |
+| One path | 764,059 | 114,890 | 411 | -63,985 | 21,388 of 92,386 |
+
+The multipliers are counted by `make mults MULT_TOP=<module>`, which counts
+Yosys `$mul` cells before they are mapped. The actuator's count is the one
+with a limit (`make mults`, 52 of 56).
+
+The units changed after that run were measured again on their own:
+
+| Unit | Change | Area | Worst slack (ps) | Make target |
+|---|---|---|---|---|
+| `dr_cfr` | Pulse-table write registered in `dr_cfr_table` | 53,738 (367,184 cells) | +99.8, no failing endpoint of 48,225 (input port into the stage 0 squares) | `make area AREA_TOP=dr_cfr` |
+| `dr_txout` | Meter ring read through a one-hot register | not measured again yet | before the change -2,502 (meter ring read) | `make area AREA_TOP=dr_txout` |
+
+The DUC paths that fail under `make area` are listed among the known
+issues. They were not changed.
+
+### Unit history
+
+Each unit was first synthesized on its own and cut where it was largest.
+Old figures come from the same target run on the previous RTL.
 
 | Unit | Before | After | Worst slack after | Make target |
 |---|---|---|---|---|
@@ -146,11 +188,9 @@ area. Old figures come from the same target run on the previous RTL.
 | `dr_corr` (one for the block), basis generator 40,844 of it | 70,487 | not run after the cuts below | +247 ps before the cuts (`pair` input port into the basis squares), no failing endpoint | `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` |
 | `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,442 ps (write of the `dc` buffer in `dr_loop_regen`, unbuffered fanout, also in the old RTL) | `make area AREA_TOP=dr_loop` |
 
-A whole `dr_path` and the eight-path `dr_dfe` have not finished synthesis yet
-(see Known issues), so there is no per-path total. The DUC holds 216 of the
-path's 485 multipliers. `make synth` is now hierarchical, so `abc` maps each
-module above 1,000 NAND2 equivalents on its own instead of the whole path at
-once ("Build and flow", section "Synthesis and layout").
+`make synth` is now hierarchical, so `abc` maps each module above 1,000
+NAND2 equivalents on its own instead of the whole path at once ("Build and
+flow", section "Synthesis and layout").
 
 The `dr_corr` row was measured before two cuts that we then made by
 reading the RTL, and neither cut is measured yet. The Gram entry
@@ -208,8 +248,8 @@ open.
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, so their timing at 2,713 ps is unknown, and `dr_corr` was not run again after its two area cuts | The `dr_corr` run took two hours on the shared machine, 90 minutes of it in ABC mapping, and only one synthesis runs at a time |
-| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` has not finished either. It got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it so as not to slow the path run, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
-| In `make area AREA_TOP=dr_cfr` the pulse-table write misses 2.713 ns by 368 ps before placement. The read select, which missed by 806 ps, now starts from a register and is no longer among the failing paths | The write enable runs from the detector's bank state through the pulse builder's write decode into all 32 table RAMs, and its last two gates drive the whole table unbuffered (918 ps and 1,073 ps). Registering the write inside `dr_cfr_table` would cut it, but it moves every table write by a cycle against the bank release, which was not analysed. The report lists only the 20 worst endpoints, so the earlier -101 ps path inside `dr_cfr_pulse` was not checked again |
+| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run. `make area AREA_TOP=dr_path` finished once and fails 2,713 ps at 21,388 of 92,386 endpoints before placement, nearly all in the DUC (see Area and timing) | A flat `make synth SYNTH_TOP=dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical one got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. `make area AREA_TOP=dr_path` took 91 minutes. A second run of it on the same RTL was stopped after 31 minutes in Yosys's coarse synthesis, because it repeated the finished one. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
+| Under `make area` the DUC misses 2,713 ps at 16,763 endpoints: the half-band units by up to 63,985 ps, the x3 engine by up to 11,973 ps, the four carrier feeds by up to 2,725 ps and `dr_duc` itself by 1,839 ps | Not fixed. In the half-band the worst path has ten gates, but one register bit of the schedule slot drives 1,082 loads and three gates after it drive 1,539, 3,073 and 3,073 loads, each without a buffer. The worst paths of the x3 engine, the feeds and `dr_duc` were not examined. Only the x3 engine was run through `make synth`, where the flow buffers it and it meets 2,713 ps with +908 ps. Registering the decoded slot would not remove these fanouts, since each decoded select still drives every tap multiplexer of its unit |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
