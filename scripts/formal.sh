@@ -18,6 +18,10 @@ jobs=(
   "formal/dpd/dr_dpd.sby bank"
   "formal/dpd/dr_dpd.sby act"
   "formal/loop/dr_loop.sby bank"
+  "formal/duc/duc_nco.sby phase"
+  "formal/cfr/cfr_clip.sby rsqrt"
+  "formal/cfr/cfr_clip.sby steps"
+  "formal/cfr/cfr_clip.sby small4"
 )
 
 status=0
