@@ -183,6 +183,10 @@ counted for the unit of the first named register or output port that it
 drives. ``make synth`` prints the table, and it does not fail on negative
 slack, which is for the layout to judge.
 
+``make mults`` counts the ``$mul`` cells of the actuator after coarse
+synthesis and fails above 56. ``make mults MULT_TOP=<module>`` counts any
+other module of the product without a limit.
+
 Synthesis results
 =================
 
@@ -257,6 +261,9 @@ flow. Yosys reads the product file list, keeps the hierarchy, maps the flops
 with ``dfflibmap`` and the logic with ``abc -D 2713`` to the ASAP7
 slow-corner RVT cells, and OpenSTA times the netlist at 2,713 ps with an
 ideal clock, data pins only. Areas include the macros at their liberty area.
+Its ``timing.txt`` gives the worst slack, failing endpoints and endpoints of
+every instance two levels down, the total of failing endpoints, the 500
+worst endpoints and the three worst paths with their fanout.
 
 Note that this run does not buffer high-fanout nets. In the first
 ``dr_loop`` run one ``INVx1`` drove 1,010 inputs and took 6.5 ns by itself.
