@@ -254,7 +254,7 @@ open.
 | The closed-loop targets are measured on three seeds of one stimulus on one path, and on eight paths only on one seed with 16 coefficients and 2,048-sample captures | The simulation seed changes the receiver noise and the register bus timing but not the carrier symbols, which `dv/py/cfr.py` draws from a fixed seed. Each top-level engine run takes several minutes, and `adapt_eight` simulates for about 33 minutes at that size |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
-| `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, and none for `dr_corr` after its two area cuts. The first three have only the quick `make area` figures, which leave fanout unbuffered | The last flat `dr_corr` run took two hours, 90 minutes of it in ABC mapping. A hierarchical `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` was started at nice 5 on a machine at a load of about 34 and was still in Yosys's coarse optimization after an hour, and only one synthesis runs at a time |
+| `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, and none for `dr_corr` after its two area cuts. The first three have only the quick `make area` figures, which leave fanout unbuffered | The last flat `dr_corr` run took two hours, 90 minutes of it in ABC mapping. A hierarchical `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f`, run at nice 5 on a machine at a load of about 34, took 95 minutes to reach ABC mapping (most of it in Yosys's repeated `opt` passes) and was stopped unfinished after mapping nine of the MAC modules. Only one synthesis runs at a time |
 | In `make area AREA_TOP=dr_loop` 1,315 endpoints miss 2,713 ps, the worst by 1,805 ps. 995 of them are in `dr_loop_sets`, where the completion of a regeneration job enables the per-path set registers through one net of 840 loads | That run does not buffer fanout, and every failing net has 200 to 840 loads (flow notes, section "Quick area and timing"). The planned fix is a registered copy of the job completion per path in `dr_loop_sets`, then a `make synth SYNTH_TOP=dr_loop` run, whose `abc` script buffers |
 | In `make area AREA_TOP=dr_align` the worst path misses 2,713 ps by 6,108 ps. The clear and the load of the 13-entry correlation history in `dr_align_peak` share one enable that reaches all 1,196 history flops through two unbuffered gates | The planned fix is a registered copy of that enable per history entry (about 92 loads each), kept apart in synthesis, then a `make synth SYNTH_TOP=dr_align` run, whose `abc` script buffers |
 | In `make area AREA_TOP=dr_adapt_regs` the worst path misses 2,713 ps by 180 ps, on a decode of the held access that drives about 240 inputs unbuffered | Found in the last `make area` run. The planned fix is a registered one-hot select per register group, set when the access is taken, as was done for the counter clears |
