@@ -898,7 +898,9 @@ cut reads as an NMSE of about -6 dB and rolls back a good set. Rescaling on
 the spot and aligning the capture anyway goes wrong when the commit lands
 between the end of the capture and its response, because the samples then
 belong to the old gain. So we drop the capture and lose one turn of the
-path instead.
+path instead. A per-path ``rescaled`` flag, set when the rescale is made and
+cleared at the next judgement, makes that judgement treat ``newer`` as
+clear, so a commanded gain cut is not counted as a divergence.
 
 ``dr_loop_sets`` keeps an identity flag for the last good set beside the
 one for the active set. An accept copies the active flag across and a

@@ -1225,7 +1225,8 @@ grows by one (saturating at 255), otherwise the run and ``converged``
 clear. When the run reaches ``CONVERGE_COUNT`` (or 1, if it is zero) and the
 path is not converged yet, ``converged`` sets and ``converged`` is raised.
 The identity set is never reloaded over itself, so a PA whose identity NMSE
-is above the ceiling still adapts.
+is above the ceiling still adapts. The first judgement after a ``G_ref``
+rescale takes ``newer`` as clear (see `Gain changes`_).
 
 The identity flag goes with its set. An identity load (step 1a or an
 identity reload) sets both flags, and a software set (step 1c) clears both.
@@ -1371,6 +1372,17 @@ without a retry, ``G_ref`` doubles, and the next capture of the path is
 aligned and judged with the doubled ``G_ref``. A capture whose response is
 taken no later than the cycle of the pulse was taken at the old gain. It is
 judged as usual, and its update, if any, is committed before the rescale.
+
+A rescale, once made, also restarts the judgement of the path. The amplifier runs
+at another drive after a gain change, so an NMSE recorded at the old gain
+says little about the new one. A newer set adapted at ``0x4000``, for
+example, expands a signal that the amplifier no longer compresses after a
+cut to ``0x2000``, and can measure several dB worse without having diverged.
+The first judgement of the path after a rescale is therefore made as if
+``newer`` were clear. The set is accepted, or the identity set is reloaded
+when ``m >= NMSE_CEILING`` and the identity flag is clear, and it is never
+rolled back. Later judgements follow the table as usual. A ``PATH_REF_GAIN``
+write that drops a pending rescale does not restart the judgement.
 
 Two cases differ. When the new gain is zero and the old one is not,
 ``G_ref`` becomes zero and is measured again from the next accepted capture.

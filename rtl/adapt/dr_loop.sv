@@ -114,6 +114,7 @@ module dr_loop
 
   // Judgement state per path
   logic [P-1:0] newer;
+  logic [P-1:0] rescaled;
   logic [P-1:0] converged;
   logic [RUN_W-1:0] below_run[P];
   dr_float_t nmse[P];
@@ -357,7 +358,9 @@ module dr_loop
   logic [RUN_W-1:0] run_needed;
 
   always_comb begin
-    judged_newer = newer[current];
+    // NMSE records from before a gain change do not hold at the new gain, so
+    // the first judgement after a rescale never rolls back
+    judged_newer = newer[current] && !rescaled[current];
     above_ceiling = !float_below(measured, snap.nmse_ceiling);
     within_margin = !float_below(limit, measured);
     below_target = float_below(measured, snap.nmse_target);
@@ -375,6 +378,7 @@ module dr_loop
       state <= S_IDLE;
       current <= '0;
       converged <= '0;
+      rescaled <= '0;
       for (int p = 0; p < P; p++) begin
         below_run[p] <= '0;
         nmse[p] <= '0;
@@ -437,6 +441,7 @@ module dr_loop
           end
           if (rescale_found) begin
             current <= rescale_path;
+            rescaled[rescale_path] <= 1'b1;
             gain_new <= path_cfg[rescale_path].txout.gain;
             state <= S_GAIN;
           end else if (trip_found) begin
@@ -577,6 +582,7 @@ module dr_loop
 
         S_JUDGE: begin
           nmse[current] <= measured;
+          rescaled[current] <= 1'b0;
           sets_valid <= 1'b1;
           if (diverged) begin
             converged[current] <= 1'b0;

@@ -474,8 +474,7 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
             ));
     end
 
-    // Counted, not checked. The retry of path 5 is judged with the old
-    // reference gain, which can roll back its set or reload the identity.
+    // Counted, not checked
     info($sformatf(
          "divergences after the step: path 2 %0d, path 5 %0d, identity reloads %0d",
          divergences[SMALL] - step_divergences[SMALL],

@@ -655,11 +655,16 @@ module tb_loop;
     check_luts(0, basis0, "update across a gain change");
     if (!near(from_float(status.ref_gain[0]), 1.6, 1.0e-5)) fail("G_ref after a gain change");
 
-    // A gain change rejects the running capture, and the visit ends without a retry
-    nmse_script.push_back(0.0004);
+    // The first judgement after a rescale accepts a newer set that the margin
+    // would roll back
+    events_seen = '0;
+    nmse_script.push_back(0.05);
     add_update(6);
     while (nmse_script.size() != 0) @(posedge clk);
     while (!cap_busy) @(posedge clk);
+    if (events_seen.diverged || !events_seen.iter_done) fail("first judgement after a rescale");
+
+    // A gain change rejects the running capture, and the visit ends without a retry
     events_seen = '0;
     cap_script.push_back(DR_CAP_GAIN_CHANGE);
     change_gain(16'h1000);
