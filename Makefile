@@ -26,10 +26,22 @@ export TMPDIR ?= /tmp
 
 # Never add -march=native here, gcc 12 miscompiles under it on some hosts.
 VL_TEST_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -x-assign unique -x-initial unique -j 2 -CFLAGS -O1
-VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+  -x-assign unique -x-initial unique -j 2 -CFLAGS -O1 $(VL_COVER_FLAGS)
+VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) $(VL_COVER_RUN_FLAGS)
 
 RESULTS := $(BUILD)/results
+
+# Coverage instrumentation, set by make coverage for its own build folder.
+# Each run writes its data under the test's name, because several unit
+# benches run from the repository root.
+COVERAGE ?= 0
+COVERAGE_BUILD ?= $(BUILD)/coverage
+COVERAGE_DATA = $(abspath $(BUILD))/coverage
+ifeq ($(COVERAGE),1)
+VL_COVER_FLAGS = --coverage-line --coverage-user dv/coverage/coverage.vlt
+VL_COVER_RUN_FLAGS = +verilator+coverage+file+$(COVERAGE_DATA)/$(@:test-%=%).dat
+DR_COVER_SOURCES = dv/coverage/dr_cover_points.sv
+endif
 
 # Keep this the first rule, so fragments cannot change the default goal
 .PHONY: all
@@ -146,6 +158,24 @@ AREA_TOP ?= dr_cfr
 
 area:
 	@bash syn/area.sh $(AREA_TOP) $(BUILD)/area/$(AREA_TOP) $(PRODUCT_F)
+
+# Line and branch coverage of rtl/ and the cover points of the test plan.
+# The tests run again in an instrumented build folder of their own, and the
+# target fails when that make test fails or the coverage falls short.
+
+COVERAGE_TESTS ?= $(TESTS)
+
+.PHONY: coverage
+
+coverage:
+	@rm -rf $(COVERAGE_BUILD)/coverage
+	@mkdir -p $(COVERAGE_BUILD)/coverage
+	@$(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) COVERAGE=1 TESTS="$(COVERAGE_TESTS)" \
+	  test; tests=$$?; \
+	$(PYTHON) scripts/coverage.py $(COVERAGE_BUILD) dv/coverage/exclusions.tsv \
+	  $(COVERAGE_TESTS); judged=$$?; \
+	if [ $$tests -ne 0 ]; then echo "coverage: FAILED, make test failed in $(COVERAGE_BUILD)"; fi; \
+	[ $$tests -eq 0 ] && [ $$judged -eq 0 ]
 
 # One-line RTL faults, the rows of units marked for CI
 

@@ -899,6 +899,75 @@ commit is never issued, because the registers produce only those three.
 Ramp fields outside the table's range other than a ramp length above 8 are
 never produced by the TDD timer.
 
+Cover points in the coverage build
+==================================
+
+The cover points below are SVA cover properties in
+``dv/coverage/dr_cover_points.sv``, bound into the units of every top-level
+binary that ``make coverage`` builds. Each stands for a case of the tables
+above that a test must reach, and ``make coverage`` fails when one is never
+reached in the whole run. Points that are counted in every instance of a unit
+are reached when any instance reaches them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Case
+     - Test expected to reach it
+   * - ``axil_write_back_to_back``, ``axil_read_back_to_back``
+     - Two transfers accepted in consecutive cycles on a channel
+     - ``regs_back_to_back``
+   * - ``axil_write_slverr``, ``axil_read_slverr``
+     - ``SLVERR`` on a write and on a read
+     - ``regs_access``
+   * - ``axil_read_stalled``
+     - Read data held by ``rready`` low
+     - ``regs_back_to_back``
+   * - ``irq_raised``
+     - ``irq`` asserted
+     - ``regs_irq``
+   * - ``reset_during_write``, ``reset_during_read``
+     - Reset asserted with a write or read address offered
+     - ``regs_reset``
+   * - ``commit_applied``, ``commit_deferred_seen``, ``table_late_seen``
+     - A commit applied, one deferred by a running pulse build, and a table
+       armed too late
+     - ``regs_commit``, ``tx_late_arm``
+   * - ``strobe_mismatch_seen``, ``strobe_missing_seen``
+     - A strobe away from its prediction, and a predicted strobe that does
+       not come
+     - ``tx_strobe_move``, ``regs_irq``
+   * - ``carrier_underflow``
+     - A pull from an empty carrier FIFO
+     - ``tx_underflow``
+   * - ``cfr_generators_exhausted``, ``cfr_peak_dropped``
+     - All six generators of a stage busy, and a peak dropped
+     - ``tx_peak_burst``
+   * - ``dpd_write_refused``, ``dpd_saturation``
+     - An actuator request refused, and output saturation
+     - ``tx_lut``, ``tx_dpd_saturation``
+   * - ``protect_trip``, ``protect_cleared``
+     - PA protection trips, and a clear while it is latched
+     - ``tx_protect``, ``regs_protect``
+   * - ``capture_accepted``, ``capture_overrange``, ``capture_obs_invalid``
+     - A capture accepted, rejected on overrange and rejected on a dropped
+       ``obs_valid``
+     - ``adapt_closed_loop``, ``adapt_overrange``, ``regs_engine``
+   * - ``capture_protect``, ``capture_low_power``, ``capture_gain_change``
+     - A capture rejected on protection, on the power floor and on a gain
+       commit
+     - ``adapt_protect_captured``, ``adapt_floor_p8``, ``adapt_gain_step``
+   * - ``solve_failed_seen``
+     - A solve that fails on the pivot floor
+     - ``adapt_low_drive``
+   * - ``event_diverged``, ``event_identity_reload``, ``event_solve_failed``,
+       ``event_retries_exhausted``, ``event_converged``, ``event_iter_done``,
+       ``event_cap_rejected``, ``event_rolled_back``
+     - The eight engine events
+     - ``adapt_events``
+
 Planned tests
 =============
 

@@ -5,7 +5,7 @@
 
 DR_ADAPT_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.sv dv/tb/*.svh \
   dv/model/*.sv dv/model/*.svh dv/tests/tx/*.sv dv/tests/tx/*.svh dv/tests/adapt/*.sv \
-  dv/tests/adapt/*.svh)
+  dv/tests/adapt/*.svh) $(DR_COVER_SOURCES)
 DR_ADAPT_FLAGS = +define+DR_TESTS_ADAPT -Idv/model -Idv/tests/tx -Idv/tests/adapt \
   dv/model/dr_model_pkg.sv dv/tests/tx/dr_tx_tests_pkg.sv dv/tests/adapt/dr_dpd_port_monitor.sv \
   dv/tests/adapt/dr_adapt_tests_pkg.sv

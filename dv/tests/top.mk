@@ -4,9 +4,10 @@
 # tests in that binary with +TEST=<name>. Parallel test makes share a binary,
 # so the build runs under flock and the first one to get the lock builds it.
 
-DR_TB_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.sv dv/tb/*.svh)
+DR_TB_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.sv dv/tb/*.svh) \
+  $(DR_COVER_SOURCES)
 DR_TB_FLAGS = --timescale 1ps/1ps --top-module tb_top -Idv/tb \
-  -f rtl/dr_dfe.f -f rtl/sim/sim.f -f dv/tb/tb.f
+  -f rtl/dr_dfe.f -f rtl/sim/sim.f -f dv/tb/tb.f $(DR_COVER_SOURCES)
 
 # $(call dr_tb_binary,BUILD_NAME,PATHS,EXTRA_FLAGS,EXTRA_SOURCES)
 # EXTRA_FLAGS holds the group's define and file lists, EXTRA_SOURCES its files
