@@ -26,20 +26,27 @@ export TMPDIR ?= /tmp
 
 # Never add -march=native here, gcc 12 miscompiles under it on some hosts.
 VL_TEST_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -x-assign unique -x-initial unique -j 2 -CFLAGS -O1 $(VL_COVER_FLAGS)
+  -x-assign unique -x-initial unique -j 2 $(VL_OPT_FLAGS) $(VL_COVER_FLAGS)
+VL_OPT_FLAGS = -CFLAGS -O1
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) $(VL_COVER_RUN_FLAGS)
 
 RESULTS := $(BUILD)/results
 
 # Coverage instrumentation, set by make coverage for its own build folder.
 # Each run writes its data under the test's name, because several unit
-# benches run from the repository root.
+# benches run from the repository root. The name comes from the environment
+# (DR_TEST_NAME, set by the result rule) and not from $@, because the test
+# templates expand their run flags when they are defined.
 COVERAGE ?= 0
 COVERAGE_BUILD ?= $(BUILD)/coverage
 COVERAGE_DATA = $(abspath $(BUILD))/coverage
 ifeq ($(COVERAGE),1)
 VL_COVER_FLAGS = --coverage-line --coverage-user dv/coverage/coverage.vlt
-VL_COVER_RUN_FLAGS = +verilator+coverage+file+$(COVERAGE_DATA)/$(@:test-%=%).dat
+# The constructor that registers the points holds one call per point and
+# instance, and gcc takes many minutes over it at -O1, so cold code is
+# built at -O0 here.
+VL_OPT_FLAGS = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+VL_COVER_RUN_FLAGS = +verilator+coverage+file+$(COVERAGE_DATA)/$${DR_TEST_NAME}.dat
 DR_COVER_SOURCES = dv/coverage/dr_cover_points.sv
 endif
 
@@ -79,7 +86,7 @@ tb-binaries: $(DR_TB_BINARIES)
 
 $(RESULTS)/%.result:
 	@mkdir -p $(RESULTS)
-	@bash scripts/run_tests.sh one $(RESULTS) $* $(TEST_TIMEOUT) \
+	@DR_TEST_NAME=$* bash scripts/run_tests.sh one $(RESULTS) $* $(TEST_TIMEOUT) \
 	  $(MAKE) --no-print-directory test-$*
 
 # Static checks

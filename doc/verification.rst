@@ -299,3 +299,119 @@ per path count (``top_p2`` and ``top_p8``). For example,
 by hand from the binary with ``+TEST=<name>``, ``+verilator+seed+<n>`` and
 ``+CYCLE_LIMIT=<n>``. ``+PROBE_DUMP`` makes ``regs_commit`` print every
 register value it sampled.
+
+Coverage
+========
+
+``make coverage`` runs ``make test`` again in ``build/coverage`` with
+``COVERAGE=1``, which builds every Verilator binary with ``--coverage-line``
+and ``--coverage-user`` and binds the test plan's cover points
+(``dv/coverage/dr_cover_points.sv``) into the top-level binaries. Each run
+writes its data to ``build/coverage/coverage/<test>.dat``, named after the
+test because several unit benches run from the repository root.
+``scripts/coverage.py`` then merges the files with ``verilator_coverage``,
+prints line and branch coverage per file, per RTL folder and in total,
+writes ``uncovered.txt`` and an annotated copy of every source
+(``annotated/``) beside the data, and checks the result. ``COVERAGE_TESTS``
+limits the run to some tests, for example
+``make coverage COVERAGE_TESTS="tx_lut regs_access"``.
+
+The target fails when any of these holds:
+
+* the instrumented ``make test`` fails (a known failure does not count),
+* a test that passed left no data, or a test did not run,
+* line or branch coverage of ``rtl/`` is below 90% in total,
+* a cover point of the test plan is never reached (see the test plan,
+  section "Cover points in the coverage build"),
+* a row of the exclusion file matches no line.
+
+Only the RTL under ``rtl/`` is measured. ``dv/coverage/coverage.vlt`` turns
+instrumentation off for the testbench, the reference model, the unit benches
+and the behavioural models of the memory macros in ``rtl/sim``.
+
+Counting
+--------
+
+Verilator places two kinds of point. A line point sits on every block of
+statements: the body of an ``always`` block, an ``else if`` arm, a ``case``
+item. A branch point sits on each arm of an ``if`` (the ``if`` and the
+``else``, also when the ``else`` is not written) and of a ``?:`` operator.
+Every point names the source lines it holds, without those of nested blocks.
+The script counts as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Figure
+     - What is counted
+     - Covered when
+   * - Lines
+     - Every source line held by at least one line or branch point
+     - Any point holding the line was reached
+   * - Branches
+     - Every branch point, by file, line, column and arm
+     - The point was reached
+
+A point is reached when its count is above zero in any instance of its
+module in any run, so the eight paths and every unit bench add up. A line
+that is held by no point (a declaration, a port, a ``generate`` branch that
+no build elaborates) is not counted. The totals are the sums of hits over
+the sums of points across all files, not an average of the files.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.tsv`` holds every exclusion, one row each, with a
+file pattern, the exact text of a source line (leading and trailing blanks
+removed) and the reason. Every point on a matched line leaves the count. A
+row whose text is ``*`` takes whole files, and a row whose text is an
+``ifdef`` or ``ifndef`` line takes the region up to the matching ``endif``.
+Because rows match text and not line numbers, they stay valid while the RTL
+moves around them, and a row that no longer matches anything stops the run
+so that it is seen and removed.
+
+Cost
+----
+
+We measured the instrumentation on the two-path binaries in CPU seconds,
+because the machine was shared and wall times varied by a factor of five.
+The plain figures come from ``make test-<name>`` and the instrumented ones
+from the runs of ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step
+     - Plain
+     - Instrumented
+   * - Build of ``adapt_p2``
+     - 304
+     - not timed whole
+   * - Build of ``tx_p2``
+     - 320
+     - not timed whole
+   * - Compiling the constructor file of ``tx_p2`` (``Vtb_top_vm_classes_Slow_1.cpp``)
+     - part of the 320
+     - over 390 at ``-O1``, stopped unfinished, and 29 at ``-O0``
+   * - Run of ``adapt_overrange``
+     - 20.3
+     - 20.6
+   * - Run of ``tx_lut``
+     - 9.1
+     - TX_LUT_COV
+
+Running costs about 1%, but building does not. Verilator registers every
+point of every instance in one constructor (about 19,000 calls in
+``tx_p2``), and gcc at the project's ``-O1`` spends many minutes on that
+file. The coverage build therefore compiles cold code at ``-O0`` and the
+rest at ``-O1``. These flags were tried on a unit bench, and on the
+top-level binaries only by compiling that one file by hand, so the whole
+instrumented build has not been timed with them.
+
+Because of that build cost, ``make test`` stays uninstrumented and
+``make coverage`` builds and runs on its own, which costs a second pass over
+the suite. Once the instrumented build is measured close to the plain one,
+``make test`` can carry the instrumentation and ``make coverage`` would only
+merge and judge.

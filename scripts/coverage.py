@@ -52,12 +52,13 @@ def read_exclusions(path):
 
 
 # A row names a file pattern and the exact text of a line. The text * takes
-# the whole file, and a `ifdef or `ifndef line takes its region to the
-# matching `endif.
+# the whole file, a `ifdef or `ifndef line takes its region to the matching
+# `endif, and a function header takes the function.
 def excluded_lines(rows, files, exclusions):
     excluded = collections.defaultdict(set)
     for number, pattern, text in rows:
-        matched = False
+        # A whole-file row may name files that coverage.vlt leaves uninstrumented
+        matched = text == "*" and any(pathlib.Path().glob(pattern))
         for name in files:
             if not fnmatch.fnmatch(name, pattern):
                 continue
@@ -83,6 +84,12 @@ def excluded_lines(rows, files, exclusions):
                             break
                     else:
                         fail(f"{exclusions}:{number} has no `endif in {name}")
+                elif text.startswith("function"):
+                    ends = [end for end in range(index, len(source))
+                            if source[end].strip().startswith("endfunction")]
+                    if not ends:
+                        fail(f"{exclusions}:{number} has no endfunction in {name}")
+                    last = ends[0] + 1
                 excluded[name].update(range(first, last + 1))
         if not matched:
             fail(f"{exclusions}:{number} matches no line ({pattern}: {text})")

@@ -87,8 +87,12 @@ make lint elab mults formal test mutants
 A test named in `dv/known_failures.rst` that fails is printed as `KNOWN FAIL`
 and counted on a line of its own, so it neither fails the run nor is hidden.
 Single tests run as `make test-<name>`, and `make list-tests` lists them.
-`make synth` and `make pnr` run the OpenROAD flow with ASAP7 and are not part
-of CI. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Icarus
+`make coverage` runs the tests again in `build/coverage` with Verilator
+coverage on and reports line and branch coverage of `rtl/` per file and in
+total, together with the cover points of the test plan. It fails below 90%
+or on a cover point that is never reached (see "Verification", section
+"Coverage"). `make synth` and `make pnr` run the OpenROAD flow with ASAP7 and
+are not part of CI. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Icarus
 Verilog must be on the path.
 
 ## Measured results
