@@ -398,20 +398,23 @@ from the runs of ``make coverage``.
    * - Run of ``adapt_overrange``
      - 20.3
      - 20.6
-   * - Run of ``tx_lut``
-     - 9.1
-     - TX_LUT_COV
+   * - Run of ``tx_dpd_reset``
+     - 9.2
+     - 12.5
+   * - Run of ``tx_protect_edge``
+     - 12.8
+     - 19.9
 
-Running costs about 1%, but building does not. Verilator registers every
-point of every instance in one constructor (about 19,000 calls in
+Running costs 1% on the adaptation test and 36% to 55% on the two
+transmit tests. Building costs far more. Verilator registers every point
+of every instance in one constructor (about 19,000 calls in
 ``tx_p2``), and gcc at the project's ``-O1`` spends many minutes on that
 file. The coverage build therefore compiles cold code at ``-O0`` and the
 rest at ``-O1``. These flags were tried on a unit bench, and on the
 top-level binaries only by compiling that one file by hand, so the whole
 instrumented build has not been timed with them.
 
-Because of that build cost, ``make test`` stays uninstrumented and
-``make coverage`` builds and runs on its own, which costs a second pass over
-the suite. Once the instrumented build is measured close to the plain one,
-``make test`` can carry the instrumentation and ``make coverage`` would only
-merge and judge.
+Because of the build cost and the slower transmit runs, ``make test``
+stays uninstrumented, and ``make coverage`` builds and runs the suite on its
+own. It therefore costs a second pass over the suite, about as long as
+``make test`` itself, which is why it is not in the CI command yet.
