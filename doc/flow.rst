@@ -47,8 +47,11 @@ Targets
        The peak proof of ``dr_cfr_det`` is by k-induction at depth 4, the
        bank proof of ``dr_cfr_gen`` is bounded at depth 40 with three
        generators, the actuator bank proofs are by k-induction at depths
-       8 and 16, and the loop's idle-bank proof on ``dr_loop_regen`` is
-       bounded at depth 24 with two paths
+       8 and 16, the loop's idle-bank proof on ``dr_loop_regen`` is
+       bounded at depth 24 with two paths, the NCO phase proof on
+       ``dr_duc_nco`` is by k-induction at depth 8, and the three clipper
+       proofs are bounded at depths 11 and 15 (the CFR design description,
+       section "Formal", gives their sizes)
      - A proof that fails, is undecided or does not run
    * - ``mults``
      - Counts the multipliers of one actuator (``dr_dpd_act``)
@@ -180,6 +183,10 @@ counted for the unit of the first named register or output port that it
 drives. ``make synth`` prints the table, and it does not fail on negative
 slack, which is for the layout to judge.
 
+``make mults`` counts the ``$mul`` cells of the actuator after coarse
+synthesis and fails above 56. ``make mults MULT_TOP=<module>`` counts any
+other module of the product without a limit.
+
 Synthesis results
 =================
 
@@ -244,7 +251,101 @@ block-exponent rounding after the entry RAM keeps +824 ps. The run took two
 hours on the shared machine as a flat run, 90 minutes of it in the flow's
 ABC step (``abc_speed.script``), so the entry RAM and power-select cuts described
 for ``dr_corr`` in the design description have not been run again.
-``dr_align``, ``dr_loop`` and ``dr_cap`` have no row yet.
+``dr_align``, ``dr_loop`` and ``dr_cap`` have no ``make synth`` row yet.
+
+Quick area and timing
+=====================
+
+``make area AREA_TOP=<module>`` (``syn/area.sh``) is a short run outside the
+flow. Yosys reads the product file list, keeps the hierarchy, maps the flops
+with ``dfflibmap`` and the logic with ``abc -D 2713`` to the ASAP7
+slow-corner RVT cells, and OpenSTA times the netlist at 2,713 ps with an
+ideal clock, data pins only. Areas include the macros at their liberty area.
+Its ``timing.txt`` gives the worst slack, failing endpoints and endpoints of
+every instance two levels down, the total of failing endpoints, the 500
+worst endpoints and the three worst paths with their fanout.
+
+Note that this run does not buffer high-fanout nets. In the first
+``dr_loop`` run one ``INVx1`` drove 1,010 inputs and took 6.5 ns by itself.
+A failing path in this report is therefore first a fanout to look at, and
+the flow's own ``abc`` script (which ends with ``buffer -c`` and gate sizing)
+may still close it. We fix such nets in the RTL where that is cheap, with
+one-hot selects, macros or a register in front of a wide clear.
+
+.. list-table:: Engine units in ``make area``, 2,713 ps, slow corner
+   :header-rows: 1
+   :widths: 16 36 10 10 12 16
+
+   * - ``AREA_TOP=``
+     - Design
+     - Cells
+     - Area
+     - Slack (ps)
+     - Worst path
+   * - ``dr_loop``
+     - ``dc`` buffer in flops
+     - 66,754
+     - 12,067
+     - -7,445
+     - ``dc`` buffer read address
+   * - ``dr_loop``
+     - ``dc`` buffer in a ``fakeregfile_64x64``, one-hot FIFO read, ratio
+       operands loaded while idle
+     - 55,018
+     - 10,645
+     - -1,805
+     - job-completion enable of the set registers in ``dr_loop_sets``
+   * - ``dr_cap``
+     - tap mux on the binary path
+     - 10,124
+     - 28,207
+     - -170
+     - path bits into the tap mux
+   * - ``dr_cap``
+     - tap mux on a one-hot path
+     - 9,779
+     - 28,185
+     - +781
+     - into the observation buffer registers
+   * - ``dr_align``
+     - peak search started by the request port
+     - 166,357
+     - 23,229
+     - -7,136
+     - ``req_valid`` into the clear of the correlation history
+   * - ``dr_align``
+     - peak search started from a register
+     - 166,360
+     - 23,231
+     - -6,108
+     - start register into the clear of the correlation history
+   * - ``dr_adapt_regs``
+     - counter clears decoded from the held access
+     - 13,993
+     - 2,103
+     - -600
+     - access decode into the 40 counter clears
+   * - ``dr_adapt_regs``
+     - one clear flop per counter
+     - 14,355
+     - 2,141
+     - -180
+     - a decode of the held access, about 240 loads
+
+After the changes, 1,315 ``dr_loop`` endpoints still fail. 995 of them are
+in ``dr_loop_sets``, where the completion of a job enables the per-path
+set registers through one net of 840 loads. The other failing nets have
+200 to 300 loads each. They are in the sequencer of ``dr_loop`` (-327 ps),
+on a net from ``dr_loop_sets`` into ``dr_loop_paths`` (-180 ps), on one
+register of ``dr_loop_regen`` (-100 ps) and on the idle decode of
+``dr_loop_ratio`` (-60 ps).
+
+In ``dr_align`` the peak search clears its 13-entry correlation history
+(1,196 flops) at the start of a request and loads it on every new sum. The
+clear and the load share one enable, which reaches every history flop
+through a ``NOR2x1`` and an ``AND5x1`` left unbuffered (2.8 ns and 4.6 ns).
+Taking the start from a register removed the 800 ps input delay of
+``req_valid`` from that path, but not the fanout.
 
 Mutants
 =======
@@ -275,22 +376,44 @@ whose unit is listed in ``dv/mutants/ci_units.txt``.
 
 Some faults cannot change the design, for example a loop bound that writes one
 element past the end of an array, which the elaboration drops. We prove such a
-row equivalent instead of testing it. ``dv/mutants/equivalent.tsv`` names the
-row, the module to compare and, where the defaults would leave the line out,
-parameter overrides (``-G RESET=1``). That column also takes other
-``read_slang`` options and extra files. Row m022 needs both, because its
-third lane indexes two-element arrays at 2, which slang rejects unless
-``-Wno-index-oob`` is given, and because ``dr_dpd_branch`` instantiates the
-``fakeregfile_128x64`` macro, whose simulation model in ``rtl/sim`` is read
-with it. The run reads that module twice with
-``read_slang -DSYNTHESIS``, once with the original line and once with the new
-one, and gives both to ``eqy`` with the settings in
-``dv/mutants/equivalent.eqy``. The row is ``equivalent`` only when ``eqy``
-proves every partition, and it then counts as killed. A failed, undecided or
-timed out proof is reported as ``error``. The proofs on
-``dr_duc_halfband``, ``dr_duc_x3``, ``dr_cfr_pulse`` and ``dr_dpd_branch``
-do not yet finish within the time limit. Their rows are listed with a reason in
-``dv/mutants/open.tsv``. They still run every time, and the summary reports
-them as ``open`` known issues, which do not fail the target. At most two
-surviving rows may be waived, each with its reason in
+row equivalent instead of testing it. ``dv/mutants/equivalent.tsv`` gives, per
+row, the proof method (``eqy`` or ``sby``), the induction depth, the registers
+left out of the match, the submodules cut out, the module to compare and its
+``read_slang`` options and extra files. Row m022, for example, needs
+``-Wno-index-oob``, because its third lane indexes two-element arrays at 2,
+and the ``fakeregfile_128x64`` model from ``rtl/sim``. The run reads the
+module twice with ``read_slang -DSYNTHESIS``, once with the original line and
+once with the new one. The row is ``equivalent`` only when the proof passes,
+and it then counts as killed. A failed, undecided or timed out proof is
+reported as ``error``.
+
+The ``eqy`` method uses the settings in ``dv/mutants/equivalent.eqy``. Only
+row m027 on the small ``dr_delay`` uses it, because eqy cuts a larger module
+into too many partitions. On ``dr_duc_halfband`` it made about 1,300, and
+two jobs proved about one every 2.5 seconds. The other rows use the ``sby``
+method of ``dv/mutants/equivalent.sby``. It exposes every register of both copies
+as an output, so the miter compares the registers as well as the ports, and
+proves the miter by k-induction with ``smtbmc bitwuzla``. The base case
+starts both copies from the all-zero state, and the induction step starts
+from any state in which the matched registers agree. At depth 1 the result
+therefore holds for any pair of equal initial states. Undriven bits are left
+free and independent in each copy, so a difference that depends on one makes
+the proof fail. As a check of the method we changed the ``+`` of the
+``dr_duc_halfband`` pre-add to ``-``, which failed the induction step, and
+set the reset value of ``build_read_valid`` in ``dr_loop_regen`` to 1, which
+failed the base case.
+
+A register whose reset value is the fault differs between the copies during
+reset, so it is left out of the match and the depth goes up to 2. Such a
+proof holds for runs that start from the all-zero state, because its base
+case checks only that start. Row m033 is such a case. Its ``dr_loop_regen``
+also cuts out the MAC, the coefficient and update RAMs and the entry FIFO.
+Each is the same module in both copies, so its inputs are compared as
+outputs and its outputs become inputs shared by both copies. Without the cut,
+reading the two eight-path copies took about 4.5 minutes on the loaded
+machine, and even a two-path build ran out of the 600 seconds of a row in
+its induction step. The row also reads the ``dr_fp_*`` MAC files and the
+register-file model, which the loop file list leaves out.
+
+At most two surviving rows may be waived, each with its reason in
 ``dv/mutants/waivers.tsv``.

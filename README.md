@@ -49,7 +49,7 @@ targets on all eight paths at once (see Measured results).
 | Carrier FIFO underflow with zero insertion, debt rule and restart, so a late source neither shifts nor mutes its carrier | built |
 | TDD timer with up to four windows per pattern, raised-cosine ramps, strobe prediction and all-or-nothing commits | built |
 | Two CFR stages with six cancellation generators each, pulse built at configuration time from the active carriers, double-banked pulses switched by configuration epoch | built |
-| Polar hard clipper whose output never exceeds its threshold | built, asserted |
+| Polar hard clipper whose output never exceeds its threshold | built, asserted, proved at reduced size |
 | LUT predistorter with eight branches of 128 complex entries, sample and bin delays up to 15, two banks with structure per bank, refusal of writes to the active or pending bank | built, 52 multipliers |
 | Output gain, ramps, gate, PA protection to backoff within 16 cycles, average and peak power meters | built |
 | AXI4-Lite register file with shadow commit, interrupts, saturating counters, byte-strobe check, C header (`rtl/regs/dr_regs.h`) | built |
@@ -115,7 +115,7 @@ customer's figures.
 | Alignment delay spread over twelve 1,024-sample captures of one amplified four-carrier-wide signal | 0.49/64 sample standard deviation, 2/64 span | 1/64 and 3/64 | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,803 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build | 22.09 dB, -61.24 dB | 15 dB, -35 dB | `make test-adapt_closed_loop` (`make adapt-metrics` runs the same simulation) |
+| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build, seeds 1, 2 and 3 | 22.09, 22.28 and 19.88 dB, -61.24, -61.50 and -61.05 dB | 15 dB, -35 dB | `make test-adapt_closed_loop SEED=<n>` (`make adapt-metrics` runs the same simulation) |
 | End of capture to commit (`ITER_CYCLES`) in the same run | 392,797 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
 | Closed-loop ACLR improvement per path, all eight paths adapting in round robin, each with its own amplifier, 16 coefficients, 2,048-sample captures, four iterations per path (paths 0 to 7) | 24.67, 21.13, 21.18, 21.13, 21.28, 24.85, 21.84, 21.34 dB | 15 dB | `make test-adapt_eight` (`make adapt-metrics-8` runs the same simulation) |
 | NMSE per path in the same run (paths 0 to 7) | -58.55, -49.61, -57.18, -55.29, -55.77, -57.67, -59.59, -50.38 dB | -35 dB | `make test-adapt_eight` |
@@ -130,13 +130,55 @@ composite rms, with four 30.72 MS/s carriers on path 0.
 
 ## Area and timing
 
-Area per path sets the die size, so the path's units were synthesized one by
-one and cut where they were largest. `make area AREA_TOP=<module>` runs Yosys
-and ABC with the ASAP7 slow-corner cells and OpenSTA, and `make synth
-SYNTH_TOP=<module>` runs the OpenROAD flow's synthesis (engine units with
-`FLOW_F=rtl/adapt/dr_engine.f`). Both time data pins only, before placement,
-at 2,713 ps. Areas are in um2 and include memory macros at their liberty
-area. Old figures come from the same target run on the previous RTL.
+Area per path sets the die size. `make area AREA_TOP=<module>` maps a module
+with Yosys and ABC to the ASAP7 slow-corner cells and times it in OpenSTA at
+2,713 ps, data pins only, before placement, and lists the worst slack and
+failing endpoints of every instance. `make synth SYNTH_TOP=<module>` runs the OpenROAD
+flow's synthesis (engine units with `FLOW_F=rtl/adapt/dr_engine.f`). Areas
+are in um2 and include the memory macros at their liberty area.
+
+Note that `make area` adds no buffers, so a net with a large fanout is timed
+as one small gate driving every load. The flow's own mapping in `make synth`
+buffers and sizes gates. For example, the x3 engine inside the path fails by
+11,973 ps under `make area` but meets 2,713 ps with +908 ps under `make
+synth SYNTH_TOP=dr_duc_x3`. Negative slack from `make area` therefore points
+at a fanout or a long path, and only the flow can say whether it closes.
+
+### One path
+
+The table comes from one `make area AREA_TOP=dr_path` run, which took 91
+minutes on the RTL before the two timing fixes listed below it. The flow's
+`make synth` of a whole path has not finished (see Known issues). Blocks
+shared by the eight paths (`dr_regs`, `dr_tdd`, `dr_dpd_arb` and the
+adaptation engine) are outside `dr_path` and not counted.
+
+| Unit | Cells | Area | Multipliers | Worst slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|
+| `dr_duc` | 265,539 | 38,006 | 216 | -63,985 (half-band tap select) | 16,763 |
+| `dr_cfr` | 365,841 | 53,533 | 131 | -334 (pulse-table write) | 4,480 |
+| `dr_dpd_act` (16 `fakeregfile_128x64`) | 108,174 | 19,965 | 52 | +397 | 0 |
+| `dr_txout` | 23,385 | 3,149 | 12 | -2,400 (average meter) | 145 |
+| `dr_path` configuration copy and event flags | 1,120 | 237 | 0 | +920 | 0 |
+| One path | 764,059 | 114,890 | 411 | -63,985 | 21,388 of 92,386 |
+
+The multipliers are counted by `make mults MULT_TOP=<module>`, which counts
+Yosys `$mul` cells before they are mapped. The actuator's count is the one
+with a limit (`make mults`, 52 of 56).
+
+The units changed after that run were measured again on their own:
+
+| Unit | Change | Area | Worst slack (ps) | Make target |
+|---|---|---|---|---|
+| `dr_cfr` | Pulse-table write registered in `dr_cfr_table` | 53,738 (367,184 cells) | +99.8, no failing endpoint of 48,225 (input port into the stage 0 squares) | `make area AREA_TOP=dr_cfr` |
+| `dr_txout` | Meter ring read through a one-hot register | not measured again yet | before the change -2,502 (meter ring read) | `make area AREA_TOP=dr_txout` |
+
+The DUC paths that fail under `make area` are listed among the known
+issues. They were not changed.
+
+### Unit history
+
+Each unit was first synthesized on its own and cut where it was largest.
+Old figures come from the same target run on the previous RTL.
 
 | Unit | Before | After | Worst slack after | Make target |
 |---|---|---|---|---|
@@ -150,13 +192,15 @@ area. Old figures come from the same target run on the previous RTL.
 | DUC x3 engine | not measured | 14,942 | +908 ps | `make synth SYNTH_TOP=dr_duc_x3` |
 | `dr_solve` (one for the block) | 12,710 | 9,851 | +926 ps | `make synth SYNTH_TOP=dr_solve` |
 | `dr_corr` (one for the block), basis generator 40,844 of it | 70,487 | not run after the cuts below | +247 ps before the cuts (`pair` input port into the basis squares), no failing endpoint | `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` |
-| `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,442 ps (write of the `dc` buffer in `dr_loop_regen`, unbuffered fanout, also in the old RTL) | `make area AREA_TOP=dr_loop` |
+| `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,445 ps (read of the `dc` buffer in `dr_loop_regen`, where one address bit and its inverse drive 2,050 mux inputs unbuffered, also in the old RTL) | `make area AREA_TOP=dr_loop` |
+| `dr_loop`, `dc` buffer in a register-file macro, one-hot FIFO read, ratio operands loaded while idle | 12,067 (66,754 cells), -7,445 ps | 10,645 (55,018 cells) | -1,805 ps (job-completion enable of the per-path set registers in `dr_loop_sets`, 840 loads unbuffered), 1,315 failing endpoints | `make area AREA_TOP=dr_loop` |
+| `dr_cap`, tap mux steered by a one-hot path instead of the binary path | 28,207 (10,124 cells), -170 ps (path bits into the tap mux, about 570 loads unbuffered) | 28,185 (9,779 cells, 26,831 of it the eight `fakeram7_2048x39`) | +781 ps | `make area AREA_TOP=dr_cap` |
+| `dr_align`, peak search started from a register instead of the request port | 23,229 (166,357 cells), -7,136 ps (`req_valid` into the clear of the correlation history) | 23,231 (166,360 cells) | -6,108 ps (the shared clear and load enable of the 1,196 history flops in `dr_align_peak`, unbuffered) | `make area AREA_TOP=dr_align` |
+| `dr_adapt_regs`, one clear flop per event counter, set when a read is taken | 2,103 (13,993 cells), -600 ps (the read decode into the clears of all 40 counters) | 2,141 (14,355 cells) | -180 ps (a decode of the held access, about 240 loads unbuffered) | `make area AREA_TOP=dr_adapt_regs` |
 
-A whole `dr_path` and the eight-path `dr_dfe` have not finished synthesis yet
-(see Known issues), so there is no per-path total. The DUC holds 216 of the
-path's 485 multipliers. `make synth` is now hierarchical, so `abc` maps each
-module above 1,000 NAND2 equivalents on its own instead of the whole path at
-once ("Build and flow", section "Synthesis and layout").
+`make synth` is now hierarchical, so `abc` maps each module above 1,000
+NAND2 equivalents on its own instead of the whole path at once ("Build and
+flow", section "Synthesis and layout").
 
 The `dr_corr` row was measured before two cuts that we then made by
 reading the RTL, and neither cut is measured yet. The Gram entry
@@ -179,43 +223,60 @@ concurrent SVA, which the simulations check.
 | No two generators read one pulse-table bank in the same cycle | `dr_cfr_gen`, three generators | bounded, depth 40 |
 | Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
 | The loop names only the idle bank in a LUT or structure write, and has at most one actuator request outstanding, with software committing or making banks pending while the lock is low | `dr_loop_regen`, two paths, MAC and RAM outputs cut free | bounded, depth 24 |
+| NCO phase is continuous across a retune: each sample's phase is the previous sample's phase plus the step of the previous sample's cycle, except after a sync load, which gives the source phase plus four steps | `dr_duc_nco`, four carriers, 32-bit accumulators | k-induction, depth 8 |
+| The clipper's reciprocal square root never exceeds 1/sqrt(P), from a correctly normalized P | `dr_clip_rsqrt`, full width | bounded, depth 11, which checks every input because the pipeline has no feedback |
+| The clipper's scale and output products round down | `dr_clip`, full width | bounded, depth 15, every input |
+| The clipper's output never leaves the circle of its threshold (y.i^2 + y.q^2 <= C^2 for every nonzero C), with the reciprocal bound assumed | `dr_clip`, samples up to 32 in magnitude and thresholds below 64 | bounded, depth 15, every input of that size |
 
 `make mutants` applies each of the 34 one-line faults in
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
 row. Thirty-six rows were drawn. One left the table when the unused function
 that held its line was removed, and one (m015) when the actuator's LUT write
-enable became a single line. Rows listed in `dv/mutants/equivalent.tsv` are proved equal to the
-original with eqy instead. Row m017 is waived in `dv/mutants/waivers.tsv`,
-with its reason, and the rows in `dv/mutants/open.tsv` are open known issues.
+enable became a single line.
+
+The rows below cannot change the design. They are proved equal to the
+original instead of tested, with the settings in `dv/mutants/equivalent.tsv`.
+The `sby` rows compare every register of the two copies and are proved by
+k-induction, which is unbounded (the flow description, section "Mutants",
+has the method).
+
+| Row | Module | Why the fault cannot change the design | Proof |
+|---|---|---|---|
+| m020 | `dr_duc_halfband` | The extra pass of the pre-add loop writes `folded_i[u][12]` past the end of the array, and elaboration drops the write | sby, depth 1 |
+| m022 | `dr_dpd_branch` | The extra lane builds a third LUT copy whose read data goes to index 2 of two-element arrays, so the copy drives nothing | sby, depth 1 |
+| m024 | `dr_duc_x3` | The extra pass of the reset loop clears `live_pipe[c][4]` past the end of the array | sby, depth 1 |
+| m025 | `dr_duc_halfband` | The extra pass of the multiply loop writes `product_i[u][12]` past the end of the array | sby, depth 1 |
+| m026 | `dr_cfr_pulse` | `> DR_RATE_30M72` and `>= DR_RATE_30M72` both give `DR_RATE_30M72` for that code, so the rate is the same for every input | sby, depth 1 |
+| m027 | `dr_delay` | The extra pass of the shift loop writes past the end of the delay line | eqy |
+| m033 | `dr_loop_regen` | The reset value of `build_read_source` is read only while `build_read_valid` is high, and reset clears that flag, so the register is overwritten before it is read | sby, depth 2, from the all-zero state, with `build_read_source` left unmatched and the MAC, RAMs and entry FIFO cut out |
+
+Row m017 is waived in `dv/mutants/waivers.tsv`, with its reason. No row is
+open.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| The closed-loop targets are measured on one seed only, and on eight paths only with 16 coefficients and 2,048-sample captures | Each top-level engine run takes several minutes, and `adapt_eight` simulates for about 33 minutes at that size |
-| A capture taken after a `TX_GAIN` commit but before the loop's next idle point is judged with the old `G_ref`. That is the retry after a capture rejected with `DR_CAP_GAIN_CHANGE`, or any capture armed before the commit whose samples all follow it. After a 6 dB cut its NMSE is about -6 dB, above `NMSE_CEILING`, so the loop rolls back a newer active set, or reloads the identity set when the active set is not newer. In `adapt_gain_step` path 5, whose capture spanned the commit, counts one divergence after the step for this reason | Found by reading the gain-change and visit rules of the specification. Ending the visit without judgement while a rescale of the path is pending would close it |
-| The transmit listener hands a register write to the model in the cycle of its `bvalid`, while the register section puts its effect at the end of cycle `h + 1`. A `PATH_CMD` protection clear inside an open window is therefore modelled at least one cycle late | A testbench fault. An earlier run of `adapt_protect_other` on older RTL showed one to three mismatched DAC cycles at such a clear. On the final RTL and seed 1 the test passes, and the transmit tests clear protection only in window gaps, where both give zero |
+| The closed-loop targets are measured on three seeds of one stimulus on one path, and on eight paths only on one seed with 16 coefficients and 2,048-sample captures | The simulation seed changes the receiver noise and the register bus timing but not the carrier symbols, which `dv/py/cfr.py` draws from a fixed seed. Each top-level engine run takes several minutes, and `adapt_eight` simulates for about 33 minutes at that size |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
-| `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, so their timing at 2,713 ps is unknown, and `dr_corr` was not run again after its two area cuts | The `dr_corr` run took two hours on the shared machine, 90 minutes of it in ABC mapping, and only one synthesis runs at a time |
-| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run | A flat `dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical `make synth SYNTH_TOP=dr_path` has not finished either. It got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it so as not to slow the path run, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
-| In `make area AREA_TOP=dr_cfr` the pulse-table write misses 2.713 ns by 368 ps before placement. The read select, which missed by 806 ps, now starts from a register and is no longer among the failing paths | The write enable runs from the detector's bank state through the pulse builder's write decode into all 32 table RAMs, and its last two gates drive the whole table unbuffered (918 ps and 1,073 ps). Registering the write inside `dr_cfr_table` would cut it, but it moves every table write by a cycle against the bank release, which was not analysed. The report lists only the 20 worst endpoints, so the earlier -101 ps path inside `dr_cfr_pulse` was not checked again |
+| `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, and none for `dr_corr` after its two area cuts. The first three have only the quick `make area` figures, which leave fanout unbuffered | The last flat `dr_corr` run took two hours, 90 minutes of it in ABC mapping. A hierarchical `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` was started at nice 5 on a machine at a load of about 34 and was still in Yosys's coarse optimization after an hour, and only one synthesis runs at a time |
+| In `make area AREA_TOP=dr_loop` 1,315 endpoints miss 2,713 ps, the worst by 1,805 ps. 995 of them are in `dr_loop_sets`, where the completion of a regeneration job enables the per-path set registers through one net of 840 loads | That run does not buffer fanout, and every failing net has 200 to 840 loads (flow notes, section "Quick area and timing"). The planned fix is a registered copy of the job completion per path in `dr_loop_sets`, then a `make synth SYNTH_TOP=dr_loop` run, whose `abc` script buffers |
+| In `make area AREA_TOP=dr_align` the worst path misses 2,713 ps by 6,108 ps. The clear and the load of the 13-entry correlation history in `dr_align_peak` share one enable that reaches all 1,196 history flops through two unbuffered gates | The planned fix is a registered copy of that enable per history entry (about 92 loads each), kept apart in synthesis, then a `make synth SYNTH_TOP=dr_align` run, whose `abc` script buffers |
+| In `make area AREA_TOP=dr_adapt_regs` the worst path misses 2,713 ps by 180 ps, on a decode of the held access that drives about 240 inputs unbuffered | Found in the last `make area` run. The planned fix is a registered one-hot select per register group, set when the access is taken, as was done for the counter clears |
+| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run. `make area AREA_TOP=dr_path` finished once and fails 2,713 ps at 21,388 of 92,386 endpoints before placement, nearly all in the DUC (see Area and timing) | A flat `make synth SYNTH_TOP=dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical one got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. `make area AREA_TOP=dr_path` took 91 minutes. A second run of it on the same RTL was stopped after 31 minutes in Yosys's coarse synthesis, because it repeated the finished one. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
+| Under `make area` the DUC misses 2,713 ps at 16,763 endpoints: the half-band units by up to 63,985 ps, the x3 engine by up to 11,973 ps, the four carrier feeds by up to 2,725 ps and `dr_duc` itself by 1,839 ps | Not fixed. In the half-band the worst path has ten gates, but one register bit of the schedule slot drives 1,082 loads and three gates after it drive 1,539, 3,073 and 3,073 loads, each without a buffer. The worst paths of the x3 engine, the feeds and `dr_duc` were not examined. Only the x3 engine was run through `make synth`, where the flow buffers it and it meets 2,713 ps with +908 ps. Registering the decoded slot would not remove these fanouts, since each decoded select still drives every tap multiplexer of its unit |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
 | Counter saturation at `0xFFFFFFFF` is not tested | 2^32 events cannot be reached in simulation |
 | `make coverage` has not been run on the whole suite and is not in CI. The figures above come from its instrumented builds and test rules, driven by hand in three parallel streams to fit the time, and judged by `scripts/coverage.py`. That run left out the eight-path tests, `adapt_targets` (the same simulation as `adapt_closed_loop`), the long two-path runs `adapt_lstsq`, `adapt_long` and `adapt_drift`, and the tests added since, so it fails on the five cover points that only those tests reach. The target reruns the whole suite in an instrumented build | The instrumented build is far slower to compile (see "Verification", section "Coverage"), and the instrumented runs took 1% to 55% more CPU time, so a second pass would add about an hour to CI against the half-hour aim. Instrumenting `make test` itself would need the build cost measured first |
-| The clipper bound and NCO phase continuity are checked by SVA in simulation but not proved in SymbiYosys | The clipper's reciprocal bound is checked on every input by `scripts/gen_clip_seed.py`, but no SymbiYosys proof of the output bound is written yet, and neither is the NCO proof |
-| Fault rows m020, m024, m025 and m026 are open. Each looks equivalent to the original by reading, but its eqy proof does not finish within the time limit | The proofs on `dr_duc_halfband`, `dr_duc_x3` and `dr_cfr_pulse` are too large for the current eqy settings. They run in every `make mutants` and are reported as open |
-| Fault row m033 (reset value of `build_read_source` in `dr_loop_regen`) is open. It is equivalent by reading, because `build_read_valid` resets low and the register is overwritten in every clock before it is read | No simulation can see it, and the eqy flow cannot elaborate `dr_loop_regen` on its own because `dr_fp_cmac` and the RAM macro models are outside the loop file lists. With those files added by hand the proof did not finish in 10 minutes |
+| The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide it within 29 minutes. The full-width bound follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate, and 0.11 for its repeated short captures |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
 | A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
-| Fault row m022 (a third lane generated for the LUT copies in `dr_dpd_branch`) is open. It looks equivalent to the original, because the extra lane only indexes two-element arrays at 2, but `tx_dpd_first_load` does not kill it and its eqy proof does not finish | The proof on `dr_dpd_branch`, read with `-Wno-index-oob` and the register-file model, did not finish in 20 minutes of pdr (the limit of a row is 600 seconds). It runs in every `make mutants` and is reported as open |
 | CI takes about an hour, against the half-hour aim | Each top-level testbench build takes several minutes, and the eight-path adaptation tests run for 10 to 50 minutes each. `make test` starts the longest runs first |
-| The specification does not say which path the loop visits first after reset, whether a rollback onto the identity set sets the identity flag, or when `obs_select_valid` falls after the loop enable is cleared in the middle of a visit | Found while writing the eight-path tests, which avoid all three cases |
-| A pulse build started in the cycle of the previous build's first table write clears the valid flags as the old CFR bench modelled it, but the specification does not give that case | The register rule starts a build only after a commit is applied, which should keep it from happening. No test reaches it |
