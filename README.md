@@ -164,7 +164,7 @@ The units changed after that run were measured again on their own:
 | Unit | Change | Area | Worst slack (ps) | Make target |
 |---|---|---|---|---|
 | `dr_cfr` | Pulse-table write registered in `dr_cfr_table` | 53,738 (367,184 cells) | +99.8, no failing endpoint of 48,225 (input port into the stage 0 squares) | `make area AREA_TOP=dr_cfr` |
-| `dr_txout` | Meter ring read through a one-hot register | not measured again yet | before the change -2,502 (meter ring read) | `make area AREA_TOP=dr_txout` |
+| `dr_txout` | Meter ring read through a one-hot register | 3,150 (23,057 cells), before 3,157 | -1,036 (gain choice), 97 of 2,231 failing, before -2,502 (meter ring read). The meter now meets with +1,063 | `make area AREA_TOP=dr_txout` |
 
 The DUC paths that fail under `make area` are listed among the known
 issues. They were not changed.
@@ -257,7 +257,8 @@ open.
 | In `make area AREA_TOP=dr_loop` 1,315 endpoints miss 2,713 ps, the worst by 1,805 ps. 995 of them are in `dr_loop_sets`, where the completion of a regeneration job enables the per-path set registers through one net of 840 loads | That run does not buffer fanout, and every failing net has 200 to 840 loads (flow notes, section "Quick area and timing"). The planned fix is a registered copy of the job completion per path in `dr_loop_sets`, then a `make synth SYNTH_TOP=dr_loop` run, whose `abc` script buffers |
 | In `make area AREA_TOP=dr_align` the worst path misses 2,713 ps by 6,108 ps. The clear and the load of the 13-entry correlation history in `dr_align_peak` share one enable that reaches all 1,196 history flops through two unbuffered gates | The planned fix is a registered copy of that enable per history entry (about 92 loads each), kept apart in synthesis, then a `make synth SYNTH_TOP=dr_align` run, whose `abc` script buffers |
 | Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run. `make area AREA_TOP=dr_path` finished once and fails 2,713 ps at 21,388 of 92,386 endpoints before placement, nearly all in the DUC (see Area and timing) | A flat `make synth SYNTH_TOP=dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical one got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. `make area AREA_TOP=dr_path` took 91 minutes. A second run of it on the same RTL was stopped after 31 minutes in Yosys's coarse synthesis, because it repeated the finished one. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
-| Under `make area` the DUC misses 2,713 ps at 16,763 endpoints: the half-band units by up to 63,985 ps, the x3 engine by up to 11,973 ps, the four carrier feeds by up to 2,725 ps and `dr_duc` itself by 1,839 ps | Not fixed. In the half-band the worst path has ten gates, but one register bit of the schedule slot drives 1,082 loads and three gates after it drive 1,539, 3,073 and 3,073 loads, each without a buffer. The worst paths of the x3 engine, the feeds and `dr_duc` were not examined. Only the x3 engine was run through `make synth`, where the flow buffers it and it meets 2,713 ps with +908 ps. Registering the decoded slot would not remove these fanouts, since each decoded select still drives every tap multiplexer of its unit |
+| Under `make area` the DUC misses 2,713 ps at 16,763 endpoints: the half-band units by up to 63,985 ps, the x3 engine by up to 11,973 ps, the four carrier feeds by up to 2,725 ps and `dr_duc` itself by 1,839 ps | Not fixed. In the half-band the worst path has ten gates, but one register bit of the schedule slot drives 1,082 loads and three gates after it drive 1,539, 3,073 and 3,073 loads, each without a buffer. The worst paths into the x3 engine, the feeds and `dr_duc` start at the same slot bit, whose inverter alone takes 3,573 ps, and the x3 path then passes five more gates with 224 to 1,358 loads. Only the x3 engine was run through `make synth`, where the flow buffers it and it meets 2,713 ps with +908 ps. Registering the decoded slot would not remove these fanouts, since each decoded select still drives every tap multiplexer of its unit |
+| In `make area AREA_TOP=dr_txout` 97 endpoints miss 2,713 ps, the worst by 1,036 ps. The protection flag chooses between `TX_GAIN` and the backoff gain in front of the four gain multipliers, and its inverter drives 437 loads unbuffered | Not fixed. Registering the chosen gain would move every gain change one cycle against the protection and commit timing of the specification, so the fix needs the choice made from the next value of the flag and of the configuration copy |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
