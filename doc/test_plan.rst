@@ -670,11 +670,14 @@ what the previous one did.
        the loop waits for that capture. The visit ends on one
        ``DR_CAP_GAIN_CHANGE`` reject with no retry and no other event,
        ``PATH_NMSE``, ``ITER_CYCLES`` and the sets stay as they were,
-       ``PATH_REF_GAIN`` doubles, path 1 comes next, and the following visit
-       of path 0 makes an iteration with no divergence. Then a raise back to
+       ``PATH_REF_GAIN`` doubles, and path 1 comes next. Then a raise back to
        0x4000 is committed during a settle step of 20,000 cycles. That visit
        never reaches the capture phase, raises no event, and ends no earlier
-       than its settle time, and ``PATH_REF_GAIN`` halves
+       than its settle time, and ``PATH_REF_GAIN`` halves. After each change
+       the next visit of path 0 is judged with the new ``G_ref``, with no
+       reject or identity reload and a ``PATH_NMSE`` below
+       ``NMSE_CEILING``. It may roll back, because the set made at the old
+       drive need not fit the new one
 
 Measurements and model checks
 =============================

@@ -319,12 +319,16 @@ class dr_adapt_rescale_capture_test extends dr_adapt_rules_base;
           "%s: PATH_REF_GAIN %f, expected %f", what, seen, expected));
   endtask
 
-  // The next visit of path 0 after a rescale is judged and updated as usual
+  // The next visit of path 0 after a rescale is judged with the new G_ref.
+  // The set that was active before the gain change may still fail its
+  // judgement at the new drive, so a rollback is allowed, but its NMSE
+  // must stay well below the ceiling that the old G_ref would cross.
   task check_next_visit(string what, int index);
     bit [31:0] counts  [DR_ADAPT_EVENTS];
     bit [31:0] iter;
     bit [31:0] diverge;
     bit [31:0] reject;
+    bit [31:0] nmse;
     clear_counters();
     wait_visit(index + 1, 400_000);
     if (visit_path.size() <= index + 1) return;
@@ -332,15 +336,29 @@ class dr_adapt_rescale_capture_test extends dr_adapt_rules_base;
           "%s: visit %0d went to path %0d", what, index, visit_path[index]));
     read_events(counts);
     read_path_counters(0, iter, diverge, reject);
-    check(iter == 1 && diverge == 0 && reject == 0, $sformatf(
+    path_read(dr_adapt_map::PATH_NMSE, 0, nmse);
+    info($sformatf(
+         "%s: next visit of path 0 judged %.2f dB, %0d iterations, %0d divergences",
+         what,
+         path_nmse_db(
+             nmse
+         ),
+         iter,
+         diverge
+         ));
+    check(reject == 0 && iter + diverge == 1, $sformatf(
           "%s: the next visit of path 0 made %0d iterations, %0d divergences, %0d rejects",
           what,
           iter,
           diverge,
           reject
           ));
-    check(counts[dr_adapt_map::EVENT_IDENTITY] == 0 && counts[dr_adapt_map::EVENT_ROLLED_BACK] == 0,
-          $sformatf("%s: the next visit of path 0 reloaded or rolled back", what));
+    check(counts[dr_adapt_map::EVENT_IDENTITY] == 0, $sformatf(
+          "%s: the next visit of path 0 reloaded the identity set", what));
+    check(
+        dr_adapt_map::from_float(nmse) < nmse_ceiling, $sformatf(
+        "%s: the next visit of path 0 judged %.2f dB, above NMSE_CEILING", what, path_nmse_db(nmse)
+        ));
   endtask
 
   virtual task run();
