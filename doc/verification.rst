@@ -369,8 +369,9 @@ The script counts as follows.
 A point is reached when its count is above zero in any instance of its
 module in any run, so the eight paths and every unit bench add up. A line
 that is held by no point (a declaration, a port, a ``generate`` branch that
-no build elaborates) is not counted. The totals are the sums of hits over
-the sums of points across all files, not an average of the files.
+no build elaborates) is not counted. The totals add up covered and counted
+lines, and covered and counted branches, over all files, so they are not an
+average of the files.
 
 Exclusions
 ----------
@@ -378,8 +379,9 @@ Exclusions
 ``dv/coverage/exclusions.tsv`` holds every exclusion, one row each, with a
 file pattern, the exact text of a source line (leading and trailing blanks
 removed) and the reason. Every point on a matched line leaves the count. A
-row whose text is ``*`` takes whole files, and a row whose text is an
-``ifdef`` or ``ifndef`` line takes the region up to the matching ``endif``.
+row whose text is ``*`` takes whole files, a row whose text is an
+``ifdef`` or ``ifndef`` line takes the region up to the matching ``endif``,
+and a row whose text is a function header takes the whole function.
 Because rows match text and not line numbers, they stay valid while the RTL
 moves around them, and a row that no longer matches anything stops the run
 so that it is seen and removed.
@@ -430,4 +432,6 @@ instrumented build has not been timed with them.
 Because of the build cost and the slower transmit runs, ``make test``
 stays uninstrumented, and ``make coverage`` builds and runs the suite on its
 own. It therefore costs a second pass over the suite, about as long as
-``make test`` itself, which is why it is not in the CI command yet.
+``make test`` itself, which is why it is not in the CI command yet. The time
+limits of the tests are the same in both passes, so a transmit test that
+runs close to its limit can time out under instrumentation.
