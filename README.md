@@ -87,8 +87,12 @@ make lint elab mults formal test mutants
 A test named in `dv/known_failures.rst` that fails is printed as `KNOWN FAIL`
 and counted on a line of its own, so it neither fails the run nor is hidden.
 Single tests run as `make test-<name>`, and `make list-tests` lists them.
-`make synth` and `make pnr` run the OpenROAD flow with ASAP7 and are not part
-of CI. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Icarus
+`make coverage` runs the tests again in `build/coverage` with Verilator
+coverage on and reports line and branch coverage of `rtl/` per file and in
+total, together with the cover points of the test plan. It fails below 90%
+or on a cover point that is never reached (see "Verification", section
+"Coverage"). `make synth` and `make pnr` run the OpenROAD flow with ASAP7 and
+are not part of CI. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Icarus
 Verilog must be on the path.
 
 ## Measured results
@@ -118,6 +122,8 @@ customer's figures.
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
 | Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
+| Line and branch coverage of `rtl/` over 77 tests, every unit and two-path test of the suite except `adapt_lstsq`, `adapt_long`, `adapt_drift` and `adapt_targets`, exclusions in `dv/coverage/exclusions.tsv` | 99.5% of lines (6,329 of 6,364), 97.5% of branches (1,330 of 1,364) | 90% each | `make coverage` |
+| Cover points of the test plan reached in the same run | 30 of 35. The five missing (a capture rejected on a gain commit or on protection, a divergence, a rollback and an identity reload) belong to `adapt_drift` and the eight-path tests, which were not run | all 35 | `make coverage` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -164,7 +170,7 @@ The units changed after that run were measured again on their own:
 | Unit | Change | Area | Worst slack (ps) | Make target |
 |---|---|---|---|---|
 | `dr_cfr` | Pulse-table write registered in `dr_cfr_table` | 53,738 (367,184 cells) | +99.8, no failing endpoint of 48,225 (input port into the stage 0 squares) | `make area AREA_TOP=dr_cfr` |
-| `dr_txout` | Meter ring read through a one-hot register | not measured again yet | before the change -2,502 (meter ring read) | `make area AREA_TOP=dr_txout` |
+| `dr_txout` | Meter ring read through a one-hot register | 3,150 (23,057 cells), before 3,157 | -1,036 (gain choice), 97 of 2,231 failing, before -2,502 (meter ring read). The meter now meets with +1,063 | `make area AREA_TOP=dr_txout` |
 
 The DUC paths that fail under `make area` are listed among the known
 issues. They were not changed.
@@ -259,13 +265,14 @@ open.
 | In `make area AREA_TOP=dr_align` the worst path misses 2,713 ps by 6,108 ps. The clear and the load of the 13-entry correlation history in `dr_align_peak` share one enable that reaches all 1,196 history flops through two unbuffered gates | The planned fix is a registered copy of that enable per history entry (about 92 loads each), kept apart in synthesis, then a `make synth SYNTH_TOP=dr_align` run, whose `abc` script buffers |
 | In `make area AREA_TOP=dr_adapt_regs` the worst path misses 2,713 ps by 180 ps, on a decode of the held access that drives about 240 inputs unbuffered | Found in the last `make area` run. The planned fix is a registered one-hot select per register group, set when the access is taken, as was done for the counter clears |
 | Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run. `make area AREA_TOP=dr_path` finished once and fails 2,713 ps at 21,388 of 92,386 endpoints before placement, nearly all in the DUC (see Area and timing) | A flat `make synth SYNTH_TOP=dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical one got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. `make area AREA_TOP=dr_path` took 91 minutes. A second run of it on the same RTL was stopped after 31 minutes in Yosys's coarse synthesis, because it repeated the finished one. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
-| Under `make area` the DUC misses 2,713 ps at 16,763 endpoints: the half-band units by up to 63,985 ps, the x3 engine by up to 11,973 ps, the four carrier feeds by up to 2,725 ps and `dr_duc` itself by 1,839 ps | Not fixed. In the half-band the worst path has ten gates, but one register bit of the schedule slot drives 1,082 loads and three gates after it drive 1,539, 3,073 and 3,073 loads, each without a buffer. The worst paths of the x3 engine, the feeds and `dr_duc` were not examined. Only the x3 engine was run through `make synth`, where the flow buffers it and it meets 2,713 ps with +908 ps. Registering the decoded slot would not remove these fanouts, since each decoded select still drives every tap multiplexer of its unit |
+| Under `make area` the DUC misses 2,713 ps at 16,763 endpoints: the half-band units by up to 63,985 ps, the x3 engine by up to 11,973 ps, the four carrier feeds by up to 2,725 ps and `dr_duc` itself by 1,839 ps | Not fixed. In the half-band the worst path has ten gates, but one register bit of the schedule slot drives 1,082 loads and three gates after it drive 1,539, 3,073 and 3,073 loads, each without a buffer. The worst paths into the x3 engine, the feeds and `dr_duc` start at the same slot bit, whose inverter alone takes 3,573 ps, and the x3 path then passes five more gates with 224 to 1,358 loads. Only the x3 engine was run through `make synth`, where the flow buffers it and it meets 2,713 ps with +908 ps. Registering the decoded slot would not remove these fanouts, since each decoded select still drives every tap multiplexer of its unit |
+| In `make area AREA_TOP=dr_txout` 97 endpoints miss 2,713 ps, the worst by 1,036 ps. The protection flag chooses between `TX_GAIN` and the backoff gain in front of the four gain multipliers, and its inverter drives 437 loads unbuffered | Not fixed. Registering the chosen gain would move every gain change one cycle against the protection and commit timing of the specification, so the fix needs the choice made from the next value of the flag and of the configuration copy |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
 | Counter saturation at `0xFFFFFFFF` is not tested | 2^32 events cannot be reached in simulation |
-| `make coverage` does not exist, so line and branch coverage of the RTL is not measured against the 90% target and CI does not run it | Every unit now runs at the top level, so the requirement applies. Instrumenting the top-level runs was not done yet, and the suite already takes about an hour |
+| `make coverage` has not been run on the whole suite and is not in CI. The figures above come from its instrumented builds and test rules, driven by hand in three parallel streams to fit the time, and judged by `scripts/coverage.py`. That run left out the eight-path tests, `adapt_targets` (the same simulation as `adapt_closed_loop`), the long two-path runs `adapt_lstsq`, `adapt_long` and `adapt_drift`, and the tests added since, so it fails on the five cover points that only those tests reach. The target reruns the whole suite in an instrumented build | The instrumented build is far slower to compile (see "Verification", section "Coverage"), and the instrumented runs took 1% to 55% more CPU time, so a second pass would add about an hour to CI against the half-hour aim. Instrumenting `make test` itself would need the build cost measured first |
 | The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide it within 29 minutes. The full-width bound follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
