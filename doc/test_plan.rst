@@ -495,9 +495,10 @@ and up to about 22 minutes with other eight-path runs beside it.
        ``20 log10(1 + sqrt(NMSE))`` at -35 dB, since a residual error of that
        NMSE can move each of the two measurements by that much.
        ``PATH_NMSE`` must fall below ``NMSE_TARGET`` within four iterations
-       of the step. Divergences and identity reloads are reported but not
-       checked, because the specification judges the retry of path 5 with
-       the old ``G_ref`` (see the known issues in the README)
+       of the step. Divergences and identity reloads after the step are
+       reported but not checked. The test was written when the retry of
+       path 5 was still judged with the old ``G_ref``, and a check of zero
+       divergences after the step has not been added since
      - Capture over a gain commit (checked), gain up and gain down in one
        commit (checked), rescale read back (checked), recovery (checked)
    * - ``adapt_tdd_commit``

@@ -379,7 +379,7 @@ module dr_cfr_pulse
   else $error("dr_cfr_pulse: write outside a build");
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_done |=> !build_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) bank_done |=> !build_busy || build_start)
   else $error("dr_cfr_pulse: build still busy after its last write");
 
   a_no_write_while_ready :

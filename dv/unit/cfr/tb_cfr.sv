@@ -387,9 +387,10 @@ module tb_cfr;
     // Restarts in the cycle of the first table write and of the last one.
     // Each is followed by a commit, which must not swap, because the first
     // write has cleared the ready flag and the last one did not set it.
+    // The build they restart starts in the first idle cycle after the one
+    // before it, which is also legal.
     start_build(random_carriers());
     wait_build();
-    run(10);
     start_build(random_carriers());
     run(int'(model.FIRST_WRITE) - 1);
     start_build(random_carriers());

@@ -274,6 +274,8 @@ open.
 | Counter saturation at `0xFFFFFFFF` is not tested | 2^32 events cannot be reached in simulation |
 | `make coverage` has not been run on the whole suite and is not in CI. The figures above come from its instrumented builds and test rules, driven by hand in three parallel streams to fit the time, and judged by `scripts/coverage.py`. That run left out the eight-path tests, `adapt_targets` (the same simulation as `adapt_closed_loop`), the long two-path runs `adapt_lstsq`, `adapt_long` and `adapt_drift`, and the tests added since, so it fails on the five cover points that only those tests reach. The target reruns the whole suite in an instrumented build | The instrumented build is far slower to compile (see "Verification", section "Coverage"), and the instrumented runs took 1% to 55% more CPU time, so a second pass would add about an hour to CI against the half-hour aim. Instrumenting `make test` itself would need the build cost measured first |
 | The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide it within 29 minutes. The full-width bound follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
+| Six fault rows (m020, m022, m024, m025, m026, m033) are proved equal to the original by a register-matching miter in SymbiYosys, not by eqy or mcy as the requirements name | eqy did not finish within the 600-second row limit on `dr_duc_halfband`, `dr_duc_x3`, `dr_cfr_pulse`, `dr_dpd_branch` or `dr_loop_regen`. The miter is also a formal equivalence proof, and m033 holds only from the all-zero state (see Proofs and faults) |
+| `adapt_gain_step` reports the divergences and identity reloads after its gain step but does not check them | The test predates the rule that no capture is used while a `G_ref` rescale is pending and that the first judgement after a rescale never rolls back. Its eight-path run takes about 45 minutes, and a check of zero divergences after the step was not added and run in time |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
