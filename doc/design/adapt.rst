@@ -877,7 +877,7 @@ is the limit.
      -
    * - 32
      - 8
-     - 4,803
+     - 4,800
      - 30,000
 
 Judgement and rescale
