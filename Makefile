@@ -150,7 +150,11 @@ FLOW_F ?= $(PRODUCT_F)
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   DR_ROOT=$(CURDIR) DR_FILE_LIST=$(FLOW_F)
 
-.PHONY: synth pnr
+.PHONY: synth pnr synth-units
+
+# Units of the path and the shared blocks, one flow synthesis each
+SYNTH_UNITS ?= dr_txout dr_tdd dr_regs dr_dpd_arb dr_clip dr_cfr_pulse dr_cfr_table \
+  dr_cfr_stage dr_duc_nco dr_duc_feed dr_duc_x3 dr_duc_halfband dr_duc dr_dpd_act
 
 synth:
 	@test -d $(FLOW_HOME) || { echo "synth: no flow at $(FLOW_HOME)"; exit 1; }
@@ -161,8 +165,11 @@ synth:
 
 pnr:
 	@test -d $(FLOW_HOME) || { echo "pnr: no flow at $(FLOW_HOME)"; exit 1; }
-	$(ORFS) DR_TOP=$(PNR_TOP) WORK_HOME=$(abspath $(BUILD)/orfs/$(PNR_TOP)) finish
-	@bash syn/check_flow.sh pnr $(abspath $(BUILD)/orfs/$(PNR_TOP)) $(PNR_TOP)
+	$(ORFS) DR_TOP=$(PNR_TOP) WORK_HOME=$(abspath $(BUILD)/pnr/$(PNR_TOP)) finish
+	@bash syn/check_flow.sh pnr $(abspath $(BUILD)/pnr/$(PNR_TOP)) $(PNR_TOP)
+
+synth-units:
+	@BUILD=$(BUILD) bash syn/synth_units.sh $(SYNTH_UNITS)
 
 # Cell area and pre-layout setup timing of one unit, outside CI
 

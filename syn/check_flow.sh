@@ -22,6 +22,7 @@ case "$stage" in
     summary=$(sed -n '/=== design hierarchy ===/,$p' "$stat")
     [ -n "$summary" ] || summary=$(cat "$stat")
     cells=$(echo "$summary" | grep -m1 -iE 'Number of cells|cells$')
+    [ -n "$cells" ] || fail "no cell count in $stat"
     area=$(echo "$summary" | grep -m1 -i 'Chip area')
     [ -n "$area" ] || fail "no chip area in $stat"
     timing="$reports/synth_timing.txt"
@@ -30,9 +31,11 @@ case "$stage" in
     [ -n "$endpoints" ] && [ "$endpoints" -gt 0 ] || fail "no timed endpoint in $timing"
     slack=$(grep -m1 -E '^ *-?[0-9.]+ +slack' "$timing" | awk '{ print $1 }')
     [ -n "$slack" ] || fail "no worst path in $timing"
+    table=$(sed -n '/^unit /,/^$/p' "$timing" | sed '/^$/d')
+    [ "$(echo "$table" | wc -l)" -gt 1 ] || fail "no unit table in $timing"
     echo "$stage $top: netlist written, $cells, $area"
     echo "$stage $top: worst setup slack $slack ps over $endpoints endpoints, data pins only"
-    sed -n '/^unit /,/^$/p' "$timing" | sed '/^$/d'
+    echo "$table"
     echo "$stage $top: per unit, gates counted with the registers they feed, see $timing"
     ;;
   pnr)

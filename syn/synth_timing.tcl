@@ -24,52 +24,43 @@ proc unit_of_name { name } {
   return ""
 }
 
-# Mapped gates lose their names, so a gate counts for the unit of the first
-# named cell or output port that it drives
+# Mapped gates lose their names, so a gate counts for the unit of a named
+# cell that it drives. The walk goes back from the named cells breadth first
+# and not by recursion, because gate chains run deeper than Tcl's nesting limit.
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 array set gate_unit {}
-
-proc unit_of_inst { inst } {
-  global gate_unit
-  set name [$inst getName]
-  if { [info exists gate_unit($name)] } {
-    return $gate_unit($name)
+set queue {}
+foreach inst [$block getInsts] {
+  set unit [unit_of_name [$inst getName]]
+  if { $unit ne "" } {
+    set gate_unit($inst) $unit
+    lappend queue $inst
   }
-  set unit [unit_of_name $name]
-  if { $unit eq "" } {
-    set gate_unit($name) "(top)"
-    foreach iterm [$inst getITerms] {
-      if { ![$iterm isOutputSignal] } {
-        continue
-      }
-      set net [$iterm getNet]
-      if { $net eq "NULL" } {
-        continue
-      }
-      foreach load [$net getITerms] {
-        if { [$load isInputSignal] } {
-          set unit [unit_of_inst [$load getInst]]
-          if { $unit ne "(top)" } {
-            break
-          }
-        }
-      }
-      if { $unit ne "" && $unit ne "(top)" } {
-        break
+}
+for { set index 0 } { $index < [llength $queue] } { incr index } {
+  set inst [lindex $queue $index]
+  foreach iterm [$inst getITerms] {
+    set net [$iterm getNet]
+    if { ![$iterm isInputSignal] || $net eq "NULL" } {
+      continue
+    }
+    foreach driver [$net getITerms] {
+      set source [$driver getInst]
+      if { [$driver isOutputSignal] && ![info exists gate_unit($source)] } {
+        set gate_unit($source) $gate_unit($inst)
+        lappend queue $source
       }
     }
-    if { $unit eq "" } {
-      set unit "(top)"
-    }
   }
-  set gate_unit($name) $unit
-  return $unit
 }
 
 set units {}
 foreach inst [$block getInsts] {
-  set unit [unit_of_inst $inst]
+  set unit "(top)"
+  if { [info exists gate_unit($inst)] } {
+    set unit $gate_unit($inst)
+  }
   set master [$inst getMaster]
   set area [expr { double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
   if { ![dict exists $units $unit] } {
@@ -106,8 +97,15 @@ foreach path_end $path_ends {
   dict set units $unit [list $cells $unit_area $worst $failing $endpoints $worst_pin]
 }
 
+set failing_total 0
+foreach path_end $path_ends {
+  if { [$path_end slack] < 0 } {
+    incr failing_total
+  }
+}
 set out [open $report_file w]
 puts $out "endpoints [llength $path_ends]"
+puts $out "failing $failing_total"
 puts $out [format "%-36s %8s %12s %12s %8s %10s" unit cells area_um2 worst_ps failing endpoints]
 foreach unit [lsort [dict keys $units]] {
   lassign [dict get $units $unit] cells unit_area worst failing endpoints worst_pin
