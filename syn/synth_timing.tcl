@@ -24,15 +24,20 @@ proc unit_of_name { name } {
   return ""
 }
 
-# Mapped gates lose their names, so a gate counts for the unit of a named
-# cell that it drives. The walk goes back from the named cells breadth first
-# and not by recursion, because gate chains run deeper than Tcl's nesting limit.
+# Mapped gates of a flattened module lose their names, so a gate counts for
+# the unit of the nearest register or macro that it drives. The walk goes back
+# from those cells breadth first and not by recursion, because gate chains run
+# deeper than Tcl's nesting limit.
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 array set gate_unit {}
 set queue {}
 foreach inst [$block getInsts] {
   set unit [unit_of_name [$inst getName]]
+  set master [$inst getMaster]
+  if { $unit eq "" && ([$master isSequential] || [$master isBlock]) } {
+    set unit "(top)"
+  }
   if { $unit ne "" } {
     set gate_unit($inst) $unit
     lappend queue $inst
