@@ -171,6 +171,24 @@ pnr:
 synth-units:
 	@BUILD=$(BUILD) bash syn/synth_units.sh $(SYNTH_UNITS)
 
+# Gate-level run of dr_txout from X, on the synthesized netlist or, with
+# GLS_NETLIST=routed, on the netlist of its layout
+
+GLS_NETLIST ?= synth
+GLS_SYNTH_V = $(BUILD)/orfs/dr_txout/results/asap7/darter_dr_txout/base/1_2_yosys.v
+GLS_ROUTED_V = $(BUILD)/pnr/dr_txout/results/asap7/darter_dr_txout/base/6_final.v
+
+.PHONY: gls
+
+gls:
+ifeq ($(GLS_NETLIST),routed)
+	@test -f $(GLS_ROUTED_V) || { echo "gls: no $(GLS_ROUTED_V), run make pnr PNR_TOP=dr_txout"; exit 1; }
+	@bash dv/gls/run.sh $(BUILD)/gls/routed $(GLS_ROUTED_V)
+else
+	@test -f $(GLS_SYNTH_V) || $(MAKE) --no-print-directory synth SYNTH_TOP=dr_txout
+	@bash dv/gls/run.sh $(BUILD)/gls/synth $(GLS_SYNTH_V)
+endif
+
 # Cell area and pre-layout setup timing of one unit, outside CI
 
 AREA_TOP ?= dr_cfr
