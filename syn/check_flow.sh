@@ -31,26 +31,32 @@ case "$stage" in
     [ -n "$endpoints" ] && [ "$endpoints" -gt 0 ] || fail "no timed endpoint in $timing"
     slack=$(grep -m1 -E '^ *-?[0-9.]+ +slack' "$timing" | awk '{ print $1 }')
     [ -n "$slack" ] || fail "no worst path in $timing"
+    arrival=$(sed -n 's/^output_arrival \(.*\)$/\1/p' "$timing")
+    [ -n "$arrival" ] || fail "no output arrival in $timing"
     table=$(sed -n '/^unit /,/^$/p' "$timing" | sed '/^$/d')
     [ "$(echo "$table" | wc -l)" -gt 1 ] || fail "no unit table in $timing"
     echo "$stage $top: netlist written, $cells, $area"
     echo "$stage $top: worst setup slack $slack ps over $endpoints endpoints, data pins only"
+    echo "$stage $top: latest output arrival $arrival"
     echo "$table"
     echo "$stage $top: per unit, gates counted with the registers they feed, see $timing"
     ;;
   pnr)
-    final="$reports/6_finish.rpt"
+    summary="$reports/pnr_summary.txt"
     drc="$reports/5_route_drc.rpt"
-    [ -f "$final" ] || fail "no $final"
+    [ -f "$reports/6_finish.rpt" ] || fail "no 6_finish.rpt in $reports"
+    [ -f "$summary" ] || fail "no $summary"
     [ -f "$drc" ] || fail "no $drc"
+    for key in core_area_um2 utilization_percent "WC setup" "WC hold" "BC setup" "BC hold" \
+      "WC power_mw" "BC power_mw"; do
+      grep -q "^$key " "$summary" || fail "no $key line in $summary"
+    done
     violations=$(grep -c 'violation type' "$drc")
+    cat "$summary"
+    echo "route_drc_violations $violations"
     [ "$violations" -eq 0 ] || fail "$violations router DRC violations"
-    slacks=$(grep -iE '^worst slack' "$final")
-    [ -n "$slacks" ] || fail "no worst slack lines in $final"
-    echo "$slacks"
-    if echo "$slacks" | awk '{ if ($NF + 0 < 0) bad = 1 } END { exit bad ? 0 : 1 }'; then
-      fail "negative slack"
-    fi
+    negative=$(awk '/ wns_ps / && ($4 + 0 < 0 || $6 + 0 < 0) { print $1, $2 }' "$summary")
+    [ -z "$negative" ] || fail "negative slack: $(echo $negative)"
     echo "$stage $top: routed with no DRC violation and no negative setup or hold slack"
     ;;
   *)

@@ -108,9 +108,20 @@ foreach path_end $path_ends {
     incr failing_total
   }
 }
+# Latest arrival at an output port. A receiving unit is timed with an input
+# delay of 800 ps, so a later arrival needs the two units timed together.
+set output_arrival "-"
+set output_pin ""
+set output_ends [find_timing_paths -path_delay max -to [all_outputs] -sort_by_slack]
+if { [llength $output_ends] > 0 } {
+  set output_arrival [sta::format_time [[[lindex $output_ends 0] path] arrival] 1]
+  set output_pin [get_full_name [[lindex $output_ends 0] pin]]
+}
+
 set out [open $report_file w]
 puts $out "endpoints [llength $path_ends]"
 puts $out "failing $failing_total"
+puts $out "output_arrival $output_arrival $output_pin"
 puts $out [format "%-36s %8s %12s %12s %8s %10s" unit cells area_um2 worst_ps failing endpoints]
 foreach unit [lsort [dict keys $units]] {
   lassign [dict get $units $unit] cells unit_area worst failing endpoints worst_pin

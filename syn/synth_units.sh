@@ -33,6 +33,7 @@ for unit in "$@"; do
   slack=$(grep -m1 -E '^ *-?[0-9.]+ +slack' "$timing" 2>/dev/null | awk '{ print $1 }')
   failing=$(sed -n 's/^failing \([0-9][0-9]*\)$/\1/p' "$timing" 2>/dev/null)
   endpoints=$(sed -n 's/^endpoints \([0-9][0-9]*\)$/\1/p' "$timing" 2>/dev/null)
+  arrival=$(sed -n 's/^output_arrival \([^ ]*\).*$/\1/p' "$timing" 2>/dev/null)
 
   if [ "$result" -eq 124 ]; then
     verdict="STOPPED after $limit s in $(ls -t "$work"/logs/asap7/darter_"$unit"/base 2>/dev/null | head -n 1)"
@@ -43,8 +44,8 @@ for unit in "$@"; do
   else
     verdict="ok"
   fi
-  printf '%-18s cells %-8s area_um2 %-10s wns_ps %-8s failing %-6s endpoints %-8s minutes %-4s commit %s %s\n' \
-    "$unit" "${cells:--}" "${area:--}" "${slack:--}" "${failing:--}" "${endpoints:--}" "$minutes" "$commit" "$verdict" |
+  printf '%-18s cells %-8s area_um2 %-10s wns_ps %-8s failing %-6s endpoints %-8s out_ps %-7s minutes %-4s commit %s %s\n' \
+    "$unit" "${cells:--}" "${area:--}" "${slack:--}" "${failing:--}" "${endpoints:--}" "${arrival:--}" "$minutes" "$commit" "$verdict" |
     tee -a "$summary"
 done
 

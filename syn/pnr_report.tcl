@@ -1,0 +1,43 @@
+# Area, timing at both corners and power of a finished layout
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { [file exists $spef] } {
+  read_spef $spef
+  set parasitics "extracted"
+} else {
+  estimate_parasitics -placement
+  set parasitics "estimated from placement"
+}
+
+set out [open $::env(REPORTS_DIR)/pnr_summary.txt w]
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_area [expr { double([$core dx]) * [$core dy] / $dbu / $dbu }]
+set design_area [expr { [rsz::design_area] * 1e12 }]
+puts $out "parasitics $parasitics"
+puts $out [format "core_area_um2 %.1f" $core_area]
+puts $out [format "design_area_um2 %.1f" $design_area]
+puts $out [format "utilization_percent %.1f" [expr { 100.0 * $design_area / $core_area }]]
+
+# Slack in ps, power with the default activity of the inputs
+foreach name {WC BC} {
+  set scene [sta::find_scene $name]
+  foreach {check min_max} {setup max hold min} {
+    puts $out [format "%s %s wns_ps %.1f tns_ps %.1f" $name $check \
+      [expr { [sta::worst_slack_scene $scene $min_max] * 1e12 }] \
+      [expr { [sta::total_negative_slack_scene_cmd $scene $min_max] * 1e12 }]]
+  }
+  sta::redirect_string_begin
+  report_power -scene $name -digits 6
+  set power [sta::redirect_string_end]
+  foreach line [split $power "\n"] {
+    if { [lindex $line 0] eq "Total" && [string is double -strict [lindex $line 4]] } {
+      puts $out [format "%s power_mw %.3f" $name [expr { [lindex $line 4] * 1e3 }]]
+    }
+  }
+}
+close $out
