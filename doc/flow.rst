@@ -63,8 +63,19 @@ Targets
      - The OpenROAD flow up to synthesis on the product (``SYNTH_TOP``,
        ``FLOW_F``), then ``syn/synth_timing.tcl`` for area and setup timing
        per unit
-     - No netlist, no cell count and area in the synthesis report, or no
-       timed endpoint
+     - No netlist, no cell count and area in the synthesis report, no
+       timed endpoint, or a missing section of ``synth_timing.txt``
+   * - ``synth-units``
+     - ``make synth`` on each module of ``SYNTH_UNITS`` in turn, through
+       ``syn/synth_units.sh``, with one summary line per module
+     - A failed or timed-out run (``UNIT_TIMEOUT``, 3,600 s by default)
+   * - ``gls``
+     - The synthesized netlist of ``dr_txout`` in Icarus from X against
+       the RTL in Verilator, on the same stimulus (``dv/gls``). With
+       ``GLS_NETLIST=routed`` the netlist of its layout is run instead
+     - An output that is unknown or differs from the RTL in any cycle after
+       the reset release, a missing netlist or tool, or a run without
+       ``PASS``
    * - ``area``
      - Yosys ``synth``, ``dfflibmap`` and ``abc`` on one unit
        (``AREA_TOP``, ``dr_cfr`` by default) with the slow-corner RVT
@@ -72,9 +83,11 @@ Targets
        ``syn/constraint.sdc``, reset pins excluded
      - No chip area or no worst slack in the reports
    * - ``pnr``
-     - The OpenROAD flow to the end on one path
-     - A missing report, a router DRC violation, or negative setup or hold
-       slack at either corner
+     - The OpenROAD flow to the end on one module (``PNR_TOP``), then
+       ``syn/pnr_report.tcl`` for area, utilization, setup and hold slack
+       and power at both corners
+     - A missing report or summary line, a router DRC violation, or
+       negative setup or hold slack at either corner
    * - ``mutants``
      - The fault table rows of the units that are in CI
      - A fault that no test catches
@@ -82,7 +95,7 @@ Targets
 CI runs ``.ci/run``, which checks that the tools are on the path, installs
 NumPy and SciPy into ``build/ci-venv`` and then runs
 ``make lint elab mults formal test mutants`` with one test job per core.
-``synth``, ``area`` and ``pnr`` are run by hand.
+``synth``, ``synth-units``, ``area``, ``pnr`` and ``gls`` are run by hand.
 
 Tests
 =====
@@ -178,10 +191,64 @@ not buffered before placement. Only data pins are therefore timed. The
 report gives, per unit (the first two levels of the instance path, whether
 joined by the dot of a flattened name or the slash of a kept module), the
 cells, their area, the worst slack, the number of failing endpoints, and
-the worst path. Mapped gates lose their hierarchical names, so a gate is
-counted for the unit of the first named register or output port that it
-drives. ``make synth`` prints the table, and it does not fail on negative
+the worst path. The gates of a flattened module lose their hierarchical
+names, so a gate is counted for the unit of the nearest register or macro
+that it drives. The script finds it by walking back from every register
+breadth first, since a recursive walk overflowed Tcl's nesting limit on
+long gate chains. The report also gives the latest arrival at an output
+port. Every unit is timed alone with 800 ps of input delay, so an output
+that arrives later than that has to be timed together with the unit that
+receives it (the top-level design description, section "Outputs between
+units"). ``make synth`` prints the table, and it does not fail on negative
 slack, which is for the layout to judge.
+
+``make synth-units`` runs the units one after the other and appends a line
+per unit to ``build/synth-units/summary.txt`` with the cells, the area in
+um2, the worst setup slack and the failing endpoints, the latest output
+arrival, the run time in minutes and the commit. A commit followed by
+``+changes`` means that the RTL had uncommitted edits. Each unit starts
+from an empty ``build/orfs/<unit>``. For example::
+
+   make synth-units SYNTH_UNITS="dr_txout dr_tdd"
+   make synth-units FLOW_F=rtl/adapt/dr_engine.f SYNTH_UNITS="dr_cap dr_align"
+
+Layout
+======
+
+``make pnr PNR_TOP=<module>`` writes to ``build/pnr/<module>``, apart from
+the synthesis runs. Pass ``NUM_CORES`` to limit the threads of OpenROAD.
+After the flow's last step, ``syn/pnr_report.tcl`` loads the final
+database with the extracted parasitics and writes ``pnr_summary.txt`` beside
+the flow's reports. It gives the core area, the cell area over it as the
+utilization, the worst and total negative setup and hold slack at the slow
+(``WC``) and fast (``BC``) corners, and the total power at each corner with
+the default switching activity of the inputs. ``syn/check_flow.sh`` adds
+the violation count of the router's DRC report and fails on any missing line,
+on a violation or on negative slack.
+
+The whole product cannot be laid out on this machine. The flow routes about
+30,000 cells an hour and needs about 18 GB for 60,000 cells, and one path
+alone comes to several hundred thousand cells. Layout is therefore run on
+units, ``dr_txout`` for the standard cells and ``dr_dpd_branch`` for the
+register-file macros. The macros are placed by the flow's macro placer with
+a halo of 2 um, and the platform's power grid ties their M4 pins to the M5
+stripes.
+
+Gate-level check
+================
+
+``make gls`` simulates the synthesized ``dr_txout`` netlist
+(``1_2_yosys.v``, written by ``make synth SYNTH_TOP=dr_txout``, which the
+target runs if the netlist is missing) with the ASAP7 cell models of the
+flow, without timing. Nothing has an initial value, so every flop starts
+at X. The testbench ``dv/gls/dr_txout_gls_tb.sv`` holds reset for four
+cycles and then drives 4,000 cycles of samples and sideband from a xorshift
+generator, with gating windows, ramps, saturation, protection trips and
+clears, peak-meter clears and a change of gain, threshold and meter length
+halfway. The same testbench is built from the RTL in Verilator with random
+initial values and writes every output after the reset release to
+``expected.hex``. The Icarus run compares against that file cycle by
+cycle, and it fails on any unknown output bit or any difference.
 
 ``make mults`` counts the ``$mul`` cells of the actuator after coarse
 synthesis and fails above 56. ``make mults MULT_TOP=<module>`` counts any

@@ -50,12 +50,14 @@ for { set index 0 } { $index < [llength $queue] } { incr index } {
     if { ![$iterm isInputSignal] || $net eq "NULL" } {
       continue
     }
-    foreach driver [$net getITerms] {
-      set source [$driver getInst]
-      if { [$driver isOutputSignal] && ![info exists gate_unit($source)] } {
-        set gate_unit($source) $gate_unit($inst)
-        lappend queue $source
-      }
+    set driver [$net getFirstOutput]
+    if { $driver eq "NULL" } {
+      continue
+    }
+    set source [$driver getInst]
+    if { ![info exists gate_unit($source)] } {
+      set gate_unit($source) $gate_unit($inst)
+      lappend queue $source
     }
   }
 }

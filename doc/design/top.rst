@@ -237,6 +237,114 @@ side of every ``dr_dpd_arb`` with ``dpd_lock``, and the engine interrupt
 bits of ``dr_regs`` with ``event_pulse``. How the engine registers its
 inputs is described in the adaptation engine design.
 
+Outputs between units
+---------------------
+
+Each unit is synthesized and timed on its own with 800 ps of input and
+output delay on every port (``syn/constraint.sdc``). An output driven
+straight from a register leaves almost the whole cycle to the unit that
+receives it. An output with logic after its register is safe when it
+arrives within those 800 ps, because that is what the receiving unit was
+timed with. An output that depends combinationally on an input joins the
+two units into one path, and such units must be timed together.
+
+We checked every output of the units inside ``dr_path`` and ``dr_adapt``
+by reading the RTL and by a Yosys query on each elaborated, flattened unit,
+which traces every output bit back to a register, a macro or an input port.
+A read of a flop array at a fixed index counts as a register. Every output
+not listed below leaves from a register, which covers all outputs of
+``dr_dpd_act`` and ``dr_txout``.
+
+.. list-table:: Outputs with logic after the register
+   :header-rows: 1
+   :widths: 14 22 40 24
+
+   * - Unit
+     - Outputs
+     - Logic before the port
+     - Verdict
+   * - ``dr_duc``
+     - ``s_axis_tready``
+     - Carrier enable and rate from the path's configuration copy, the
+       feed FIFO level and start flag, about ten operators
+     - Acceptable, all sources are registers and the port leaves the product
+   * - ``dr_cfr``
+     - ``out``
+     - The clipper's output delay line gated to zero until it has filled,
+       one AND per bit
+     - Acceptable
+   * - ``dr_cfr``
+     - ``pulse_valid``
+     - Pulse-bank valid flag chosen by the active bank, one multiplexer
+     - Acceptable
+   * - ``dr_cfr``
+     - ``build_busy``
+     - ``build_start`` from ``dr_regs`` ORed with the pulse builder's state
+     - Timed with ``dr_regs`` and ``dr_tdd``, see below
+   * - ``dr_adapt_regs``
+     - ``reg_req_ready``, ``cmd_valid``, ``cmd``, ``buf_valid``
+     - One or two operators on the held access
+     - Acceptable
+   * - ``dr_cap``
+     - ``req_ready``, ``rsp_valid``, ``sw_ready``, ``busy``
+     - State decodes, up to three operators
+     - Acceptable
+   * - ``dr_cap``
+     - ``rd_rsp``, ``sw_rsp_data``
+     - Macro read data through the buffer select, and for software reads
+       the choice of buffer
+     - Acceptable while the arrival stays within 800 ps
+   * - ``dr_align``
+     - ``req_ready``, ``rsp_valid``, ``rd_valid``, ``pair_valid``
+     - State and counter decodes
+     - Acceptable
+   * - ``dr_align``
+     - ``pass_ready``
+     - ``ST_SERVE`` and not ``req_valid``, one gate from an input
+     - Acceptable, ``req_valid`` is a register of ``dr_loop``
+   * - ``dr_align``
+     - ``rd_req`` (address)
+     - An adder on the read pointer, into the address pins of the capture
+       macros in ``dr_cap``
+     - Acceptable while the arrival stays within 800 ps
+   * - ``dr_align``
+     - ``pair``
+     - Read multiplexer of the 16-entry output FIFO
+     - Acceptable while the arrival stays within 800 ps
+   * - ``dr_corr``
+     - ``solve_req``, ``solve_valid``, ``pair_ready``, ``req_ready``
+     - Read multiplexer of the output FIFO, and state decodes
+     - Acceptable
+   * - ``dr_solve``
+     - ``root_inverse``, ``root_done``
+     - Exponent adjustment after the last register of the reciprocal
+       square root, two subtractions, two additions and a multiplexer
+     - Acceptable while the arrival stays within 800 ps
+   * - ``dr_loop``
+     - ``align_req``, ``corr_req``
+     - Per-path settings chosen by the current path, one multiplexer
+     - Acceptable
+   * - ``dr_loop``
+     - ``dpd_req_valid``, ``cmd_ready``, response readies
+     - Decodes of the sequencer state
+     - Acceptable
+   * - ``dr_loop``
+     - ``status`` (solve cycles)
+     - Wire from ``solve_cycles``, a register of ``dr_solve``
+     - Acceptable
+
+The one path that crosses units combinationally is the build check of a
+commit. ``build_start`` leaves a register in ``dr_regs``, becomes
+``build_busy`` in ``dr_cfr``, is ORed over the eight paths into
+``builds_busy`` in ``dr_regs``, gates ``commit_take`` in ``dr_tdd`` and
+then holds the write channel of ``dr_regs`` (``s_axil_awready`` and
+``s_axil_wready``). The path runs out to every ``dr_path`` and back, so it
+is timed only in a run of the whole product. A register on any step would
+let the decision see the end of a build one cycle late, which changes the
+specified outcome for a build that ends in the cycle before the decision.
+We therefore keep the path, and ``dr_regs``, ``dr_tdd`` and ``dr_path``
+must be timed together.
+
 Verification
 ------------
 
