@@ -46,3 +46,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Hold is repaired on global-route parasitics, and the extracted ones after
+# detailed routing left a few fast-corner paths short by up to 3 ps. The
+# margin keeps those repaired with room to spare.
+export HOLD_SLACK_MARGIN ?= 20
