@@ -51,8 +51,11 @@ case "$stage" in
       "WC power_mw" "BC power_mw"; do
       grep -q "^$key " "$summary" || fail "no $key line in $summary"
     done
+    macros=$(awk '$1 == "macros" && $3 == "placed" { print $2 - $4 }' "$summary")
+    [ -n "$macros" ] || fail "no macro line in $summary"
     violations=$(grep -c 'violation type' "$drc")
     cat "$summary"
+    [ "$macros" -eq 0 ] || fail "$macros macros not placed inside the core"
     echo "route_drc_violations $violations"
     [ "$violations" -eq 0 ] || fail "$violations router DRC violations"
     negative=$(awk '/ wns_ps / && ($4 + 0 < 0 || $6 + 0 < 0) { print $1, $2 }' "$summary")

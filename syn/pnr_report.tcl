@@ -23,6 +23,22 @@ puts $out [format "core_area_um2 %.1f" $core_area]
 puts $out [format "design_area_um2 %.1f" $design_area]
 puts $out [format "utilization_percent %.1f" [expr { 100.0 * $design_area / $core_area }]]
 
+# Macros, placed ones inside the core
+set macros 0
+set placed 0
+foreach inst [$block getInsts] {
+  if { ![[$inst getMaster] isBlock] } {
+    continue
+  }
+  incr macros
+  set box [$inst getBBox]
+  if { [$inst isPlaced] && [$box xMin] >= [$core xMin] && [$box yMin] >= [$core yMin]
+    && [$box xMax] <= [$core xMax] && [$box yMax] <= [$core yMax] } {
+    incr placed
+  }
+}
+puts $out "macros $macros placed $placed"
+
 # Slack in ps, power with the default activity of the inputs
 foreach name {WC BC} {
   set scene [sta::find_scene $name]
