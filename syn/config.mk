@@ -51,3 +51,5 @@ export MACRO_PLACE_HALO = 2 2
 # detailed routing left a few fast-corner paths short by up to 3 ps. The
 # margin keeps those repaired with room to spare.
 export HOLD_SLACK_MARGIN ?= 20
+export PRE_CTS_TCL = $(DR_ROOT)/syn/repair_hook.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(DR_ROOT)/syn/repair_hook.tcl
