@@ -166,6 +166,8 @@ synth:
 pnr:
 	@test -d $(FLOW_HOME) || { echo "pnr: no flow at $(FLOW_HOME)"; exit 1; }
 	$(ORFS) DR_TOP=$(PNR_TOP) WORK_HOME=$(abspath $(BUILD)/pnr/$(PNR_TOP)) finish
+	$(ORFS) DR_TOP=$(PNR_TOP) WORK_HOME=$(abspath $(BUILD)/pnr/$(PNR_TOP)) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_summary
 	@bash syn/check_flow.sh pnr $(abspath $(BUILD)/pnr/$(PNR_TOP)) $(PNR_TOP)
 
 synth-units:

@@ -257,12 +257,129 @@ other module of the product without a limit.
 Synthesis results
 =================
 
-Each row below is one ``make synth`` run (the command is given, with
-``FLOW_F=rtl/adapt/dr_engine.f`` for the engine units). Area is the flow's
-chip area in um2 and includes the macros at their liberty area. Slack is the
-worst setup slack before placement, data pins only. The runs were made on a
-shared machine, and no full ``dr_path`` run has finished yet (see "Known
-issues" in the overview), so the path is reported unit by unit.
+The units of one path and the shared blocks were run one after the other
+by ``make synth-units`` on one core of the shared machine, the engine units
+with ``FLOW_F=rtl/adapt/dr_engine.f``. Area is the flow's chip area in um2
+and includes the macros at their liberty area. Slack is the worst setup
+slack before placement at the slow corner, data pins only, and the latest
+output is the arrival at an output port, input delay included. The commit
+is the one the run was started on. The path units were measured on the RTL
+of commit ``a122ad2``, which the later commits on this list did not change.
+
+.. list-table:: Unit runs
+   :header-rows: 1
+   :widths: 20 11 10 10 16 11 9 13
+
+   * - ``SYNTH_TOP=``
+     - Cells
+     - Area
+     - Slack (ps)
+     - Failing endpoints
+     - Latest output (ps)
+     - Minutes
+     - Commit
+   * - ``dr_duc_feed``
+     - 5,044
+     - 642
+     - +784
+     - 0 of 442
+     - 1,079
+     - 2
+     - ``c4eed5c``
+   * - ``dr_duc_halfband``
+     - 120,665
+     - 17,007
+     - +960
+     - 0 of 16,568
+     - 124
+     - 13
+     - ``c4eed5c``
+   * - ``dr_duc_x3``
+     - 117,139
+     - 14,853
+     - +959
+     - 0 of 8,087
+     - 98
+     - 13
+     - ``c4eed5c``
+   * - ``dr_duc_nco``
+     - 36,080
+     - 3,738
+     - +1,070
+     - 0 of 872
+     - 171
+     - 5
+     - ``c4eed5c``
+   * - ``dr_cfr_stage``
+     - 124,293
+     - 17,119
+     - +414
+     - 0 of 11,725
+     - 824
+     - 15
+     - ``c4eed5c``
+   * - ``dr_cfr_table``
+     - 119,162
+     - 15,952
+     - +1,550
+     - 0 of 20,548
+     - 100
+     - 5
+     - ``7f23865``
+   * - ``dr_cfr_pulse``
+     - 18,987
+     - 2,255
+     - +662
+     - 0 of 1,004
+     - 1,088
+     - 6
+     - ``7f23865``
+   * - ``dr_clip``
+     - 28,920
+     - 4,247
+     - +422
+     - 0 of 3,931
+     - 328
+     - 10
+     - ``a81c364``
+   * - ``dr_txout``
+     - 28,124
+     - 3,661
+     - +354
+     - 0 of 2,235
+     - 278
+     - 6
+     - ``e28ffa1``
+   * - ``dr_regs``
+     - 54,391
+     - 7,494
+     - +668
+     - 0 of 14,037
+     - 1,195
+     - 33
+     - ``1c65deb``
+   * - ``dr_tdd``
+     - 8,553
+     - 1,444
+     - +771
+     - 0 of 2,699
+     - 1,092
+     - 5
+     - ``e28ffa1``
+   * - ``dr_dpd_arb``
+     - 278
+     - 27
+     - +936
+     - 0 of 127
+     - 927
+     - 2
+     - ``a81c364``
+
+Earlier runs
+------------
+
+Each row below is one earlier ``make synth`` run (the command is given, with
+``FLOW_F=rtl/adapt/dr_engine.f`` for the engine units).
 
 .. list-table::
    :header-rows: 1
