@@ -198,8 +198,8 @@ breadth first, since a recursive walk overflowed Tcl's nesting limit on
 long gate chains. The report also gives the latest arrival at an output
 port. Every unit is timed alone with 800 ps of input delay, so an output
 that arrives later than that has to be timed together with the unit that
-receives it (the top-level design description, section "Outputs between
-units"). ``make synth`` prints the table, and it does not fail on negative
+receives it ("Top level, registers and TDD timer", section "Outputs
+between units"). ``make synth`` prints the table, and it does not fail on negative
 slack, which is for the layout to judge.
 
 ``make synth-units`` runs the units one after the other and appends a line

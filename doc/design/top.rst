@@ -345,6 +345,16 @@ specified outcome for a build that ends in the cycle before the decision.
 We therefore keep the path, and ``dr_regs``, ``dr_tdd`` and ``dr_path``
 must be timed together.
 
+Two outputs of the shared blocks reach a path later than 800 ps in their
+own runs (``make synth-units``, see "Build and flow", section "Synthesis
+results").
+``meter_peak_clear`` of ``dr_regs`` is decoded from ``s_axil_rready`` and
+arrives at 1,195 ps, input delay included, so it must be timed with the
+peak meter of ``dr_txout``. ``act_req`` of ``dr_dpd_arb`` passes the chosen
+request straight through and arrives at 927 ps. It is taken by the bank
+logic of the actuator (``dr_dpd_bank``) and must be timed with
+``dr_dpd_act``.
+
 Verification
 ------------
 
