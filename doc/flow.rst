@@ -310,6 +310,14 @@ of commit ``a122ad2``, which the later commits on this list did not change.
      - 171
      - 5
      - ``c4eed5c``
+   * - ``dr_duc``
+     - 347,270
+     - 45,275
+     - +835
+     - 0 of 29,389
+     - 1,012
+     - 37
+     - ``c4eed5c``
    * - ``dr_cfr_stage``
      - 124,293
      - 17,119
