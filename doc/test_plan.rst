@@ -495,12 +495,16 @@ and up to about 22 minutes with other eight-path runs beside it.
        ``20 log10(1 + sqrt(NMSE))`` at -35 dB, since a residual error of that
        NMSE can move each of the two measurements by that much.
        ``PATH_NMSE`` must fall below ``NMSE_TARGET`` within four iterations
-       of the step. Divergences and identity reloads after the step are
-       reported but not checked. The test was written when the retry of
-       path 5 was still judged with the old ``G_ref``, and a check of zero
-       divergences after the step has not been added since
+       of the step. The visits are read off ``obs_select``, and the loop
+       events off the per-path counters and ``CNT_EVENT``, which are polled
+       every 2,000 cycles and credited to the visit that had settled when
+       the polled span began. The first visit of each path after the step
+       that shows a judgement (an iteration, a solve failure, a divergence
+       or an identity reload) must show no divergence and no rollback, and
+       no visit may show two judgements
      - Capture over a gain commit (checked), gain up and gain down in one
-       commit (checked), rescale read back (checked), recovery (checked)
+       commit (checked), rescale read back (checked), recovery (checked),
+       first judgement after a rescale without a rollback (checked)
    * - ``adapt_tdd_commit``
      - Paths 3 and 6 adapt with branch 1 on ``u(n - 7)``, branch 2 on
        ``r(n - 9)`` and branch 3 on ``u(n - 15)`` and ``r(n - 15)``, orders

@@ -274,6 +274,25 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
   longint step_iterations[DR_MAX_PATHS];
   longint step_divergences[DR_MAX_PATHS];
   int recovered_after[DR_MAX_PATHS];
+  longint step_strobe;
+
+  // Visits as obs_select showed them, with the cycle of each settle
+  int visit_path[$];
+  longint visit_cycle[$];
+
+  // Loop events counted by each poll from the step on. A poll covers the
+  // cycles after the previous one up to its own end.
+  typedef struct {
+    longint first;
+    longint last;
+    longint iterations[DR_MAX_PATHS];
+    longint divergences[DR_MAX_PATHS];
+    longint solve_fails[DR_MAX_PATHS];
+    longint identity;
+    longint rolled_back;
+  } poll_t;
+  poll_t polls[$];
+  poll_t totals;
 
   function new();
     super.new();
@@ -284,6 +303,148 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
     // First reference sample 256 cycles before the strobe. The tap is 32
     // cycles ahead of the DAC and the ramp-up takes 8 cycles.
     trigger = int'(frame / 2 - 256 + LAT_TO_DAC - 8);
+  endfunction
+
+  virtual task startup();
+    super.startup();
+    fork
+      watch_visits();
+    join_none
+  endtask
+
+  // Both adapting paths are visited in turn, so every visit moves obs_select
+  local task watch_visits();
+    bit valid_before;
+    int select_before;
+    valid_before  = 0;
+    select_before = -1;
+    forever begin
+      @(posedge env.sys.clk);
+      if (env.obs.vif.select_valid === 1'b1) begin
+        int selected;
+        selected = int'(env.obs.vif.select);
+        if (!valid_before || selected != select_before) begin
+          visit_path.push_back(selected);
+          visit_cycle.push_back(longint'(env.sys.cycle));
+        end
+        select_before = selected;
+        valid_before  = 1;
+      end else begin
+        valid_before = 0;
+      end
+    end
+  endtask
+
+  // poll_paths, with what it counted kept per poll
+  task poll_events();
+    poll_t counted;
+    poll_paths();
+    counted.first = totals.last + 1;
+    counted.last  = env.sys.cycle;
+    foreach (counted.iterations[p]) begin
+      counted.iterations[p]  = iterations[p] - totals.iterations[p];
+      counted.divergences[p] = divergences[p] - totals.divergences[p];
+      counted.solve_fails[p] = solve_fails[p] - totals.solve_fails[p];
+      totals.iterations[p]   = iterations[p];
+      totals.divergences[p]  = divergences[p];
+      totals.solve_fails[p]  = solve_fails[p];
+    end
+    counted.identity = events[dr_adapt_map::EVENT_IDENTITY] - totals.identity;
+    counted.rolled_back = events[dr_adapt_map::EVENT_ROLLED_BACK] - totals.rolled_back;
+    totals.identity = events[dr_adapt_map::EVENT_IDENTITY];
+    totals.rolled_back = events[dr_adapt_map::EVENT_ROLLED_BACK];
+    totals.last = counted.last;
+    polls.push_back(counted);
+  endtask
+
+  // Latest visit, of path p or of any path when p is negative, whose
+  // settle came at or before a cycle, or -1
+  function int visit_before(int p, longint cycle);
+    int found;
+    found = -1;
+    foreach (visit_cycle[i])
+    if (visit_cycle[i] <= cycle && (p < 0 || visit_path[i] == p)) found = i;
+    return found;
+  endfunction
+
+  // Every judgement after the step against the rule that the first one of
+  // a path after its G_ref rescale never rolls back. A judgement comes a
+  // capture and an alignment after its settle, many polls later, so the
+  // events of a poll belong to the visit that had settled when the poll
+  // interval began. The engine-wide identity and rollback counts go to the
+  // visit of either path, the per-path counts to the visit of that path.
+  function void check_first_judgements();
+    int rejected_visit;
+    rejected_visit = visit_before(-1, step_strobe);
+    check(rejected_visit >= 0 && visit_path[rejected_visit] == LARGE, $sformatf(
+          "the visit under the gain step was not one of path %0d", LARGE));
+    if (rejected_visit < 0) return;
+
+    for (int p = 0; p < env.paths; p++) begin
+      longint judged[int];
+      longint rolled[int];
+      longint diverged[int];
+      int first;
+      if (!adapting[p]) continue;
+      judged.delete();
+      rolled.delete();
+      diverged.delete();
+
+      foreach (polls[k]) begin
+        int own;
+        int any;
+        own = visit_before(p, polls[k].first);
+        any = visit_before(-1, polls[k].first);
+        if (own >= 0) begin
+          if (!judged.exists(own)) begin
+            judged[own] = 0;
+            rolled[own] = 0;
+            diverged[own] = 0;
+          end
+          judged[own] += polls[k].iterations[p] + polls[k].divergences[p] + polls[k].solve_fails[p];
+          diverged[own] += polls[k].divergences[p];
+        end
+        if (any >= 0 && visit_path[any] == p && (polls[k].identity + polls[k].rolled_back) > 0)
+        begin
+          if (!judged.exists(any)) begin
+            judged[any] = 0;
+            rolled[any] = 0;
+            diverged[any] = 0;
+          end
+          judged[any] += polls[k].identity;
+          rolled[any] += polls[k].rolled_back;
+        end
+      end
+
+      // One judgement per visit, else a visit went by unseen on obs_select
+      first = -1;
+      foreach (judged[v]) begin
+        if (v <= rejected_visit) continue;
+        check(judged[v] <= 1 && rolled[v] == diverged[v], $sformatf(
+              "path %0d: the visit that settled in cycle %0d shows %0d judgements and %0d rollbacks against %0d divergences",
+              p,
+              visit_cycle[v],
+              judged[v],
+              rolled[v],
+              diverged[v]
+              ));
+        if (first < 0 && judged[v] > 0) first = v;
+      end
+      check(first >= 0, $sformatf("path %0d: no judgement seen after the rescale", p));
+      if (first < 0) continue;
+      info($sformatf(
+           "path %0d: first judgement after the rescale in the visit from cycle %0d, %0d divergences, %0d rollbacks",
+           p,
+           visit_cycle[first],
+           diverged[first],
+           rolled[first]
+           ));
+      check(diverged[first] == 0 && rolled[first] == 0, $sformatf(
+            "path %0d: the first judgement after the G_ref rescale (visit from cycle %0d) rolled back",
+            p,
+            visit_cycle[first]
+            ));
+    end
   endfunction
 
   task measure_gain(int p, output real gain_db);
@@ -315,7 +476,7 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
     // commit by a frame.
     for (int attempt = 0; attempt < 30 && !found; attempt++) begin
       wait_until(frame_start(k) + frame / 4);
-      poll_paths();
+      poll_events();
       rejected = rejects[LARGE];
       while (!found && longint'(env.sys.cycle) < frame_start(
           k
@@ -335,11 +496,12 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
     wait_commit_applied(frame);
     check(longint'(env.sys.cycle) < frame_start(k + 1) + 200, $sformatf(
           "the gain commit missed the strobe of frame %0d", k + 1));
-    info($sformatf("TX_GAIN of paths 2 and 5 from the strobe in cycle %0d", frame_start(k + 1)));
+    step_strobe = frame_start(k + 1);
+    info($sformatf("TX_GAIN of paths 2 and 5 from the strobe in cycle %0d", step_strobe));
 
     // The capture ends about 300 cycles after the strobe
     wait_until(frame_start(k + 1) + 1000);
-    poll_paths();
+    poll_events();
     foreach (step_iterations[p]) begin
       step_iterations[p]  = iterations[p];
       step_divergences[p] = divergences[p];
@@ -372,7 +534,7 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
         return;
       end
       run_cycles(2000);
-      poll_paths();
+      poll_events();
       done = 1;
       for (int p = 0; p < env.paths; p++) begin
         if (!adapting[p]) continue;
@@ -474,7 +636,7 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
             ));
     end
 
-    // Counted, not checked
+    check_first_judgements();
     info($sformatf(
          "divergences after the step: path 2 %0d, path 5 %0d, identity reloads %0d",
          divergences[SMALL] - step_divergences[SMALL],
