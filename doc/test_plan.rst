@@ -63,6 +63,23 @@ on all eight paths.
        three consecutive reads add up to one, then read with stalls
      - Increment in the cycle of the clearing read (reached every third
        read)
+   * - ``regs_saturation``
+     - Three counters are loaded with ``0xFFFFFFFD`` from the testbench
+       (a force on the counter flop, released at once) and events take them
+       past the top: ``CNT_CFR_DROPPED[0]`` of path 0, while path 1 carries
+       the same carriers and drops at least 16 peaks after the load,
+       ``CNT_EVENT[6]``, while ``CNT_CAP_REJECT`` of path 0 counts at least
+       four rejected captures (receiver off), and ``CNT_UNDERFLOW[1]`` of
+       path 0 with its carrier stopped (an underflow every third cycle).
+       Each must read ``0xFFFFFFFF``, and a read in the next cycle at most
+       one. The underflow counter is then loaded again for rounds of four
+       reads in consecutive cycles, each round one cycle later in the pull
+       period, until an underflow has fallen both in the cycle of the
+       clearing read and outside it. In every round the three reads after
+       the clearing read must add up to one
+     - Saturation of a path counter, an engine event counter and a CFR
+       counter (checked), an increment in the cycle of the read that clears
+       a saturated counter (checked)
    * - ``regs_protect``
      - PA protection on path 0 raising ``IRQ_STATUS`` bit 0, ``irq``,
        ``PATH_STATUS`` bit 5 and ``CNT_PROTECT``, the DAC silent at a zero

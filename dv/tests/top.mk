@@ -34,14 +34,15 @@ endef
 DR_TOP_SOURCES := $(wildcard dv/tests/regs/*.sv dv/tests/regs/*.svh dv/tests/metrics/*.sv \
   dv/tests/metrics/*.svh)
 DR_TOP_FLAGS = +define+DR_TESTS_REGS +define+DR_TESTS_METRICS -Idv/tests/regs -Idv/tests/metrics \
-  dv/tests/regs/dr_regs_tests_pkg.sv dv/tests/metrics/dr_metrics_tests_pkg.sv
+  dv/tests/regs/dr_counter_preset.sv dv/tests/regs/dr_regs_tests_pkg.sv \
+  dv/tests/metrics/dr_metrics_tests_pkg.sv
 DR_CFR_DIR = $(BUILD)/tb/cfr
 
 $(eval $(call dr_tb_binary,top_p2,2,$(DR_TOP_FLAGS),$(DR_TOP_SOURCES)))
 $(eval $(call dr_tb_binary,top_p8,8,$(DR_TOP_FLAGS),$(DR_TOP_SOURCES)))
 
 DR_REGS_TESTS := regs_access regs_back_to_back regs_reset regs_commit regs_irq regs_counters \
-  regs_protect regs_shadow regs_strobes regs_engine
+  regs_protect regs_shadow regs_strobes regs_engine regs_saturation
 TESTS += $(DR_REGS_TESTS) regs_access_p8 tb_models
 $(foreach name,$(DR_REGS_TESTS),$(eval $(call dr_tb_test,$(name),$(name),top_p2)))
 $(eval $(call dr_tb_test,regs_access_p8,regs_access,top_p8))

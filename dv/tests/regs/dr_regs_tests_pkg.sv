@@ -14,6 +14,7 @@ package dr_regs_tests_pkg;
   `include "regs_shadow_test.svh"
   `include "regs_strobes_test.svh"
   `include "regs_engine_test.svh"
+  `include "regs_saturation_test.svh"
 
   function automatic void register_tests();
     dr_test_creator #(regs_access_test) access = new();
@@ -26,6 +27,7 @@ package dr_regs_tests_pkg;
     dr_test_creator #(regs_shadow_test) shadow = new();
     dr_test_creator #(regs_strobes_test) strobes = new();
     dr_test_creator #(regs_engine_test) engine = new();
+    dr_test_creator #(regs_saturation_test) saturation = new();
 
     dr_test_registry::add("regs_access", access);
     dr_test_registry::add("regs_back_to_back", back_to_back);
@@ -37,5 +39,6 @@ package dr_regs_tests_pkg;
     dr_test_registry::add("regs_shadow", shadow);
     dr_test_registry::add("regs_strobes", strobes);
     dr_test_registry::add("regs_engine", engine);
+    dr_test_registry::add("regs_saturation", saturation);
   endfunction
 endpackage
