@@ -402,8 +402,8 @@ request arms one capture. The capture waits for the next TX window on its
 path, starts a programmed number of cycles after the ramp-up, writes two
 samples of each buffer per cycle and answers with a status, the actuator
 bank that was active and the mean reference power. Afterwards ``dr_align``
-reads both buffers, one sample of each per cycle, and software can read them
-through the engine's register block.
+reads both buffers, one sample of each per cycle. Software can read them
+through the engine's register block while the engine does not hold them.
 
 It has the parameters ``CFG``, ``req_t`` (``dr_cap_req_t``), ``rsp_t``
 (``dr_cap_rsp_t``), ``rd_req_t`` (``dr_cap_rd_req_t``) and ``rd_rsp_t``
@@ -453,14 +453,18 @@ It has the parameters ``CFG``, ``req_t`` (``dr_cap_req_t``), ``rsp_t``
      - in, in, out
      - ``rd_req_t``, ``rd_rsp_t``
      - Reads of ``dr_align``, one sample of each buffer
+   * - ``hold``
+     - in
+     - 1
+     - The engine holds the buffers, software reads are refused
    * - ``sw_valid``, ``sw_ready``, ``sw_addr``
      - in, out, in
      - 1, 1, 14
      - Software read, bit 13 selects the observation buffer, bits 12:0 the
        sample
-   * - ``sw_rsp_valid``, ``sw_rsp_data``
-     - out, out
-     - 1, 32
+   * - ``sw_rsp_valid``, ``sw_rsp_error``, ``sw_rsp_data``
+     - out, out, out
+     - 1, 1, 32
      - One response per software read, no backpressure
    * - ``busy``
      - out
@@ -649,30 +653,44 @@ sample ``rd_req.reference`` and observation sample ``rd_req.observation`` on
 stalled. ``rd_rsp`` is undefined in a cycle without a read two cycles
 before. ``dr_align`` must not read while ``busy`` is high.
 
-A software read is taken with the ``sw_valid`` and ``sw_ready`` handshake.
-A read taken in cycle ``u`` is issued in the first cycle ``v > u`` in which
-``rd_valid`` is low and no capture write of its buffer is issued.
-``sw_ready`` is low in cycles ``u + 1`` to ``v``, during reset and in the
-first cycle after it. ``sw_rsp_valid`` is high for one cycle in ``v + 2``
-with the sample on ``sw_rsp_data``. The read returns the word as every write
-issued before ``v`` left it.
+Software reads
+~~~~~~~~~~~~~~
 
 The capture writes the pair of cycle ``x`` in cycle ``x + 1``. Writes of the
 reference buffer are therefore issued in cycles ``S + 1`` to
 ``S + N / 2``, and writes of the observation buffer in
-``S + ceil(D / 2) + 1`` to ``C + 1``, both ending early at a reject. A
-software read during a capture thus returns the previous content of a buffer
-that the capture has not yet started to write. A read of a buffer that is
-being written waits for the last of those writes and returns the new
-content. A software read waits without limit while ``dr_align`` reads in
-every cycle.
+``S + ceil(D / 2) + 1`` to ``C + 1``, both ending early at a reject.
+
+The engine tells ``dr_cap`` with ``hold`` when it owns the buffers. The
+user of ``dr_cap`` must keep ``hold`` high in every cycle in which a capture
+write is issued or ``rd_valid`` is high, in the two cycles before each such
+cycle and in the cycle after it. An assertion in ``dr_cap`` checks this.
+``dr_adapt`` meets it by deriving ``hold`` from the loop phase (see
+`Capture-buffer window`_).
+
+A software read is taken in cycle ``u`` when ``sw_valid`` and ``sw_ready``
+are both high. ``sw_ready`` is low during reset and in the first cycle after
+``rst_n`` rises, and high in every other cycle, so reads can be taken in
+consecutive cycles. Every read answers with ``sw_rsp_valid`` high for one
+cycle in ``u + 3``, and never waits.
+
+* If ``hold`` is 0 in ``u``, the read is issued to its buffer in ``u + 1``.
+  ``sw_rsp_error`` is 0 and ``sw_rsp_data`` holds the sample as the last
+  capture wrote it.
+* If ``hold`` is 1 in ``u``, the read is refused. It reads nothing,
+  ``sw_rsp_error`` is 1 and ``sw_rsp_data`` is zero.
+
+Because ``hold`` is high in the cycle before every capture write and every
+``dr_align`` read, a read taken with ``hold`` low never meets either in its
+buffer, and a read can never change what a capture writes or what
+``dr_align`` reads.
 
 Reset
 ~~~~~
 
 A reset abandons an armed or running capture with no response, and drops a
-software read that waits or is in flight, with no response. The buffers keep
-what was written before the reset.
+software read in flight, with no response. The buffers keep what was
+written before the reset.
 
 dr_align
 --------
@@ -1602,10 +1620,83 @@ Capture-buffer window
 
 A read of ``0x10000 + 4n`` returns reference sample ``n`` and a read of
 ``0x18000 + 4n`` observation sample ``n``, with I in bits 15:0 and Q in bits
-31:16. The read reaches ``dr_cap`` as a software read and returns the word
-described in the ``dr_cap`` section, so it waits while ``dr_align`` reads
-in every cycle. A sample at or above the capture depth of the build answers
+31:16. A sample at or above the capture depth of the build answers
 ``SLVERR``, and so does every write to the window.
+
+The engine holds the buffers while the loop captures, aligns and
+correlates, that is while the phase in ``ADAPT_STATUS`` is 2, 3 or 4. A
+buffer read that reaches ``dr_cap`` then answers ``SLVERR`` with read data
+zero, so software never waits for the engine. In every other phase the read
+answers ``OKAY`` with the sample as the last capture wrote it.
+
+The read takes a fixed number of cycles in either case. With the AR
+handshake in cycle ``h``, no forwarded write ahead of the read and
+``rready`` high, the cycles are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Event
+   * - ``h``
+     - AR handshake at the AXI4-Lite port
+   * - ``h + 2``
+     - The read is accepted by ``dr_adapt_regs``
+   * - ``h + 3``
+     - The read is taken by ``dr_cap`` (``sw_valid`` and ``sw_ready``), which
+       samples ``hold``
+   * - ``h + 6``
+     - ``dr_cap`` answers (``sw_rsp_valid``)
+   * - ``h + 9``
+     - ``rvalid`` rises, with ``rresp`` ``SLVERR`` if ``hold`` was 1 in
+       ``h + 3`` and ``OKAY`` otherwise
+
+``hold`` is a register in ``dr_adapt``. It is 1 in cycle ``t + 1`` exactly
+when the phase that ``dr_loop`` drives in cycle ``t`` is 2, 3 or 4. In the
+top level that phase is ``u_adapt.loop_status.phase`` and ``hold`` is
+``u_adapt.u_cap.hold``. ``ADAPT_STATUS`` shows the phase one cycle later,
+in the same cycle as ``hold``.
+
+Let ``T`` be a cycle in which the phase of ``dr_loop`` changes from a value
+outside 2 to 4 into 2 (the engine takes the buffers), and ``R`` a cycle in
+which it changes from 2, 3 or 4 to a value outside them (the engine releases
+them). ``hold`` rises in ``T + 1`` and falls in ``R + 1``, so:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - AR handshake
+     - Taken by ``dr_cap``
+     - Answer
+   * - ``T - 3``
+     - ``T``
+     - ``OKAY``, the previous capture
+   * - ``T - 2``
+     - ``T + 1``
+     - ``SLVERR``, read data zero
+   * - ``R - 3``
+     - ``R``
+     - ``SLVERR``, read data zero
+   * - ``R - 2``
+     - ``R + 1``
+     - ``OKAY``, the capture that the visit used
+
+For example, a loop that leaves settling and arms a capture in cycle
+``T = 50,000`` answers a read whose AR handshake is in 49,997 with the old
+sample in 50,006, and a read whose handshake is in 49,998 with ``SLVERR`` in
+50,007. The first capture write comes no earlier than ``T + 3``.
+
+A forwarded access ahead of the read delays it by the time that access
+holds the engine port. The read and write channels take turns at that port,
+so at most one write goes ahead of a waiting read. A plain engine register
+write holds the port for four cycles, so ``rvalid`` rises by ``h + 13``. A
+``COEFF_LOAD`` or ``PATH_REF_GAIN`` write holds it until ``dr_loop`` takes
+its command, which waits while the loop builds a set. A read answer that
+waits for ``rready`` holds back the next read in the usual way. Apart from
+these, nothing delays a capture-buffer read, and in particular the loop
+never does.
 
 A capture stays in the buffers until the next capture writes them, which
 starts soon after a commit while the loop runs. To read one capture whole,

@@ -66,19 +66,20 @@ the table says so.
        the enable was still set at the last beat of the solve. No further
        visit starts.
      - Adaptation engine, Visiting the paths
-   * - Capture readback during a capture
-     - While the capture waits for its window the read returns the previous
-       content. Once a buffer is being written, a read of it waits until its
-       last write and returns the new content.
-     - Adaptation engine, dr_cap
+   * - Capture readback during a capture, an alignment or a correlation
+     - Answers ``SLVERR`` with read data zero at once, from the cycle the
+       engine takes the buffers at loop phase 2 until it releases them
+       after phase 4. In every other cycle the read returns what the last
+       capture wrote, with fixed latency.
+     - Adaptation engine, Capture-buffer window
    * - Several capture reject causes in one cycle
      - The lowest status code wins. A cause in an earlier cycle wins over
        any later one, and the power floor is judged last.
      - Adaptation engine, dr_cap
    * - ``dr_align`` read and software read of the capture buffers in one
        cycle
-     - The ``dr_align`` read goes first and is never stalled. The software
-       read waits for a cycle without one.
+     - Cannot happen. ``dr_align`` reads only while ``hold`` is high, and a
+       software read taken then is refused without touching the buffers.
      - Adaptation engine, dr_cap
    * - Alignment request and pass request offered to ``dr_align`` in one
        cycle

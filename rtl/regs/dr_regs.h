@@ -258,7 +258,8 @@
 #define DR_COEFF_LOAD_WRITE          0x00000001u
 #define DR_COEFF_LOAD_APPLY          0x00000002u
 
-/* Capture buffers, read only, sample n of 8,192 */
+/* Capture buffers, read only, sample n of 8,192. A read answers SLVERR
+   while ADAPT_STATUS shows phase 2, 3 or 4. */
 #define DR_CAP_REF_BASE              0x10000u
 #define DR_CAP_OBS_BASE              0x18000u
 #define DR_CAP_DEPTH                 8192u
