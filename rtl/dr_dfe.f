@@ -2,6 +2,7 @@ rtl/common/dr_pkg.sv
 rtl/common/dr_ram_pkg.sv
 rtl/common/dr_reset_sync.sv
 rtl/common/dr_delay.sv
+rtl/common/dr_onehot_mux.sv
 rtl/common/dr_fifo.sv
 rtl/common/dr_cmul3.sv
 rtl/common/dr_ram_1rw_macro.sv

@@ -3,10 +3,10 @@ Shared blocks
 =============
 
 The shared blocks are the small pieces every unit builds on: the reset
-synchronizer, the FIFO, the delay line, the two RAM wrappers, the complex
-multiplier and the reciprocal square root. Their ports and exact arithmetic
-are in the interface specification, section Shared blocks. This page explains
-how they are built and why.
+synchronizer, the FIFO, the delay line, the one-hot multiplexer, the two RAM
+wrappers, the complex multiplier and the reciprocal square root. Their ports
+and exact arithmetic are in the interface specification, section Shared
+blocks. This page explains how they are built and why.
 
 Reset synchronizer
 ==================
@@ -31,6 +31,12 @@ in reset gate ``in_ready`` themselves.
 
 ``dr_delay`` is a plain shift register. Use ``RESET = 1`` only where a stale
 value would reach an output, because the reset costs area in every stage.
+
+``dr_onehot_mux`` is an AND-OR multiplexer for a one-hot select. We use it
+wherever a select register would otherwise drive a wide binary multiplexer:
+the FIFO's read pointer, the block-sum ring of the power meter and the tap
+multiplexer of ``dr_cap``. Each select bit then gates one word, so its
+fanout is the word width.
 
 RAM wrappers
 ============

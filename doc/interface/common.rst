@@ -73,6 +73,15 @@ exactly ``DEPTH`` cycles in flops. ``DEPTH = 0`` is a wire. With ``RESET = 1``
 every stage is cleared by reset, so ``out_data`` is zero until the first input
 after reset has travelled through.
 
+dr_onehot_mux
+~~~~~~~~~~~~~
+
+``dr_onehot_mux #(int unsigned WIDTH, int unsigned COUNT)`` is a
+combinational multiplexer. ``out_data`` is the OR over ``k`` of
+``in_data[k]`` wherever ``select[k]`` is 1, so a one-hot select picks one
+word and an all-zero select gives zero. ``select`` is ``COUNT`` bits wide,
+``in_data`` holds ``COUNT`` words of ``WIDTH`` bits and ``out_data`` one.
+
 dr_ram_1rw, dr_ram_1r1w and dr_ram_1r1w_mask
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -30,6 +30,7 @@ small: chformal -assert2assume c:*u_rsqrt.f_*
 bound: chformal -assert2assume c:*u_rsqrt.f_*
 
 [files]
+../../rtl/common/dr_formal_reset.svh
 ../../rtl/common/dr_pkg.sv
 ../../rtl/common/dr_delay.sv
 ../../rtl/cfr/dr_cfr_tables_pkg.sv

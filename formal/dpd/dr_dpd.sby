@@ -19,6 +19,7 @@ act: prep -top dr_dpd_act
 async2sync
 
 [files]
+../../rtl/common/dr_formal_reset.svh
 ../../rtl/common/dr_pkg.sv
 ../../rtl/common/dr_ram_pkg.sv
 ../../rtl/common/dr_cmul3.sv

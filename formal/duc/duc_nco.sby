@@ -13,6 +13,7 @@ read_slang -DFORMAL -DSYNTHESIS --top dr_duc_nco dr_pkg.sv dr_duc_pkg.sv dr_duc_
 prep -top dr_duc_nco
 
 [files]
+../../rtl/common/dr_formal_reset.svh
 ../../rtl/common/dr_pkg.sv
 ../../rtl/duc/dr_duc_pkg.sv
 ../../rtl/duc/dr_duc_tables_pkg.sv

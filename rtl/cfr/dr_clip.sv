@@ -205,6 +205,18 @@ module dr_clip
 
   assign out = settled ? padded : '0;
 
+  // Output power and its limit, for the bound checks only
+  logic [DR_LANES-1:0][DR_POWER_W-1:0] result_power;
+  logic [DR_LANES-1:0][DR_POWER_W-1:0] result_limit;
+
+  always_comb begin
+    for (int l = 0; l < DR_LANES; l++) begin
+      result_power[l] = DR_POWER_W'($signed(result.lane[l].i) * $signed(result.lane[l].i)) +
+          DR_POWER_W'($signed(result.lane[l].q) * $signed(result.lane[l].q));
+      result_limit[l] = DR_POWER_W'(scale_tag_5[l].threshold * scale_tag_5[l].threshold);
+    end
+  end
+
 `ifndef SYNTHESIS
   initial begin
     assert (LATENCY >= PIPELINE)
@@ -213,19 +225,6 @@ module dr_clip
 
   // The output never leaves the circle of radius C
   for (genvar l = 0; l < DR_LANES; l++) begin : g_bound
-    logic [DR_POWER_W-1:0] out_power;
-    logic [DR_POWER_W-1:0] limit;
-    assign out_power = DR_POWER_W'($signed(
-        result.lane[l].i
-    ) * $signed(
-        result.lane[l].i
-    )) + DR_POWER_W'($signed(
-        result.lane[l].q
-    ) * $signed(
-        result.lane[l].q
-    ));
-    assign limit = DR_POWER_W'(scale_tag_5[l].threshold * scale_tag_5[l].threshold);
-
     // Both truncations round down
     a_scale_floor :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -247,20 +246,13 @@ module dr_clip
 
     a_clip_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     (filled && scale_tag_5[l].threshold != '0) |-> out_power <= limit)
+                     (filled && scale_tag_5[l].threshold != '0) |-> result_power[l] <= result_limit[l])
     else $error("dr_clip: lane %0d above the clip threshold", l);
   end
 `endif
 
 `ifdef FORMAL
-  // Proofs start in reset
-  logic formal_started = 1'b0;
-
-  always_ff @(posedge clk) formal_started <= 1'b1;
-
-  always_comb begin
-    if (!formal_started) assume (!rst_n);
-  end
+  `include "dr_formal_reset.svh"
 
   // Scale and product inputs, one cycle back
   logic [DR_LANES-1:0][31:0] formal_product_4;
@@ -274,19 +266,6 @@ module dr_clip
   end
 
   for (genvar l = 0; l < DR_LANES; l++) begin : g_formal_bound
-    logic [DR_POWER_W-1:0] formal_power;
-    logic [DR_POWER_W-1:0] formal_limit;
-    assign formal_power = DR_POWER_W'($signed(
-        result.lane[l].i
-    ) * $signed(
-        result.lane[l].i
-    )) + DR_POWER_W'($signed(
-        result.lane[l].q
-    ) * $signed(
-        result.lane[l].q
-    ));
-    assign formal_limit = DR_POWER_W'(scale_tag_5[l].threshold * scale_tag_5[l].threshold);
-
     // Both truncations round down
     f_scale_floor :
     assert property (@(posedge clk)
@@ -301,7 +280,7 @@ module dr_clip
 
     f_clip_bound :
     assert property (@(posedge clk)
-      !rst_n || !filled || scale_tag_5[l].threshold == '0 || formal_power <= formal_limit);
+      !rst_n || !filled || scale_tag_5[l].threshold == '0 || result_power[l] <= result_limit[l]);
   end
 `endif
 

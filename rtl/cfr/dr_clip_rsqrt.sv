@@ -157,14 +157,7 @@ module dr_clip_rsqrt
 `endif
 
 `ifdef FORMAL
-  // Proofs start in reset
-  logic formal_started = 1'b0;
-
-  always_ff @(posedge clk) formal_started <= 1'b1;
-
-  always_comb begin
-    if (!formal_started) assume (!rst_n);
-  end
+  `include "dr_formal_reset.svh"
 
   logic [LATENCY-1:0][31:0] formal_power;
   logic [  LATENCY:0]       formal_primed;

@@ -22,13 +22,14 @@ module dr_fifo #(
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
 
-  T                    storage     [DEPTH];
-  logic [   PTR_W-1:0] write_ptr;
-  logic [   DEPTH-1:0] read_select;
-  logic [$bits(T)-1:0] read_word;
-  logic [ COUNT_W-1:0] count;
-  logic                push;
-  logic                pop;
+  T                                  storage       [DEPTH];
+  logic [   DEPTH-1:0][$bits(T)-1:0] storage_words;
+  logic [   PTR_W-1:0]               write_ptr;
+  logic [   DEPTH-1:0]               read_select;
+  logic [$bits(T)-1:0]               read_word;
+  logic [ COUNT_W-1:0]               count;
+  logic                              push;
+  logic                              pop;
 
   assign in_ready  = (count != COUNT_W'(DEPTH));
   assign out_valid = (count != '0);
@@ -37,11 +38,17 @@ module dr_fifo #(
   assign out_data  = T'(read_word);
 
   always_comb begin
-    read_word = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      read_word |= storage[i] & {$bits(T) {read_select[i]}};
-    end
+    for (int i = 0; i < DEPTH; i++) storage_words[i] = storage[i];
   end
+
+  dr_onehot_mux #(
+      .WIDTH($bits(T)),
+      .COUNT(DEPTH)
+  ) u_read_mux (
+      .select  (read_select),
+      .in_data (storage_words),
+      .out_data(read_word)
+  );
 
   // Pointers and level
   always_ff @(posedge clk or negedge rst_n) begin

@@ -153,15 +153,9 @@ module dr_dpd_bank
 `endif
 
 `ifdef FORMAL
-  // Proofs start in reset
-  logic formal_started = 1'b0;
+  `include "dr_formal_reset.svh"
 
-  always_ff @(posedge clk) formal_started <= 1'b1;
-
-  always_comb begin
-    if (!formal_started) assume (!rst_n);
-  end
-
+  // Writes reach only the idle bank
   f_write_idle :
   assert property (@(posedge clk)
     !rst_n || !lut_write || ((lut_write_bank != active_bank) && !bank_pending[lut_write_bank]));

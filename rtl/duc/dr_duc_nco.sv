@@ -142,14 +142,7 @@ module dr_duc_nco
 `endif
 
 `ifdef FORMAL
-  // Proofs start in reset
-  logic formal_started = 1'b0;
-
-  always_ff @(posedge clk) formal_started <= 1'b1;
-
-  always_comb begin
-    if (!formal_started) assume (!rst_n);
-  end
+  `include "dr_formal_reset.svh"
 
   // Previous cycle, and the sync loads expected one cycle after the commit
   logic                      formal_past_valid;

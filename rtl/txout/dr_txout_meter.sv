@@ -67,12 +67,14 @@ module dr_txout_meter
   // The newest block goes straight into the sum, and each older one is read
   // from the ring a cycle before it is added. A one-hot select keeps the
   // fanout of the ring read small, and the update cycle stays as it was.
-  always_comb begin
-    ring_read = '0;
-    for (int k = 0; k < RING; k++) begin
-      if (sum_select[k]) ring_read |= ring[k];
-    end
-  end
+  dr_onehot_mux #(
+      .WIDTH(BLOCK_SUM_W),
+      .COUNT(RING)
+  ) u_ring_mux (
+      .select  (sum_select),
+      .in_data (ring),
+      .out_data(ring_read)
+  );
 
   always_ff @(posedge clk) begin
     older_sum <= ring_read;
