@@ -331,6 +331,12 @@ one-hot selects, macros or a register in front of a wide clear.
      - 2,141
      - -180
      - a decode of the held access, about 240 loads
+   * - ``dr_adapt_regs``
+     - one-hot read and write select per register
+     - 15,316
+     - 2,186
+     - +956
+     - ``cmd_ready`` input into the command state
 
 After the changes, 1,315 ``dr_loop`` endpoints still fail. 995 of them are
 in ``dr_loop_sets``, where the completion of a job enables the per-path

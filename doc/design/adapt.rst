@@ -45,6 +45,10 @@ specification lists them and adds only flops and one multiplexer.
    * - ``obs_select``, ``obs_select_valid``
      - Registered, because they leave the chip. The settle time of the
        switch covers the extra cycle.
+   * - ``hold`` of ``dr_cap``
+     - A register beside the status copy, set while the loop phase is 2, 3
+       or 4, so it moves in the same cycle as the phase that
+       ``ADAPT_STATUS`` reads. An assertion checks that the two agree.
 
 The loop's actuator port goes straight out to the arbiters in ``dr_dfe``.
 We put no register slice on it, because the loop relies on the answer
@@ -132,12 +136,26 @@ latency. The macro output goes through the wrapper's row mux and our bank
 mux straight to ``rd_rsp``, and ``dr_align`` is expected to register it.
 
 A capture writes both banks of a buffer in every cycle, so a single-port
-bank has no cycle to spare during its writes. Writes therefore win, reads
-of ``dr_align`` must not overlap a capture (an assertion checks this), and a
-software read waits in a one-entry hold for a cycle in which neither
-``dr_align`` nor the capture uses its buffer. The hold keeps ``sw_ready`` a
-plain register output, at the cost of one software read per two cycles at
-best.
+bank has no cycle to spare during its writes. Writes therefore win, and
+reads of ``dr_align`` must not overlap a capture (an assertion checks this).
+
+Software reads never compete for a bank. While ``hold`` is high, ``dr_cap``
+refuses every software read it takes and touches no bank. A read taken
+while ``hold`` is low goes to its bank in the next cycle. An assertion
+checks that ``hold`` is high in every cycle with a capture write or a
+``dr_align`` read, in the two cycles before it and in the one after, so the
+bank is always free for the read. A refused read still answers three cycles
+after it was taken, so answers stay in order and ``sw_ready`` can stay high.
+We refuse rather than wait because a read that waited for a free bank could
+wait for a whole alignment and correlation, about 90,000 cycles, with the
+AXI4-Lite read channel held all that time.
+
+``dr_adapt`` derives ``hold`` from the loop phase, so the margin comes from
+the loop's order of work. A capture request is taken no earlier than the
+first cycle ``T`` of phase 2, and its first write is issued no earlier than
+``T + 3``, while ``hold`` is high from ``T + 1``. At the other end the loop
+leaves phase 4 only when it takes the response of ``dr_corr``, which comes
+after the last pair that ``dr_align`` read.
 
 Reference power
 ~~~~~~~~~~~~~~~
@@ -1002,8 +1020,8 @@ Engine registers
 ----------------
 
 ``dr_adapt_regs`` takes one forwarded access at a time from ``dr_regs``. It
-decodes the address when it accepts the request into a small select
-(register, path, index) and works in one of three ways:
+decodes the address when it accepts the request and works in one of three
+ways:
 
 .. list-table::
    :header-rows: 1
@@ -1022,7 +1040,19 @@ decodes the address when it accepts the request into a small select
        coefficient command is taken.
    * - Capture-buffer reads
      - The access offers the sample address on ``dr_cap``'s software port
-       and answers with its data. Buffer writes answer ``SLVERR`` at once.
+       and answers with its data, or with ``SLVERR`` when ``dr_cap`` refuses
+       the read. Buffer writes answer ``SLVERR`` at once.
+
+The decode is registered as one-hot selects, one flop per register and
+per path, set at the accept and high only in the access cycle. Reads and
+writes have separate selects, and the read select of a counter is its clear
+flop. Each select drives one word of the read multiplexer (an AND-OR) or
+the enables of one register. With a single registered select the decode of
+one register group drove about 240 multiplexer inputs unbuffered and missed
+timing by 180 ps in ``make area AREA_TOP=dr_adapt_regs``. With the one-hot
+selects the same run gives 15,316 cells and 2,186 um2 (from 14,355 and
+2,141) and a worst setup slack of +956 ps, on a path from the ``cmd_ready``
+input.
 
 The settings are flops that feed ``dr_loop`` directly as ``dr_adapt_cfg_t``.
 ``dr_loop`` snapshots them when it arms a capture, so they need no shadow.
@@ -1041,7 +1071,8 @@ stand-ins for ``dr_loop`` and ``dr_cap``: reset values, read-back of every
 settings field and its place in ``dr_adapt_cfg_t``, status fields, 300
 random events with the all-path and per-path counts and their clearing,
 coefficient and reference-gain commands under a stalling ``cmd_ready``,
-200 buffer reads with a random ``sw_ready``, and ``SLVERR`` for holes,
+200 buffer reads with a random ``sw_ready`` and a quarter of them refused,
+and ``SLVERR`` for holes,
 buffer writes, unaligned addresses and the paths a build does not have. It
 runs with eight paths (``adapt_regs``) and two (``adapt_regs_p2``). The
 same folder holds ``dpd_arb``, which drives ``dr_dpd_arb`` with a streaming

@@ -108,13 +108,20 @@ module dr_adapt
   logic buf_ready;
   logic [DR_CAP_ADDR_W:0] buf_addr;
   logic buf_rsp_valid;
+  logic buf_rsp_error;
   logic [31:0] buf_rsp_data;
+  logic cap_hold;
 
+  // The engine holds the capture buffers from arming a capture to the end of
+  // the correlation. cap_hold is registered beside status_q, so it moves in
+  // the same cycle as the phase that ADAPT_STATUS reads.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_q <= '0;
+      cap_hold <= 1'b0;
     end else begin
       status_q <= loop_status;
+      cap_hold <= loop_status.phase inside {DR_PHASE_CAPTURE, DR_PHASE_ALIGN, DR_PHASE_CORRELATE};
     end
   end
 
@@ -141,6 +148,7 @@ module dr_adapt
       .buf_ready    (buf_ready),
       .buf_addr     (buf_addr),
       .buf_rsp_valid(buf_rsp_valid),
+      .buf_rsp_error(buf_rsp_error),
       .buf_rsp_data (buf_rsp_data)
   );
 
@@ -181,10 +189,12 @@ module dr_adapt
       .rd_valid     (cap_rd_valid),
       .rd_req       (cap_rd_req),
       .rd_rsp       (cap_rd_rsp),
+      .hold         (cap_hold),
       .sw_valid     (buf_valid),
       .sw_ready     (buf_ready),
       .sw_addr      (buf_addr),
       .sw_rsp_valid (buf_rsp_valid),
+      .sw_rsp_error (buf_rsp_error),
       .sw_rsp_data  (buf_rsp_data),
       .busy         (cap_busy)
   );
@@ -383,6 +393,10 @@ module dr_adapt
   // dr_corr's entries and dr_loop's run beat never meet
   a_solve_sources_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(corr_solve_valid && run_valid));
+
+  a_hold_follows_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_hold == (status_q.phase inside {DR_PHASE_CAPTURE, DR_PHASE_ALIGN, DR_PHASE_CORRELATE}));
 
   a_loop_one_path :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dpd_req_valid));

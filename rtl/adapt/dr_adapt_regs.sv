@@ -1,7 +1,9 @@
 // Adaptation engine registers and the capture-buffer window. One request is
-// taken at a time and decoded as it is accepted. A plain register answers two
-// cycles after the handshake, while coefficient and reference-gain writes wait
-// for dr_loop to take their command and buffer reads wait for dr_cap's answer.
+// taken at a time and decoded as it is accepted into one select flop per
+// register, so no decode net reaches more than one register. A plain register
+// answers two cycles after the handshake, coefficient and reference-gain
+// writes wait for dr_loop to take their command, and buffer reads answer in
+// dr_cap's fixed latency.
 module dr_adapt_regs
   import dr_pkg::*;
 #(
@@ -31,6 +33,7 @@ module dr_adapt_regs
     input  logic                   buf_ready,
     output logic [DR_CAP_ADDR_W:0] buf_addr,
     input  logic                   buf_rsp_valid,
+    input  logic                   buf_rsp_error,
     input  logic [           31:0] buf_rsp_data
 );
 
@@ -85,6 +88,50 @@ module dr_adapt_regs
     logic [DR_PATH_W-1:0] path;
     logic [2:0]           index;
   } eng_sel_t;
+
+  // One-hot selects, grouped as the registers are
+  typedef struct packed {
+    logic ctrl;
+    logic step;
+    logic rho;
+    logic pivot_floor;
+    logic cap_length;
+    logic cap_trigger;
+    logic cap_loop_delay;
+    logic cap_power_floor;
+    logic cap_retries;
+    logic switch_settle;
+    logic nmse_margin;
+    logic nmse_ceiling;
+    logic nmse_target;
+    logic converge_count;
+    logic track_interval;
+    logic coeff_addr;
+    logic coeff_re;
+    logic coeff_im;
+  } setting_sel_t;
+
+  typedef struct packed {
+    setting_sel_t setting;
+    logic         status;
+    logic         solve_cycles;
+    logic         iter_cycles;
+    logic         last_reject;
+  } global_sel_t;
+
+  typedef struct packed {
+    logic branch;
+    logic sample_delay;
+    logic bin_delay;
+    logic order;
+  } basis_sel_t;
+
+  typedef struct packed {
+    basis_sel_t basis;
+    logic       nmse;
+    logic       ref_gain;
+    logic       status;
+  } path_sel_t;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -160,6 +207,49 @@ module dr_adapt_regs
     return sel;
   endfunction
 
+  function automatic global_sel_t global_onehot(input eng_reg_e id);
+    global_sel_t sel;
+    sel.setting.ctrl = id == ENG_CTRL;
+    sel.setting.step = id == ENG_STEP;
+    sel.setting.rho = id == ENG_RHO;
+    sel.setting.pivot_floor = id == ENG_FLOOR;
+    sel.setting.cap_length = id == ENG_CAP_LENGTH;
+    sel.setting.cap_trigger = id == ENG_CAP_TRIGGER;
+    sel.setting.cap_loop_delay = id == ENG_CAP_LOOP_DELAY;
+    sel.setting.cap_power_floor = id == ENG_CAP_POWER_FLOOR;
+    sel.setting.cap_retries = id == ENG_CAP_RETRIES;
+    sel.setting.switch_settle = id == ENG_SWITCH_SETTLE;
+    sel.setting.nmse_margin = id == ENG_NMSE_MARGIN;
+    sel.setting.nmse_ceiling = id == ENG_NMSE_CEILING;
+    sel.setting.nmse_target = id == ENG_NMSE_TARGET;
+    sel.setting.converge_count = id == ENG_CONVERGE_COUNT;
+    sel.setting.track_interval = id == ENG_TRACK_INTERVAL;
+    sel.setting.coeff_addr = id == ENG_COEFF_ADDR;
+    sel.setting.coeff_re = id == ENG_COEFF_RE;
+    sel.setting.coeff_im = id == ENG_COEFF_IM;
+    sel.status = id == ENG_STATUS;
+    sel.solve_cycles = id == ENG_SOLVE_CYCLES;
+    sel.iter_cycles = id == ENG_ITER_CYCLES;
+    sel.last_reject = id == ENG_LAST_REJECT;
+    return sel;
+  endfunction
+
+  function automatic path_sel_t path_onehot(input eng_reg_e id);
+    path_sel_t sel;
+    sel.basis.branch = id == ENG_BRANCH;
+    sel.basis.sample_delay = id == ENG_SAMPLE_DELAY;
+    sel.basis.bin_delay = id == ENG_BIN_DELAY;
+    sel.basis.order = id == ENG_ORDER;
+    sel.nmse = id == ENG_PATH_NMSE;
+    sel.ref_gain = id == ENG_PATH_REF_GAIN;
+    sel.status = id == ENG_PATH_STATUS;
+    return sel;
+  endfunction
+
+  function automatic logic [31:0] pick(input logic select, input logic [31:0] word);
+    return word & {32{select}};
+  endfunction
+
   // Port enable after reset
   logic port_live;
 
@@ -173,7 +263,8 @@ module dr_adapt_regs
 
   // Request stage
   state_e state;
-  eng_sel_t sel_q;
+  eng_reg_e access_id;
+  logic [DR_PATH_W-1:0] access_path;
   logic write_q;
   logic [31:0] wdata_q;
   logic [DR_CAP_ADDR_W:0] buf_addr_q;
@@ -201,7 +292,8 @@ module dr_adapt_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
-      sel_q <= '0;
+      access_id <= ENG_NONE;
+      access_path <= '0;
       write_q <= 1'b0;
       wdata_q <= '0;
       buf_addr_q <= '0;
@@ -212,7 +304,8 @@ module dr_adapt_regs
       unique case (state)
         ST_IDLE: begin
           if (accept) begin
-            sel_q <= sel_in;
+            access_id <= sel_in.id;
+            access_path <= sel_in.path;
             write_q <= reg_req.write;
             wdata_q <= reg_req.wdata;
             buf_addr_q <= {reg_req.addr[15], reg_req.addr[DR_CAP_ADDR_W+1:2]};
@@ -253,15 +346,65 @@ module dr_adapt_regs
     end
   end
 
+  // One-hot selects, set at the accept and high exactly in the access cycle.
+  // Counter reads use the clear flops of their counter as read select.
+  global_sel_t global_in;
+  path_sel_t path_in;
+  global_sel_t global_read;
+  setting_sel_t setting_write;
+  path_sel_t [CFG.paths-1:0] path_read;
+  basis_sel_t [CFG.paths-1:0] basis_write;
+  logic [DR_ADAPT_EVENTS-1:0] event_clear;
+  logic [CFG.paths-1:0][PATH_COUNTERS-1:0] path_clear;
+
+  assign global_in = global_onehot(sel_in.id);
+  assign path_in   = path_onehot(sel_in.id);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_read <= '0;
+      setting_write <= '0;
+      path_read <= '0;
+      basis_write <= '0;
+      event_clear <= '0;
+      path_clear <= '0;
+    end else begin
+      global_read <= '0;
+      setting_write <= '0;
+      path_read <= '0;
+      basis_write <= '0;
+      event_clear <= '0;
+      path_clear <= '0;
+      if (accept && reg_req.write) begin
+        setting_write <= global_in.setting;
+        for (int p = 0; p < CFG.paths; p++) begin
+          if (sel_in.path == DR_PATH_W'(p)) basis_write[p] <= path_in.basis;
+        end
+      end
+      if (accept && !reg_req.write) begin
+        global_read <= global_in;
+        for (int p = 0; p < CFG.paths; p++) begin
+          if (sel_in.path == DR_PATH_W'(p)) path_read[p] <= path_in;
+        end
+        for (int e = 0; e < DR_ADAPT_EVENTS; e++) begin
+          event_clear[e] <= sel_in.id == ENG_CNT_EVENT && sel_in.index == 3'(e);
+        end
+        for (int p = 0; p < CFG.paths; p++) begin
+          for (int k = 0; k < PATH_COUNTERS; k++) begin
+            path_clear[p][k] <= sel_in.id == ENG_CNT_PATH && sel_in.path == DR_PATH_W'(p)
+                && sel_in.index == 3'(k);
+          end
+        end
+      end
+    end
+  end
+
   // Settings
   dr_adapt_cfg_t cfg_q;
   logic [DR_COEFF_W-1:0] coeff_index_q;
   logic [DR_PATH_W-1:0] coeff_path_q;
   dr_float_t coeff_re_q;
   dr_float_t coeff_im_q;
-  logic write_now;
-
-  assign write_now = state == ST_ACCESS && write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,39 +414,38 @@ module dr_adapt_regs
       coeff_re_q <= '0;
       coeff_im_q <= '0;
     end else begin
-      if (write_now) begin
-        unique case (sel_q.id)
-          ENG_CTRL: begin
-            cfg_q.loop_enable <= wdata_q[0];
-            cfg_q.path_enable[CFG.paths-1:0] <= wdata_q[8+:CFG.paths];
-          end
-          ENG_STEP: cfg_q.step <= wdata_q;
-          ENG_RHO: cfg_q.rho <= wdata_q;
-          ENG_FLOOR: cfg_q.pivot_floor <= wdata_q;
-          ENG_CAP_LENGTH: cfg_q.cap_length_log2 <= wdata_q[DR_CAP_LEN_W-1:0];
-          ENG_CAP_TRIGGER: cfg_q.cap_trigger <= wdata_q[DR_TIME_W-1:0];
-          ENG_CAP_LOOP_DELAY: cfg_q.cap_loop_delay <= wdata_q[DR_LOOP_DELAY_W-1:0];
-          ENG_CAP_POWER_FLOOR: cfg_q.cap_power_floor <= wdata_q;
-          ENG_CAP_RETRIES: cfg_q.cap_retries <= wdata_q[3:0];
-          ENG_SWITCH_SETTLE: cfg_q.switch_settle <= wdata_q[15:0];
-          ENG_NMSE_MARGIN: cfg_q.nmse_margin <= wdata_q;
-          ENG_NMSE_CEILING: cfg_q.nmse_ceiling <= wdata_q;
-          ENG_NMSE_TARGET: cfg_q.nmse_target <= wdata_q;
-          ENG_CONVERGE_COUNT: cfg_q.converge_count <= wdata_q[7:0];
-          ENG_TRACK_INTERVAL: cfg_q.track_interval <= wdata_q;
-          ENG_BRANCH: cfg_q.basis[sel_q.path].structure.enable <= wdata_q[DR_MAX_BRANCHES-1:0];
-          ENG_SAMPLE_DELAY: cfg_q.basis[sel_q.path].structure.sample_delay <= wdata_q;
-          ENG_BIN_DELAY: cfg_q.basis[sel_q.path].structure.bin_delay <= wdata_q;
-          ENG_ORDER: cfg_q.basis[sel_q.path].order <= wdata_q;
-          ENG_COEFF_ADDR: begin
-            coeff_index_q <= wdata_q[DR_COEFF_W-1:0];
-            coeff_path_q  <= wdata_q[8+:DR_PATH_W];
-          end
-          ENG_COEFF_RE: coeff_re_q <= wdata_q;
-          ENG_COEFF_IM: coeff_im_q <= wdata_q;
-          default: ;
-        endcase
+      if (setting_write.ctrl) begin
+        cfg_q.loop_enable <= wdata_q[0];
+        cfg_q.path_enable[CFG.paths-1:0] <= wdata_q[8+:CFG.paths];
       end
+      if (setting_write.step) cfg_q.step <= wdata_q;
+      if (setting_write.rho) cfg_q.rho <= wdata_q;
+      if (setting_write.pivot_floor) cfg_q.pivot_floor <= wdata_q;
+      if (setting_write.cap_length) cfg_q.cap_length_log2 <= wdata_q[DR_CAP_LEN_W-1:0];
+      if (setting_write.cap_trigger) cfg_q.cap_trigger <= wdata_q[DR_TIME_W-1:0];
+      if (setting_write.cap_loop_delay) cfg_q.cap_loop_delay <= wdata_q[DR_LOOP_DELAY_W-1:0];
+      if (setting_write.cap_power_floor) cfg_q.cap_power_floor <= wdata_q;
+      if (setting_write.cap_retries) cfg_q.cap_retries <= wdata_q[3:0];
+      if (setting_write.switch_settle) cfg_q.switch_settle <= wdata_q[15:0];
+      if (setting_write.nmse_margin) cfg_q.nmse_margin <= wdata_q;
+      if (setting_write.nmse_ceiling) cfg_q.nmse_ceiling <= wdata_q;
+      if (setting_write.nmse_target) cfg_q.nmse_target <= wdata_q;
+      if (setting_write.converge_count) cfg_q.converge_count <= wdata_q[7:0];
+      if (setting_write.track_interval) cfg_q.track_interval <= wdata_q;
+      for (int p = 0; p < CFG.paths; p++) begin
+        if (basis_write[p].branch) begin
+          cfg_q.basis[p].structure.enable <= wdata_q[DR_MAX_BRANCHES-1:0];
+        end
+        if (basis_write[p].sample_delay) cfg_q.basis[p].structure.sample_delay <= wdata_q;
+        if (basis_write[p].bin_delay) cfg_q.basis[p].structure.bin_delay <= wdata_q;
+        if (basis_write[p].order) cfg_q.basis[p].order <= wdata_q;
+      end
+      if (setting_write.coeff_addr) begin
+        coeff_index_q <= wdata_q[DR_COEFF_W-1:0];
+        coeff_path_q  <= wdata_q[8+:DR_PATH_W];
+      end
+      if (setting_write.coeff_re) coeff_re_q <= wdata_q;
+      if (setting_write.coeff_im) coeff_im_q <= wdata_q;
 
       // The index moves on once dr_loop has taken the coefficient
       if (cmd_valid && cmd_ready && cmd.op == DR_LOOP_CMD_COEFF) begin
@@ -319,9 +461,9 @@ module dr_adapt_regs
 
   always_comb begin
     cmd = '0;
-    if (sel_q.id == ENG_PATH_REF_GAIN) begin
+    if (access_id == ENG_PATH_REF_GAIN) begin
       cmd.op = DR_LOOP_CMD_REF_GAIN;
-      cmd.path = sel_q.path;
+      cmd.path = access_path;
       cmd.value.re = wdata_q;
     end else begin
       cmd.op = command_apply ? DR_LOOP_CMD_APPLY : DR_LOOP_CMD_COEFF;
@@ -340,34 +482,8 @@ module dr_adapt_regs
   logic [DR_ADAPT_EVENTS-1:0][31:0] event_counts;
   logic [CFG.paths-1:0][PATH_COUNTERS-1:0][31:0] path_counts;
   logic read_now;
-  logic [DR_ADAPT_EVENTS-1:0] event_clear;
-  logic [CFG.paths-1:0][PATH_COUNTERS-1:0] path_clear;
 
   assign read_now = state == ST_ACCESS && !write_q;
-
-  // Each counter gets its own clear flop, set at the accept of a read and
-  // high in exactly the access cycle, so no decode net reaches all 40
-  // counters.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_clear <= '0;
-      path_clear  <= '0;
-    end else begin
-      event_clear <= '0;
-      path_clear  <= '0;
-      if (state == ST_IDLE && accept && !reg_req.write) begin
-        for (int e = 0; e < DR_ADAPT_EVENTS; e++) begin
-          event_clear[e] <= sel_in.id == ENG_CNT_EVENT && sel_in.index == 3'(e);
-        end
-        for (int p = 0; p < CFG.paths; p++) begin
-          for (int k = 0; k < PATH_COUNTERS; k++) begin
-            path_clear[p][k] <= sel_in.id == ENG_CNT_PATH && sel_in.path == DR_PATH_W'(p)
-                && sel_in.index == 3'(k);
-          end
-        end
-      end
-    end
-  end
 
   for (genvar e = 0; e < DR_ADAPT_EVENTS; e++) begin : g_event_counter
     dr_regs_counter #(
@@ -405,65 +521,71 @@ module dr_adapt_regs
   end
 
   // Read data
+  logic [31:0] ctrl_word;
+  logic [31:0] status_word;
+  logic [31:0] last_reject_word;
+  logic [31:0] coeff_addr_word;
   logic [31:0] read_data;
-  logic [DR_PATH_W-1:0] rp;
-
-  assign rp = sel_q.path;
 
   always_comb begin
-    read_data = '0;
-    unique case (sel_q.id)
-      ENG_CTRL: begin
-        read_data[0] = cfg_q.loop_enable;
-        read_data[8+:DR_MAX_PATHS] = cfg_q.path_enable;
+    ctrl_word = '0;
+    ctrl_word[0] = cfg_q.loop_enable;
+    ctrl_word[8+:DR_MAX_PATHS] = cfg_q.path_enable;
+    status_word = '0;
+    status_word[0] = status.busy;
+    status_word[3:1] = status.path;
+    status_word[6:4] = status.phase;
+    status_word[8+:DR_MAX_PATHS] = status.converged;
+    last_reject_word = '0;
+    last_reject_word[2:0] = status.last_reject;
+    last_reject_word[6:4] = status.last_reject_path;
+    coeff_addr_word = '0;
+    coeff_addr_word[DR_COEFF_W-1:0] = coeff_index_q;
+    coeff_addr_word[8+:DR_PATH_W] = coeff_path_q;
+  end
+
+  always_comb begin
+    read_data = pick(global_read.setting.ctrl, ctrl_word);
+    read_data |= pick(global_read.status, status_word);
+    read_data |= pick(global_read.setting.step, cfg_q.step);
+    read_data |= pick(global_read.setting.rho, cfg_q.rho);
+    read_data |= pick(global_read.setting.pivot_floor, cfg_q.pivot_floor);
+    read_data |= pick(global_read.setting.cap_length, 32'(cfg_q.cap_length_log2));
+    read_data |= pick(global_read.setting.cap_trigger, 32'(cfg_q.cap_trigger));
+    read_data |= pick(global_read.setting.cap_loop_delay, 32'(cfg_q.cap_loop_delay));
+    read_data |= pick(global_read.setting.cap_power_floor, 32'(cfg_q.cap_power_floor));
+    read_data |= pick(global_read.setting.cap_retries, 32'(cfg_q.cap_retries));
+    read_data |= pick(global_read.setting.switch_settle, 32'(cfg_q.switch_settle));
+    read_data |= pick(global_read.setting.nmse_margin, cfg_q.nmse_margin);
+    read_data |= pick(global_read.setting.nmse_ceiling, cfg_q.nmse_ceiling);
+    read_data |= pick(global_read.setting.nmse_target, cfg_q.nmse_target);
+    read_data |= pick(global_read.setting.converge_count, 32'(cfg_q.converge_count));
+    read_data |= pick(global_read.setting.track_interval, cfg_q.track_interval);
+    read_data |= pick(global_read.solve_cycles, status.solve_cycles);
+    read_data |= pick(global_read.iter_cycles, status.iter_cycles);
+    read_data |= pick(global_read.last_reject, last_reject_word);
+    read_data |= pick(global_read.setting.coeff_addr, coeff_addr_word);
+    read_data |= pick(global_read.setting.coeff_re, coeff_re_q);
+    read_data |= pick(global_read.setting.coeff_im, coeff_im_q);
+
+    for (int e = 0; e < DR_ADAPT_EVENTS; e++) begin
+      read_data |= pick(event_clear[e], event_counts[e]);
+    end
+
+    for (int p = 0; p < CFG.paths; p++) begin
+      read_data |= pick(path_read[p].basis.branch, 32'(cfg_q.basis[p].structure.enable));
+      read_data |= pick(path_read[p].basis.sample_delay, cfg_q.basis[p].structure.sample_delay);
+      read_data |= pick(path_read[p].basis.bin_delay, cfg_q.basis[p].structure.bin_delay);
+      read_data |= pick(path_read[p].basis.order, cfg_q.basis[p].order);
+      read_data |= pick(path_read[p].nmse, status.nmse[p]);
+      read_data |= pick(path_read[p].ref_gain, status.ref_gain[p]);
+      read_data |= pick(
+          path_read[p].status, {29'd0, status.newer[p], status.good_valid[p], status.converged[p]}
+      );
+      for (int k = 0; k < PATH_COUNTERS; k++) begin
+        read_data |= pick(path_clear[p][k], path_counts[p][k]);
       end
-      ENG_STATUS: begin
-        read_data[0] = status.busy;
-        read_data[3:1] = status.path;
-        read_data[6:4] = status.phase;
-        read_data[8+:DR_MAX_PATHS] = status.converged;
-      end
-      ENG_STEP: read_data = cfg_q.step;
-      ENG_RHO: read_data = cfg_q.rho;
-      ENG_FLOOR: read_data = cfg_q.pivot_floor;
-      ENG_CAP_LENGTH: read_data[DR_CAP_LEN_W-1:0] = cfg_q.cap_length_log2;
-      ENG_CAP_TRIGGER: read_data[DR_TIME_W-1:0] = cfg_q.cap_trigger;
-      ENG_CAP_LOOP_DELAY: read_data[DR_LOOP_DELAY_W-1:0] = cfg_q.cap_loop_delay;
-      ENG_CAP_POWER_FLOOR: read_data = cfg_q.cap_power_floor;
-      ENG_CAP_RETRIES: read_data[3:0] = cfg_q.cap_retries;
-      ENG_SWITCH_SETTLE: read_data[15:0] = cfg_q.switch_settle;
-      ENG_NMSE_MARGIN: read_data = cfg_q.nmse_margin;
-      ENG_NMSE_CEILING: read_data = cfg_q.nmse_ceiling;
-      ENG_NMSE_TARGET: read_data = cfg_q.nmse_target;
-      ENG_CONVERGE_COUNT: read_data[7:0] = cfg_q.converge_count;
-      ENG_TRACK_INTERVAL: read_data = cfg_q.track_interval;
-      ENG_SOLVE_CYCLES: read_data = status.solve_cycles;
-      ENG_ITER_CYCLES: read_data = status.iter_cycles;
-      ENG_LAST_REJECT: begin
-        read_data[2:0] = status.last_reject;
-        read_data[6:4] = status.last_reject_path;
-      end
-      ENG_CNT_EVENT: read_data = event_counts[sel_q.index];
-      ENG_BRANCH: read_data[DR_MAX_BRANCHES-1:0] = cfg_q.basis[rp].structure.enable;
-      ENG_SAMPLE_DELAY: read_data = cfg_q.basis[rp].structure.sample_delay;
-      ENG_BIN_DELAY: read_data = cfg_q.basis[rp].structure.bin_delay;
-      ENG_ORDER: read_data = cfg_q.basis[rp].order;
-      ENG_PATH_NMSE: read_data = status.nmse[rp];
-      ENG_PATH_REF_GAIN: read_data = status.ref_gain[rp];
-      ENG_PATH_STATUS: begin
-        read_data[0] = status.converged[rp];
-        read_data[1] = status.good_valid[rp];
-        read_data[2] = status.newer[rp];
-      end
-      ENG_CNT_PATH: read_data = path_counts[rp][sel_q.index[1:0]];
-      ENG_COEFF_ADDR: begin
-        read_data[DR_COEFF_W-1:0] = coeff_index_q;
-        read_data[8+:DR_PATH_W]   = coeff_path_q;
-      end
-      ENG_COEFF_RE: read_data = coeff_re_q;
-      ENG_COEFF_IM: read_data = coeff_im_q;
-      default: read_data = '0;
-    endcase
+    end
   end
 
   // Response
@@ -475,15 +597,15 @@ module dr_adapt_regs
       reg_rsp_valid <= 1'b0;
       if (state == ST_ACCESS) begin
         reg_rsp_valid <= 1'b1;
-        reg_rsp.error <= sel_q.id == ENG_NONE || sel_q.id == ENG_BUFFER;
-        reg_rsp.rdata <= (write_q || sel_q.id == ENG_NONE) ? '0 : read_data;
+        reg_rsp.error <= access_id == ENG_NONE || access_id == ENG_BUFFER;
+        reg_rsp.rdata <= read_data;
       end else if (command_done) begin
         reg_rsp_valid <= 1'b1;
         reg_rsp.error <= 1'b0;
         reg_rsp.rdata <= '0;
       end else if (buffer_done) begin
         reg_rsp_valid <= 1'b1;
-        reg_rsp.error <= 1'b0;
+        reg_rsp.error <= buf_rsp_error;
         reg_rsp.rdata <= buf_rsp_data;
       end
     end
@@ -513,7 +635,17 @@ module dr_adapt_regs
 
   a_clear_in_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|event_clear || |path_clear) |-> read_now && (sel_q.id inside {ENG_CNT_EVENT, ENG_CNT_PATH}));
+      (|event_clear || |path_clear) |-> read_now && (access_id inside {ENG_CNT_EVENT, ENG_CNT_PATH}));
+
+  // At most one select in the access cycle, and none outside it
+  a_one_select :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {global_read, setting_write, path_read, basis_write, event_clear, path_clear}
+  ));
+
+  a_select_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|{global_read, setting_write, path_read, basis_write}) |-> state == ST_ACCESS);
 `endif
 
 endmodule

@@ -4,7 +4,8 @@
 // observation stream into two buffers at two samples per cycle. Every reject
 // cause is checked per cycle and stops the capture at once, and a complete
 // capture is judged on the mean reference power of each quarter before it
-// answers.
+// answers. Software reads take a fixed three cycles and are refused while the
+// engine holds the buffers.
 module dr_cap
   import dr_pkg::*;
 #(
@@ -32,10 +33,12 @@ module dr_cap
     input  logic                                   rd_valid,
     input  rd_req_t                                rd_req,
     output rd_rsp_t                                rd_rsp,
+    input  logic                                   hold,
     input  logic                                   sw_valid,
     output logic                                   sw_ready,
     input  logic           [DR_CAP_ADDR_W:0]       sw_addr,
     output logic                                   sw_rsp_valid,
+    output logic                                   sw_rsp_error,
     output logic           [           31:0]       sw_rsp_data,
     output logic                                   busy
 );
@@ -142,12 +145,14 @@ module dr_cap
   // the binary path would fan out to hundreds of mux inputs.
   logic [$bits(dr_pair_t)-1:0] tap_word;
 
-  always_comb begin
-    tap_word = '0;
-    for (int p = 0; p < CFG.paths; p++) begin
-      tap_word |= capture_tap[p] & {$bits(dr_pair_t) {path_select[p]}};
-    end
-  end
+  dr_onehot_mux #(
+      .WIDTH($bits(dr_pair_t)),
+      .COUNT(CFG.paths)
+  ) u_tap_mux (
+      .select  (path_select),
+      .in_data (capture_tap),
+      .out_data(tap_word)
+  );
 
   always_ff @(posedge clk) begin
     tap <= dr_pair_t'(tap_word);
@@ -426,33 +431,40 @@ module dr_cap
     end
   end
 
-  // Software reads wait in a one-entry hold for a cycle the buffer is free
-  logic sw_hold;
-  logic [DR_CAP_ADDR_W:0] sw_hold_addr;
+  // Software reads are taken in every cycle. While the engine holds the
+  // buffers a read is refused at once and touches no bank, otherwise it goes
+  // to its bank in the next cycle, where hold rules out a capture write or a
+  // dr_align read.
+  logic sw_take;
   logic sw_issue;
-  logic sw_hold_observation;
+  logic sw_refused;
+  logic [DR_CAP_ADDR_W:0] sw_issue_addr;
+  logic sw_issue_observation;
   logic [1:0] sw_pipe_valid;
+  logic [1:0] sw_pipe_error;
   logic [1:0] sw_pipe_observation;
 
-  assign sw_ready = out_of_reset && !sw_hold;
-  assign sw_hold_observation = sw_hold_addr[DR_CAP_ADDR_W];
-  assign sw_issue = sw_hold && !rd_valid &&
-      !(sw_hold_observation ? observation_write : reference_write);
+  assign sw_ready = out_of_reset;
+  assign sw_take = sw_valid && sw_ready;
+  assign sw_issue_observation = sw_issue_addr[DR_CAP_ADDR_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sw_hold <= 1'b0;
+      sw_issue <= 1'b0;
+      sw_refused <= 1'b0;
       sw_pipe_valid <= '0;
+      sw_pipe_error <= '0;
     end else begin
-      if (sw_valid && sw_ready) sw_hold <= 1'b1;
-      else if (sw_issue) sw_hold <= 1'b0;
-      sw_pipe_valid <= {sw_pipe_valid[0], sw_issue};
+      sw_issue <= sw_take && !hold;
+      sw_refused <= sw_take && hold;
+      sw_pipe_valid <= {sw_pipe_valid[0], sw_issue || sw_refused};
+      sw_pipe_error <= {sw_pipe_error[0], sw_refused};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sw_valid && sw_ready) sw_hold_addr <= sw_addr;
-    sw_pipe_observation <= {sw_pipe_observation[0], sw_hold_observation};
+    if (sw_take) sw_issue_addr <= sw_addr;
+    sw_pipe_observation <= {sw_pipe_observation[0], sw_issue_observation};
   end
 
   // Buffers
@@ -463,10 +475,10 @@ module dr_cap
   dr_iq_t reference_data;
   dr_iq_t observation_data;
 
-  assign reference_read = rd_valid || (sw_issue && !sw_hold_observation);
-  assign observation_read = rd_valid || (sw_issue && sw_hold_observation);
-  assign reference_read_addr = rd_valid ? rd_req.reference : sw_hold_addr[ADDR_W-1:0];
-  assign observation_read_addr = rd_valid ? rd_req.observation : sw_hold_addr[ADDR_W-1:0];
+  assign reference_read = rd_valid || (sw_issue && !sw_issue_observation);
+  assign observation_read = rd_valid || (sw_issue && sw_issue_observation);
+  assign reference_read_addr = rd_valid ? rd_req.reference : sw_issue_addr[ADDR_W-1:0];
+  assign observation_read_addr = rd_valid ? rd_req.observation : sw_issue_addr[ADDR_W-1:0];
 
   dr_cap_buffer #(
       .DEPTH(DEPTH)
@@ -497,11 +509,26 @@ module dr_cap
   assign rd_rsp.reference = reference_data;
   assign rd_rsp.observation = observation_data;
   assign sw_rsp_valid = sw_pipe_valid[1];
-  assign sw_rsp_data = sw_pipe_observation[1] ? observation_data : reference_data;
+  assign sw_rsp_error = sw_pipe_error[1];
+
+  always_comb begin
+    if (sw_pipe_error[1]) sw_rsp_data = '0;
+    else if (sw_pipe_observation[1]) sw_rsp_data = observation_data;
+    else sw_rsp_data = reference_data;
+  end
 
 `ifndef SYNTHESIS
   logic request_open;
   logic [1:0] sw_open;
+  logic buffer_access;
+  logic [1:0] hold_before;
+
+  assign buffer_access = reference_write || observation_write || rd_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_before <= '0;
+    else hold_before <= {hold_before[0], hold};
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,7 +537,7 @@ module dr_cap
     end else begin
       if (req_fire) request_open <= 1'b1;
       else if (rsp_fire) request_open <= 1'b0;
-      sw_open <= sw_open + 2'(sw_valid && sw_ready) - 2'(sw_rsp_valid);
+      sw_open <= sw_open + 2'(sw_take) - 2'(sw_rsp_valid);
     end
   end
 
@@ -543,8 +570,25 @@ module dr_cap
   a_sw_response_owed :
   assert property (@(posedge clk) disable iff (!rst_n) sw_rsp_valid |-> sw_open != '0);
 
-  a_sw_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) sw_open <= 2'd2);
+  a_sw_fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_take |-> ##3 sw_rsp_valid);
+
+  a_sw_refused_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_rsp_error |-> sw_rsp_data == '0);
+
+  // The engine's hold covers every capture write and dr_align read, the two
+  // cycles before it and the one after, so an accepted software read never
+  // meets either.
+  a_hold_covers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_access |-> hold && (hold_before == 2'b11));
+
+  a_hold_trails :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_access |=> hold);
+
+  a_sw_never_meets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sw_issue |-> !(rd_valid || (sw_issue_observation ? observation_write : reference_write)));
 
   // No buffer write outside a capture, and none against a dr_align read
   a_write_while_busy :
@@ -586,7 +630,7 @@ module dr_cap
 
   a_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {req_valid, rsp_ready, rd_valid, sw_valid}
+      {req_valid, rsp_ready, rd_valid, sw_valid, hold}
   ));
 `endif
 

@@ -43,6 +43,7 @@ module tb_adapt_regs #(
   logic buf_ready = 1'b0;
   logic [DR_CAP_ADDR_W:0] buf_addr;
   logic buf_rsp_valid = 1'b0;
+  logic buf_rsp_error = 1'b0;
   logic [31:0] buf_rsp_data = '0;
 
   dr_adapt_regs #(
@@ -64,6 +65,7 @@ module tb_adapt_regs #(
       .buf_ready    (buf_ready),
       .buf_addr     (buf_addr),
       .buf_rsp_valid(buf_rsp_valid),
+      .buf_rsp_error(buf_rsp_error),
       .buf_rsp_data (buf_rsp_data)
   );
 
@@ -84,23 +86,34 @@ module tb_adapt_regs #(
     cmd_ready <= stall_commands ? ($urandom_range(3, 0) == 0) : 1'b1;
   end
 
-  // Stand-in dr_cap software port, answering two cycles after a handshake
+  // Stand-in dr_cap software port, answering three cycles after a handshake.
+  // It refuses a random quarter of the reads, as dr_cap does while the engine
+  // holds the buffers: error set and data zero.
   function automatic logic [31:0] buffer_word(input logic [DR_CAP_ADDR_W:0] addr);
     return {~addr[7:0], 3'b101, addr, 7'h2a} ^ 32'h5a5a_0000;
   endfunction
 
   logic [DR_CAP_ADDR_W:0] buf_seen[$];
+  bit buf_refused[$];
   logic [DR_CAP_ADDR_W:0] buf_pipe[2];
   logic [1:0] buf_pipe_valid = '0;
+  logic [1:0] buf_pipe_refuse = '0;
+  bit buf_refuse_next = 1'b0;
 
   always @(posedge clk) begin
     buf_ready <= $urandom_range(2, 0) != 0;
+    buf_refuse_next <= $urandom_range(3, 0) == 0;
     buf_pipe_valid <= {buf_pipe_valid[0], buf_valid && buf_ready};
+    buf_pipe_refuse <= {buf_pipe_refuse[0], buf_refuse_next};
     buf_pipe[0] <= buf_addr;
     buf_pipe[1] <= buf_pipe[0];
-    if (buf_valid && buf_ready) buf_seen.push_back(buf_addr);
+    if (buf_valid && buf_ready) begin
+      buf_seen.push_back(buf_addr);
+      buf_refused.push_back(buf_refuse_next);
+    end
     buf_rsp_valid <= buf_pipe_valid[1];
-    buf_rsp_data  <= buffer_word(buf_pipe[1]);
+    buf_rsp_error <= buf_pipe_refuse[1];
+    buf_rsp_data  <= buf_pipe_refuse[1] ? '0 : buffer_word(buf_pipe[1]);
   end
 
   // One access: handshake, then wait for the single response
@@ -396,15 +409,31 @@ module tb_adapt_regs #(
   // Capture-buffer window
   task automatic test_buffers();
     int n;
+    int refusals;
     logic [DR_CAP_ADDR_W:0] addr;
+    bit error;
+    logic [31:0] rdata;
+    refusals = 0;
     for (int i = 0; i < 200; i++) begin
       n = (i < 4) ? ((i % 2) ? 8191 : 0) : $urandom_range(8191, 0);
       addr = {i[0], DR_CAP_ADDR_W'(n)};
       buf_seen.delete();
-      read_expect((i[0] ? OBS_BUFFER : REF_BUFFER) + 18'(4 * n), buffer_word(addr));
+      buf_refused.delete();
+      access (1'b0, (i[0] ? OBS_BUFFER : REF_BUFFER) + 18'(4 * n), '0, error, rdata);
       check(buf_seen.size() == 1 && buf_seen[0] == addr, $sformatf(
             "buffer read %0d reached dr_cap as %p", i, buf_seen));
+      if (buf_refused.size() == 1 && buf_refused[0]) begin
+        refusals++;
+        check(error && rdata == '0, $sformatf(
+              "refused buffer read %0d: 0x%08h error %0d, expected SLVERR and zero", i, rdata,
+              error));
+      end else begin
+        check(!error && rdata == buffer_word(addr), $sformatf(
+              "buffer read %0d: 0x%08h error %0d, expected 0x%08h", i, rdata, error,
+              buffer_word(addr)));
+      end
     end
+    check(refusals > 0 && refusals < 200, $sformatf("%0d of 200 buffer reads refused", refusals));
     buf_seen.delete();
     expect_slverr(1'b1, REF_BUFFER);
     expect_slverr(1'b1, OBS_BUFFER + 18'h7ffc);
