@@ -701,6 +701,39 @@ what the previous one did.
        ``NMSE_CEILING``. It may roll back, because the set made at the old
        drive need not fit the new one
 
+Capture-buffer reads
+--------------------
+
+``adapt_capture_read`` runs on the two-path build with path 0 adapting,
+eight coefficients, 1,024-sample captures, 4,096-cycle frames and a
+``SWITCH_SETTLE`` of 400 cycles. A probe bound into ``dr_adapt`` logs the
+phase that ``dr_loop`` drives, and the expected answer of each read comes
+from that phase and the rules of the capture-buffer window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_capture_read``
+     - After one update, let through with the loop enable cleared, both
+       buffers are read whole with the loop idle and found word for word in
+       the testbench's record of the actuator input and of the observation
+       port, with the observation ``CAP_LOOP_DELAY`` samples behind. Then
+       each visit runs from the loop enable to its idle point under a
+       stream of reads at random samples of both buffers, one at a time,
+       and the buffers are read whole again after it. Every read must
+       answer nine cycles after its AR handshake, ``SLVERR`` with zero data
+       when the phase was 2, 3 or 4 two cycles after the handshake, and
+       otherwise ``OKAY`` with the word of the capture before the visit or,
+       after the release, of the capture that the visit used. From the
+       second visit on, single reads are placed from the probe on the
+       handshake cycles ``T - 3`` and ``T - 2`` of the take and ``R - 3``
+       and ``R - 2`` of the release, predicted from the settle and the
+       correlation start of the visit before. The test runs up to eight
+       visits and fails if one of the four cycles was never reached
+
 Measurements and model checks
 =============================
 

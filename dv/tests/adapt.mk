@@ -8,7 +8,7 @@ DR_ADAPT_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.
   dv/tests/adapt/*.svh) $(DR_COVER_SOURCES)
 DR_ADAPT_FLAGS = +define+DR_TESTS_ADAPT -Idv/model -Idv/tests/tx -Idv/tests/adapt \
   dv/model/dr_model_pkg.sv dv/tests/tx/dr_tx_tests_pkg.sv dv/tests/adapt/dr_dpd_port_monitor.sv \
-  dv/tests/adapt/dr_adapt_tests_pkg.sv
+  dv/tests/adapt/dr_adapt_phase_probe.sv dv/tests/adapt/dr_adapt_tests_pkg.sv
 DR_ADAPT_PLUSARGS = +CFR_PROTO=$(abspath doc/interface/cfr_proto.rst) +ADAPT_DIR=.
 
 # One binary for two paths and one for eight
@@ -110,6 +110,10 @@ $(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_PROTECT8_TESTS))): TEST_TIMEOUT
 DR_RULES_TESTS := adapt_visit_order adapt_identity_rollback adapt_rescale_capture
 TESTS += $(DR_RULES_TESTS)
 $(foreach name,$(DR_RULES_TESTS),$(eval $(call dr_adapt_test,$(name))))
+
+# Capture-buffer reads against the loop phases
+TESTS += adapt_capture_read
+$(eval $(call dr_adapt_test,adapt_capture_read))
 
 # Eight-path runs take 10 to 50 minutes each, so make test starts them first
 DR_LONG_TESTS += adapt_eight $(DR_PROTECT8_TESTS) $(DR_ADAPT8_TESTS) adapt_closed_loop adapt_targets \

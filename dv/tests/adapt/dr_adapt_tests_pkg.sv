@@ -16,6 +16,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_eight_tests.svh"
   `include "dr_adapt_gain_tests.svh"
   `include "dr_adapt_rules_tests.svh"
+  `include "dr_adapt_capread_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -46,6 +47,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_visit_order", dr_adapt_visit_order_test)
     `DR_ADAPT_TEST("adapt_identity_rollback", dr_adapt_identity_rollback_test)
     `DR_ADAPT_TEST("adapt_rescale_capture", dr_adapt_rescale_capture_test)
+    `DR_ADAPT_TEST("adapt_capture_read", dr_adapt_capture_read_test)
   endfunction
 
   `undef DR_ADAPT_TEST
