@@ -17,6 +17,12 @@ package dr_tb_pkg;
   `include "dr_pa_model.svh"
   `include "dr_obs_model.svh"
   `include "dr_env.svh"
+  `include "dr_rand_item.svh"
+  `include "dr_rand_carrier.svh"
+  `include "dr_rand_dpd.svh"
+  `include "dr_rand_path.svh"
+  `include "dr_rand_tdd.svh"
+  `include "dr_rand_engine.svh"
   `include "dr_test_registry.svh"
   `include "dr_test_base.svh"
 endpackage

@@ -51,7 +51,11 @@ virtual class dr_tx_actuator_base extends dr_tx_test_base;
 
   // A structure of random enables (branch 0 always on) and delays
   task random_structure(int p, bit bank);
-    write_structure(p, bank, 8'($urandom_range(255, 0)) | 8'h01, $urandom, $urandom);
+    dr_rand_dpd dpd;
+    dpd = new($sformatf("path %0d bank %0d structure", p, bank));
+    dpd.require(dpd.randomize() with {branches[0] == 1;});
+    dpd.print();
+    write_structure(p, bank, dpd.branches, dpd.sample_delays, dpd.bin_delays);
   endtask
 
 endclass
@@ -281,14 +285,17 @@ class dr_tx_dpd_random_test extends dr_tx_actuator_base;
 
   virtual task run();
     int refused_before;
-    basic_table(frame_length / 2, 256, frame_length / 2 - 256, 3);
+    dr_rand_path cfgs[$];
+    apply_tdd(draw_table(frame_length / 2, 256, frame_length / 2 - 256, 3));
     for (int p = 0; p < env.paths; p++) begin
-      set_path_ctrl(p, 1, 0);
-      random_carriers(p, 0, 4096);
+      cfgs.push_back(draw_path(p, 0, 0, 0, 0, 0, 1));
+      apply_path(p, cfgs[p]);
+      fill_sources(p, cfgs[p], 4096);
       load_full_set(p, 1, 1200);
       dpd_commit(p, 1, 0);
       load_full_set(p, 0, 1200);
     end
+    write_path_enables(cfgs);
     arm_commit();
     start_strobes(3000);
     wait_until(first_strobe + 2);
@@ -316,7 +323,7 @@ class dr_tx_dpd_random_test extends dr_tx_actuator_base;
           // A structure write again makes a bank valid after LUT writes
           bit bank;
           bank = !model.path[p].dpd.active_bank;
-          write_structure(p, bank, 8'($urandom_range(255, 0)) | 8'h01, $urandom, $urandom);
+          random_structure(p, bank);
           dpd_commit(p, bank, 1);
         end
         7: commit_now_in_gap(p, 1'($urandom));

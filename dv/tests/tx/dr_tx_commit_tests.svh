@@ -9,12 +9,15 @@ class dr_tx_retune_test extends dr_tx_test_base;
   endfunction
 
   virtual task run();
-    basic_table(frame_length / 2, 64, frame_length / 2 - 64, 3);
+    dr_rand_path cfgs[$];
+    apply_tdd(draw_table(frame_length / 2, 64, frame_length / 2 - 64, 3));
     for (int p = 0; p < env.paths; p++) begin
-      set_path_ctrl(p, 0, stages);
-      if (stages != 0) set_cfr(p, stages, 16'd9000, 16'd10000, 16'd16000);
-      random_carriers(p);
+      if (stages != 0) cfgs.push_back(draw_path(p, stages, 16'd9000, 16'd10000, 16'd16000));
+      else cfgs.push_back(draw_path(p));
+      apply_path(p, cfgs[p]);
+      fill_sources(p, cfgs[p]);
     end
+    write_path_enables(cfgs);
     arm_commit();
     start_strobes(3000);
     wait_until(first_strobe + 2);
@@ -23,13 +26,7 @@ class dr_tx_retune_test extends dr_tx_test_base;
     // New steps and gains, the rates stay
     wait_until(strobe_cycle(1) + 100);
     for (int p = 0; p < env.paths; p++)
-      for (int c = 0; c < env.carriers; c++) begin
-        bit [31:0] value;
-        reg_read("CAR_CFG", value, p, c);
-        value[31:16] = 16'($urandom_range(16'h4000, 16'h1800));
-        reg_write("CAR_CFG", value, p, c);
-        reg_write("CAR_NCO", random_step(), p, c);
-      end
+      for (int c = 0; c < env.carriers; c++) apply_carrier(p, c, cfgs[p].carriers[c], 1);
     arm_commit();
     wait_until(strobe_cycle(3) + 400);
     check(model.tdd.commits_applied == 2,
@@ -79,11 +76,16 @@ class dr_tx_late_arm_test extends dr_tx_test_base;
   endfunction
 
   virtual task run();
-    basic_table(frame_length / 4, 40, frame_length / 4 - 40, 2);
+    dr_rand_path cfgs[$];
+    dr_rand_tdd tdd;
+    tdd = draw_table(frame_length / 4, 40, frame_length / 4 - 40, 2);
+    apply_tdd(tdd);
     for (int p = 0; p < env.paths; p++) begin
-      set_path_ctrl(p, 0, 0);
-      random_carriers(p);
+      cfgs.push_back(draw_path(p));
+      apply_path(p, cfgs[p]);
+      fill_sources(p, cfgs[p]);
     end
+    write_path_enables(cfgs);
     arm_commit();
     start_strobes(3000);
     wait_until(first_strobe + 2);
@@ -92,8 +94,9 @@ class dr_tx_late_arm_test extends dr_tx_test_base;
     check_events(0, 0, "after the first commit");
 
     // Armed between the boundary and its strobe
-    for (int p = 0; p < env.paths; p++) reg_write("CAR_NCO", random_step(), p, 0);
-    reg_write("TDD_RAMP", 32'd5);
+    for (int p = 0; p < env.paths; p++) reg_write("CAR_NCO", cfgs[p].carriers[0].retune_step(), p, 0);
+    tdd = draw_table(frame_length / 4, 40, frame_length / 4 - 40, 5);
+    apply_tdd(tdd);
     wait_until(boundary_before(2) + 60);
     arm_commit();
     wait_until(strobe_cycle(2) + 50);
@@ -104,7 +107,7 @@ class dr_tx_late_arm_test extends dr_tx_test_base;
           $sformatf("model took %0d decisions", model.tdd.decisions.size()));
 
     // Armed 250 cycles before a boundary, so the pulse build is still busy
-    for (int p = 0; p < env.paths; p++) reg_write("CAR_NCO", random_step(), p, 1);
+    for (int p = 0; p < env.paths; p++) reg_write("CAR_NCO", cfgs[p].carriers[1].retune_step(), p, 1);
     wait_until(boundary_before(4) - 250);
     arm_commit();
     wait_until(strobe_cycle(4) + 50);
@@ -126,15 +129,35 @@ class dr_tx_window_change_test extends dr_tx_test_base;
   endfunction
 
   virtual task run();
-    set_tdd(frame_length, frame_length, 4);
-    set_window(0, 1, frame_length - 300, 200);
-    set_window(1, 1, 2000, 2600);
-    reg_write("PATH_ENABLE", 32'((1 << env.paths) - 1));
+    dr_rand_path cfgs[$];
+    dr_rand_tdd tdd;
+    longint frame_cycles;
+    frame_cycles = frame_length;
+    tdd = new();
+    tdd.require(tdd.randomize() with {
+      frame_length == frame_cycles;
+      period == frame_cycles;
+      ramp_log2 == 4;
+      window_enable[0] == 1;
+      window_start[0] == frame_cycles - 300;
+      window_stop[0] == 200;
+      window_enable[1] == 1;
+      window_start[1] == 2000;
+      window_stop[1] == 2600;
+      window_enable[2] == 0;
+      window_start[2] == 0;
+      window_stop[2] == 0;
+      window_enable[3] == 0;
+      window_start[3] == 0;
+      window_stop[3] == 0;
+    }, "for the first table");
+    apply_tdd(tdd);
     for (int p = 0; p < env.paths; p++) begin
-      set_tx_gain(p, 16'h4000);
-      set_path_ctrl(p, 0, 0);
-      random_carriers(p, 1);
+      cfgs.push_back(draw_path(p, 0, 0, 0, 0, 1));
+      apply_path(p, cfgs[p]);
+      fill_sources(p, cfgs[p]);
     end
+    write_path_enables(cfgs);
     arm_commit();
     start_strobes(3000);
     wait_until(first_strobe + 2);
@@ -142,21 +165,43 @@ class dr_tx_window_change_test extends dr_tx_test_base;
 
     // Second table from the frame at strobe 2
     wait_until(strobe_cycle(1) + 100);
-    reg_write("TDD_RAMP", 32'd6);
-    set_window(0, 1, 0, 1000);
-    set_window(1, 1, 1500, 1564);
-    set_window(2, 1, 3000, 3700);
-    set_window(3, 1, 3650, 4000);
+    tdd.require(tdd.randomize() with {
+      frame_length == frame_cycles;
+      period == frame_cycles;
+      ramp_log2 == 6;
+      foreach (window_enable[w]) window_enable[w] == 1;
+      window_start[0] == 0;
+      window_stop[0] == 1000;
+      window_start[1] == 1500;
+      window_stop[1] == 1564;
+      window_start[2] == 3000;
+      window_stop[2] == 3700;
+      window_start[3] == 3650;
+      window_stop[3] == 4000;
+    }, "for the second table");
+    apply_tdd(tdd);
     arm_commit();
 
     // Third table with a new period and no ramp
     wait_until(strobe_cycle(2) + 100);
-    reg_write("TDD_RAMP", 32'd0);
-    reg_write("TDD_PERIOD", 32'd2048);
-    set_window(0, 1, 0, 700);
-    set_window(1, 0, 0, 0);
-    set_window(2, 0, 0, 0);
-    set_window(3, 1, 1800, 100);
+    tdd.require(tdd.randomize() with {
+      frame_length == frame_cycles;
+      period == 2048;
+      ramp_log2 == 0;
+      window_enable[0] == 1;
+      window_start[0] == 0;
+      window_stop[0] == 700;
+      window_enable[1] == 0;
+      window_start[1] == 0;
+      window_stop[1] == 0;
+      window_enable[2] == 0;
+      window_start[2] == 0;
+      window_stop[2] == 0;
+      window_enable[3] == 1;
+      window_start[3] == 1800;
+      window_stop[3] == 100;
+    }, "for the third table");
+    apply_tdd(tdd);
     arm_commit();
     wait_until(strobe_cycle(4) + 400);
   endtask

@@ -1,73 +1,93 @@
 // Random reconfiguration at every frame: carriers on and off, rate changes,
-// CFR settings, gains, window tables and actuator sets
+// retunes, CFR settings, gains, window tables and actuator sets
 
 class dr_tx_random_test extends dr_tx_test_base;
 
   int unsigned frames = 6;
   bit          active_bank[DR_MAX_PATHS];
+  dr_rand_tdd  tdd;
+  dr_rand_path path_cfg[$];
+  dr_rate_e    source_rate[DR_MAX_PATHS][DR_MAX_CARRIERS];
 
   function new();
     cycle_limit = 400_000;
   endfunction
 
-  task random_table();
-    longint period;
-    period = frame_length >> $urandom_range(2, 0);
-    set_tdd(frame_length, period, $urandom_range(8, 0));
-    for (int w = 0; w < DR_WINDOWS; w++) begin
-      longint start;
-      longint stop;
-      start = $urandom_range(period - 1, 0);
-      stop = $urandom_range(period - 1, 0);
-      set_window(w, $urandom_range(99, 0) < 60, start, stop);
+  task random_table(int frame);
+    longint frame_cycles;
+    frame_cycles = frame_length;
+    tdd.require(tdd.randomize() with {
+      frame_length == frame_cycles;
+      repeats inside {1, 2, 4};
+      foreach (window_enable[w]) window_enable[w] dist {1 := 3, 0 := 2};
+    }, $sformatf("for frame %0d", frame));
+    apply_tdd(tdd);
+  endtask
+
+  // A running source keeps its stream while its carrier keeps its rate, so
+  // retunes and gain changes meet a carrier in mid-stream
+  task random_path(int p, int frame);
+    dr_rand_path cfg;
+    cfg = path_cfg[p];
+    cfg.require(cfg.randomize() with {
+      enable dist {1 := 5, 0 := 1};
+      foreach (threshold[s]) threshold[s] inside {[4000 : 14000]};
+      clip <= 20000;
+      tx_gain inside {[16'h2000 : 16'h5000]};
+      backoff_gain == 16'h1000;
+    }, $sformatf("for frame %0d", frame));
+    apply_path(p, cfg);
+    for (int c = 0; c < env.carriers; c++) begin
+      dr_rand_carrier carrier;
+      carrier = cfg.carriers[c];
+      if (!carrier.enable) continue;
+      if (env.sources[p][c].samples.size() != 0 && source_rate[p][c] == carrier.rate) continue;
+      fill_source(p, c, carrier.rate, 1024, amplitude);
+      env.sources[p][c].start();
+      source_rate[p][c] = carrier.rate;
     end
   endtask
 
-  task random_path(int p);
-    set_path_ctrl(p, $urandom_range(3, 0) != 0, $urandom_range(3, 0), $urandom_range(1, 0),
-                  $urandom_range(env.paths - 1, 0));
-    set_cfr(p, $urandom_range(3, 0), 16'($urandom_range(14000, 4000)),
-            16'($urandom_range(14000, 4000)), 16'($urandom_range(20000, 0)),
-            $urandom_range(40, 10));
-    set_tx_gain(p, 16'($urandom_range(16'h5000, 16'h2000)));
-    for (int c = 0; c < env.carriers; c++) begin
-      int choice;
-      dr_rate_e rate;
-      choice = $urandom_range(9, 0);
-      if (choice == 0) begin
-        set_carrier(p, c, 0, DR_RATE_122M88, 0, random_step());
-        continue;
-      end
-      if (choice > 3 && env.sources[p][c].samples.size() != 0) continue;
-      rate = random_rate();
-      set_carrier(p, c, 1, rate, 16'($urandom_range(16'h4000, 16'h1000)), random_step());
-      fill_source(p, c, rate, 1024, amplitude);
-      env.sources[p][c].start();
-    end
+  task load_set(int p, bit bank);
+    dr_rand_dpd dpd;
+    dpd = path_cfg[p].dpd;
+    dpd.require(dpd.randomize() with {branches[0] == 1;});
+    dpd.print();
+    load_random_set(p, bank, dpd.branches, dpd.sample_delays, dpd.bin_delays);
   endtask
 
   virtual task run();
-    random_table();
-    reg_write("PATH_ENABLE", 32'((1 << env.paths) - 1));
+    tdd = new();
     for (int p = 0; p < env.paths; p++) begin
-      random_path(p);
-      load_random_set(p, 1, 8'h01 | 8'($urandom), $urandom, $urandom);
+      dr_rand_path cfg;
+      cfg = new_path_cfg(p);
+      cfg.carrier_gain_low  = 16'h1000;
+      cfg.carrier_gain_high = 16'h4000;
+      path_cfg.push_back(cfg);
+    end
+
+    random_table(0);
+    for (int p = 0; p < env.paths; p++) begin
+      random_path(p, 0);
+      load_set(p, 1);
       dpd_commit(p, 1, 0);
       active_bank[p] = 1;
     end
+    write_path_enables(path_cfg);
     arm_commit();
     start_strobes(3000);
     for (int k = 1; k < frames; k++) begin
       wait_until(strobe_cycle(k) + 100);
-      if ($urandom_range(1, 0)) random_table();
+      if ($urandom_range(1, 0)) random_table(k);
       for (int p = 0; p < env.paths; p++) begin
-        if ($urandom_range(1, 0)) random_path(p);
+        if ($urandom_range(1, 0)) random_path(p, k);
         if ($urandom_range(2, 0) == 0) begin
-          load_random_set(p, !active_bank[p], 8'h01 | 8'($urandom), $urandom, $urandom);
+          load_set(p, !active_bank[p]);
           dpd_commit(p, !active_bank[p], 1);
           active_bank[p] = !active_bank[p];
         end
       end
+      write_path_enables(path_cfg);
       arm_commit();
     end
     wait_until(strobe_cycle(frames) + 400);

@@ -284,6 +284,98 @@ virtual class dr_tx_test_base extends dr_test_base;
                                  p, value, expected));
   endtask
 
+  // Configurations drawn from the constrained-random classes
+  function dr_rand_path new_path_cfg(int p);
+    dr_rand_path cfg = new($sformatf("path %0d", p));
+    cfg.index = p;
+    cfg.paths = env.paths;
+    return cfg;
+  endfunction
+
+  // An enabled path with all four carriers on and unity gain
+  function dr_rand_path draw_path(int p, int stages = 0, bit [15:0] threshold1 = 0,
+                                  bit [15:0] threshold2 = 0, bit [15:0] clip_level = 0,
+                                  bit fast_only = 0, bit dpd_on = 0);
+    dr_rand_path cfg;
+    cfg = new_path_cfg(p);
+    cfg.carrier_gain_low  = 16'h1800;
+    cfg.carrier_gain_high = 16'h4000;
+    cfg.require(cfg.randomize() with {
+      enable == 1;
+      carrier_enable == 4'hF;
+      foreach (rate[c]) fast_only -> rate[c] == DR_RATE_122M88;
+      cfr_stages == stages;
+      threshold[0] == threshold1;
+      threshold[1] == threshold2;
+      half_window[0] == 16;
+      half_window[1] == 16;
+      clip == clip_level;
+      dpd_enable == dpd_on;
+      sync_enable == 0;
+      tx_gain == 16'h4000;
+      backoff_gain == 16'h1000;
+    });
+    return cfg;
+  endfunction
+
+  // One window per period, every other window off
+  function dr_rand_tdd draw_table(longint period_cycles, longint start, longint stop,
+                                  int unsigned ramp);
+    dr_rand_tdd tdd;
+    longint frame_cycles;
+    tdd = new();
+    frame_cycles = frame_length;
+    tdd.require(tdd.randomize() with {
+      frame_length == frame_cycles;
+      period == period_cycles;
+      ramp_log2 == ramp;
+      window_enable[0] == 1;
+      window_start[0] == start;
+      window_stop[0] == stop;
+      window_enable[1] == 0;
+      window_enable[2] == 0;
+      window_enable[3] == 0;
+    });
+    return tdd;
+  endfunction
+
+  task apply_tdd(dr_rand_tdd tdd);
+    tdd.print();
+    set_tdd(tdd.frame_length, tdd.period, tdd.ramp_log2);
+    for (int w = 0; w < DR_WINDOWS; w++)
+      set_window(w, tdd.window_enable[w], tdd.window_start[w], tdd.window_stop[w]);
+  endtask
+
+  // Control, CFR, gains and carriers of one path, sources not touched
+  task apply_path(int p, dr_rand_path cfg);
+    cfg.print();
+    reg_write("PATH_CTRL", cfg.ctrl_word(), p);
+    reg_write("CFR1_CFG", cfg.cfr_word(0), p);
+    reg_write("CFR2_CFG", cfg.cfr_word(1), p);
+    reg_write("CLIP_CFG", {16'd0, cfg.clip}, p);
+    set_tx_gain(p, cfg.tx_gain, cfg.backoff_gain);
+    for (int c = 0; c < env.carriers; c++) apply_carrier(p, c, cfg.carriers[c]);
+  endtask
+
+  task apply_carrier(int p, int c, dr_rand_carrier carrier, bit retuned = 0);
+    if (retuned)
+      set_carrier(p, c, carrier.enable, carrier.rate, carrier.retune_gain, carrier.retune_step());
+    else set_carrier(p, c, carrier.enable, carrier.rate, carrier.gain, carrier.step());
+  endtask
+
+  // Fresh samples for every enabled carrier of the configuration
+  function void fill_sources(int p, dr_rand_path cfg, int unsigned count = 2048);
+    for (int c = 0; c < env.carriers; c++)
+      if (cfg.carriers[c].enable) fill_source(p, c, cfg.carriers[c].rate, count, amplitude);
+  endfunction
+
+  task write_path_enables(dr_rand_path cfgs[$]);
+    bit [31:0] value;
+    value = 0;
+    foreach (cfgs[p]) value[p] = cfgs[p].enable;
+    reg_write("PATH_ENABLE", value);
+  endtask
+
   // Window table with one window per period and the transmit gain at unity
   task basic_table(longint period, longint start, longint stop, int unsigned ramp_log2);
     set_tdd(frame_length, period, ramp_log2);
