@@ -14,6 +14,7 @@ package dr_tx_tests_pkg;
   `include "dr_tx_bin_tests.svh"
   `include "dr_tx_actuator_tests.svh"
   `include "dr_tx_output_tests.svh"
+  `include "dr_tx_clamp_tests.svh"
 
   `define DR_TX_TEST(name, class_name) \
     begin \
@@ -52,6 +53,7 @@ package dr_tx_tests_pkg;
     `DR_TX_TEST("tx_ramps", dr_tx_ramps_test)
     `DR_TX_TEST("tx_protect_edge", dr_tx_protect_edge_test)
     `DR_TX_TEST("tx_meters", dr_tx_meters_test)
+    `DR_TX_TEST("tx_clamp", dr_tx_clamp_test)
   endfunction
 
   `undef DR_TX_TEST
