@@ -18,6 +18,33 @@ virtual class dr_regs_test_base extends dr_test_base;
     model.write(reg_addr(name, path, element), value);
   endtask
 
+  // A drawn window table and path written through set_reg
+  task set_tdd(dr_rand_tdd tdd);
+    tdd.print();
+    set_reg("TDD_FRAME_LENGTH", 32'(tdd.frame_length));
+    set_reg("TDD_PERIOD", 32'(tdd.period));
+    set_reg("TDD_RAMP", 32'(tdd.ramp_log2));
+    for (int w = 0; w < DR_WINDOWS; w++) begin
+      set_reg("WIN_START", tdd.start_word(w), 0, w);
+      set_reg("WIN_STOP", 32'(tdd.window_stop[w]), 0, w);
+    end
+  endtask
+
+  task set_path(int p, dr_rand_path cfg);
+    cfg.print();
+    set_reg("PATH_CTRL", cfg.ctrl_word(), p);
+    set_reg("CFR1_CFG", cfg.cfr_word(0), p);
+    set_reg("CFR2_CFG", cfg.cfr_word(1), p);
+    set_reg("CLIP_CFG", 32'(cfg.clip), p);
+    set_reg("TX_GAIN", {cfg.backoff_gain, cfg.tx_gain}, p);
+    for (int c = 0; c < env.carriers; c++) begin
+      dr_rand_carrier carrier;
+      carrier = cfg.carriers[c];
+      set_reg("CAR_CFG", {carrier.gain, 13'd0, 2'(carrier.rate), carrier.enable}, p, c);
+      set_reg("CAR_NCO", carrier.step(), p, c);
+    end
+  endtask
+
   // Raw transfer checked against the model, the model follows OKAY writes
   task checked_write(bit [17:0] addr, bit [31:0] data);
     bit [1:0] resp;

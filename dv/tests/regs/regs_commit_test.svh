@@ -78,9 +78,15 @@ class regs_commit_test extends dr_regs_test_base;
   local task first_commit();
     dr_axil_item items[$];
     longint unsigned strobe;
+    dr_rand_tdd tdd;
 
-    set_reg("TDD_FRAME_LENGTH", FRAME);
-    set_reg("TDD_PERIOD", FRAME);
+    // Windows are drawn at random, nothing here depends on them
+    tdd = new();
+    tdd.require(tdd.randomize() with {
+      frame_length == FRAME;
+      period == FRAME;
+    });
+    set_tdd(tdd);
     set_reg("PATH_ENABLE", 32'h1);
     reg_check("STATUS", 0, 32'hf);
     arm_commit();

@@ -9,16 +9,46 @@ class regs_shadow_test extends dr_regs_test_base;
     real held[2];
     real after[2];
     longint unsigned first_strobe;
+    dr_rand_tdd tdd;
+    dr_rand_path cfg;
 
     // A constant carrier on path 0 with CFR and the clipper off
     repeat (16) samples.push_back({16'h0, LEVEL});
-    set_reg("TDD_FRAME_LENGTH", FRAME);
-    set_reg("TDD_PERIOD", FRAME);
-    set_reg("WIN_START", 32'h8000_0000, 0, 0);
-    set_reg("WIN_STOP", FRAME, 0, 0);
+    tdd = new();
+    tdd.require(tdd.randomize() with {
+      frame_length == FRAME;
+      period == FRAME;
+      ramp_log2 == 0;
+      window_enable[0] == 1;
+      window_start[0] == 0;
+      window_stop[0] == FRAME;
+      window_enable[1] == 0;
+      window_enable[2] == 0;
+      window_enable[3] == 0;
+    });
+    set_tdd(tdd);
     set_reg("PATH_ENABLE", 32'h1);
-    set_reg("CAR_CFG", 32'h4000_0001, 0, 0);
-    set_reg("TX_GAIN", 32'h0000_4000, 0);
+    cfg = new("path 0");
+    cfg.paths = env.paths;
+    cfg.require(cfg.randomize() with {
+      enable == 1;
+      carrier_enable == 4'h1;
+      rate[0] == DR_RATE_122M88;
+      cfr_stages == 0;
+      clip == 0;
+      dpd_enable == 0;
+      sync_enable == 0;
+      tx_gain == 16'h4000;
+      backoff_gain == 0;
+    });
+    cfg.carriers[0].require(cfg.carriers[0].randomize() with {
+      enable == 1;
+      rate == DR_RATE_122M88;
+      gain == 16'h4000;
+      freq_khz == 0;
+      fine == 0;
+    });
+    set_path(0, cfg);
     env.sources[0][0].set_samples(samples);
     env.sources[0][0].period = 3;
     env.sources[0][0].lead   = 4;
