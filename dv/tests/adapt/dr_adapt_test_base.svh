@@ -190,10 +190,13 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
 
   // Engine settings and the basis of one path
   task configure_engine(int p);
+    dr_rand_engine engine;
     bit [1:0] resp;
 
+    engine = draw_engine(p);
+
     // Without the engine every later wait would run into its time-out
-    env.axil.write(dr_adapt_map::ADAPT_STEP, dr_adapt_map::to_float(step_size), resp);
+    env.axil.write(dr_adapt_map::ADAPT_STEP, dr_adapt_map::to_float(engine.mu()), resp);
     if (resp != OKAY) begin
       dr_report::error(
           $sformatf("ADAPT_STEP answers %s, the build has no adaptation engine", resp_name(resp)));
@@ -201,26 +204,73 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     end
     adapt_write(dr_adapt_map::SOLVE_RHO, dr_adapt_map::to_float(rho));
     adapt_write(dr_adapt_map::SOLVE_FLOOR, dr_adapt_map::to_float(pivot_floor));
-    adapt_write(dr_adapt_map::CAP_LENGTH, length_log2);
-    adapt_write(dr_adapt_map::CAP_TRIGGER, trigger);
-    adapt_write(dr_adapt_map::CAP_LOOP_DELAY, loop_delay);
-    adapt_write(dr_adapt_map::CAP_POWER_FLOOR, power_floor);
-    adapt_write(dr_adapt_map::CAP_RETRIES, retries);
-    adapt_write(dr_adapt_map::SWITCH_SETTLE, settle);
-    adapt_write(dr_adapt_map::NMSE_MARGIN, dr_adapt_map::to_float(nmse_margin));
-    adapt_write(dr_adapt_map::NMSE_CEILING, dr_adapt_map::to_float(nmse_ceiling));
-    adapt_write(dr_adapt_map::NMSE_TARGET, dr_adapt_map::to_float(nmse_target));
-    adapt_write(dr_adapt_map::CONVERGE_COUNT, converge_count);
-    adapt_write(dr_adapt_map::TRACK_INTERVAL, track_interval);
-    write_basis(p);
+    adapt_write(dr_adapt_map::CAP_LENGTH, engine.capture_log2);
+    adapt_write(dr_adapt_map::CAP_TRIGGER, engine.trigger_offset);
+    adapt_write(dr_adapt_map::CAP_LOOP_DELAY, engine.loop_delay);
+    adapt_write(dr_adapt_map::CAP_POWER_FLOOR, engine.power_floor);
+    adapt_write(dr_adapt_map::CAP_RETRIES, engine.retries);
+    adapt_write(dr_adapt_map::SWITCH_SETTLE, engine.settle);
+    adapt_write(dr_adapt_map::NMSE_MARGIN, dr_adapt_map::to_float(engine.nmse_margin()));
+    adapt_write(dr_adapt_map::NMSE_CEILING, dr_adapt_map::to_float(engine.nmse_ceiling()));
+    adapt_write(dr_adapt_map::NMSE_TARGET, dr_adapt_map::to_float(engine.nmse_target()));
+    adapt_write(dr_adapt_map::CONVERGE_COUNT, engine.converge_count);
+    adapt_write(dr_adapt_map::TRACK_INTERVAL, engine.track_interval);
+    write_engine_basis(p, engine);
     reg_write("IRQ_ENABLE", 32'h00ff_0000 | 32'(1 << p));
   endtask
 
+  // The test's settings, held by inline constraints, so that randomize()
+  // also checks them against the legal space of the engine class
+  function dr_rand_engine draw_engine(int p);
+    dr_rand_engine engine;
+    std::process self;
+    string random_state;
+    int unsigned mu_value;
+    int unsigned target_value;
+    int unsigned ceiling_value;
+    int unsigned margin_value;
+    mu_value = dr_rand_engine::to_ppm(step_size);
+    target_value = dr_rand_engine::to_ppb(nmse_target);
+    ceiling_value = dr_rand_engine::to_ppb(nmse_ceiling);
+    margin_value = dr_rand_engine::to_ppm(nmse_margin);
+    // Creating the object seeds it from this process. The draw is held
+    // whole, so we put the process's random state back afterwards and leave
+    // every other random value of the test as it was.
+    self = std::process::self();
+    random_state = self.get_randstate();
+    engine = new($sformatf("engine for path %0d", p));
+    engine.require(engine.randomize() with {
+      capture_log2 == length_log2;
+      trigger_offset == trigger;
+      loop_delay == local::loop_delay;
+      power_floor == local::power_floor;
+      retries == local::retries;
+      settle == local::settle;
+      converge_count == local::converge_count;
+      track_interval == local::track_interval;
+      mu_ppm == mu_value;
+      target_ppb == target_value;
+      ceiling_ppb == ceiling_value;
+      margin_ppm == margin_value;
+      branch_enable == local::branch_enable;
+      sample_delays == local::sample_delays;
+      bin_delays == local::bin_delays;
+      orders == local::orders;
+    });
+    self.set_randstate(random_state);
+    engine.print();
+    return engine;
+  endfunction
+
   task write_basis(int p);
-    adapt_write(dr_adapt_map::path_reg(dr_adapt_map::ADAPT_BRANCH, p), branch_enable);
-    adapt_write(dr_adapt_map::path_reg(dr_adapt_map::ADAPT_SAMPLE_DELAY, p), sample_delays);
-    adapt_write(dr_adapt_map::path_reg(dr_adapt_map::ADAPT_BIN_DELAY, p), bin_delays);
-    adapt_write(dr_adapt_map::path_reg(dr_adapt_map::ADAPT_ORDER, p), orders);
+    write_engine_basis(p, draw_engine(p));
+  endtask
+
+  task write_engine_basis(int p, dr_rand_engine engine);
+    adapt_write(dr_adapt_map::path_reg(dr_adapt_map::ADAPT_BRANCH, p), engine.branch_enable);
+    adapt_write(dr_adapt_map::path_reg(dr_adapt_map::ADAPT_SAMPLE_DELAY, p), engine.sample_delays);
+    adapt_write(dr_adapt_map::path_reg(dr_adapt_map::ADAPT_BIN_DELAY, p), engine.bin_delays);
+    adapt_write(dr_adapt_map::path_reg(dr_adapt_map::ADAPT_ORDER, p), engine.orders);
   endtask
 
   // 16 coefficients and 2,048-sample captures, for the corner cases
