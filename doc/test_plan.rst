@@ -127,6 +127,16 @@ These compare every DAC sample of every enabled path with the reference
 model, cycle by cycle. They live in ``dv/tests/tx`` and run on a two-path
 build unless named otherwise.
 
+The random tests (``tx_random``, ``tx_random_p8``, ``tx_dpd_random``) draw
+their window tables, paths, carriers and actuator structures from the
+constrained-random classes described in the verification guide. The retune
+and commit tests (``tx_retune``, ``tx_cfr_retune``, ``tx_window_change``,
+``tx_late_arm``, and ``regs_commit`` and ``regs_shadow`` above) draw from the
+same classes and hold their directed values with inline constraints, so
+their carriers and unused windows change with the seed.
+``make regress SEEDS=<n>`` runs these tests and ``tx_clamp`` over seeds 1
+to ``n``.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -219,7 +229,15 @@ build unless named otherwise.
        tripping and cleared in every gap
    * - ``tx_random``, ``tx_random_p8``
      - Random configurations, carrier mixes, retunes and windows over
-       several frames, also on all eight paths
+       several frames, also on all eight paths. A carrier that keeps its
+       rate keeps its stream across the commit, so it is retuned in
+       mid-stream
+   * - ``tx_clamp``
+     - Values that the specification clamps: CFR stage count 3,
+       half windows below 16 and above 32, carrier rate code 3 and
+       ``TDD_RAMP`` 13. Path 0 gets the out-of-range code and path 1 the
+       value it acts as, with the same carrier samples, and the two DAC
+       streams must be equal in every cycle as well as match the model
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 

@@ -178,6 +178,86 @@ of every group whose define is set.
      - Adaptation engine at the top level, on its own binaries ``adapt_p2``
        and ``adapt_p8`` (two and eight paths)
 
+Stimulus
+========
+
+Configurations come from constrained-random classes in ``dr_tb_pkg``. Each
+holds ``rand`` fields whose constraints give the legal space of the interface
+specification, so a plain ``randomize()`` draws any setting that software may
+write. A test narrows that space with inline constraints, and a directed test
+holds every value it needs in the same way. Every class prints itself with
+``print()``, and the tests print each configuration as they apply it, so the
+log of a failing seed shows what was running.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Fields and rules
+   * - ``dr_rand_carrier``
+     - Enable, rate, gain, NCO frequency and the frequency and gain after a
+       retune. The frequency is drawn in kHz plus a fraction of a kHz in step
+       codes. The occupied band (100, 50 or 20 MHz for the three rates) stays
+       inside the stretch that the path leaves free, before and after the
+       retune.
+   * - ``dr_rand_path``
+     - Path enable, carrier enables and rates, CFR stage count (0 to 2),
+       thresholds, half windows (16 to 32), clip threshold, DPD enable, NCO
+       sync and its source path, transmit and backoff gain. Its
+       ``post_randomize`` places the enabled carriers in random order across
+       a band of plus or minus 250 MHz without overlap, draws each as a
+       ``dr_rand_carrier`` and draws a ``dr_rand_dpd``.
+   * - ``dr_rand_dpd``
+     - Branch enables and the sample and bin delays of the eight branches.
+   * - ``dr_rand_tdd``
+     - Frame length (at least ``FRAME_MIN``), a period that divides it,
+       ``ramp_log2`` from 0 to 8 and four windows. An enabled window is never
+       empty and is at least ``2^ramp_log2`` cycles long, counted across the
+       end of the period when it wraps, so both ramps fit.
+   * - ``dr_rand_engine``
+     - Capture length (``length_log2`` 10 to 13), trigger offset, loop
+       delay, power floor, retries, settle time, ``mu`` (0 to 1), NMSE target
+       below the ceiling, margin of at least 1, convergence count, tracking
+       interval and the basis. The orders of the enabled branches add up to
+       at most 32. The float settings are drawn as integers in millionths or
+       billionths and converted.
+
+For example, ``tx_random`` draws each path with
+
+.. code-block:: systemverilog
+
+   cfg.require(cfg.randomize() with {
+     enable dist {1 := 5, 0 := 1};
+     foreach (threshold[s]) threshold[s] inside {[4000 : 14000]};
+     tx_gain inside {[16'h2000 : 16'h5000]};
+   });
+
+``require`` fails the test and prints the object when ``randomize()`` does
+not return 1. Verilator solves constraints with the SMT solver ``z3``, which
+must be on ``PATH`` at run time, and it manages about 100 calls a second at
+best (a path with its four carriers takes a few tenths of a second), so tests
+draw once per frame or per visit. Verilator also mishandles constraints on
+array sizes, so the classes size and fill their queues in
+``post_randomize`` and never constrain a size. Sample payloads (carrier
+samples, LUT entries) stay plain ``$urandom`` values.
+
+Values that software can write but that the specification clamps lie
+outside these classes. ``tx_clamp`` writes them on purpose and checks that
+they act as the specification says (see the test plan), and ``tx_ramps`` and
+``tx_meters`` cover the ramp and meter codes.
+
+The adaptation tests draw their engine settings through ``dr_rand_engine``
+with every value held, which checks them against the legal space. The draw
+puts the process's random state back afterwards, so the rest of their
+stimulus is unchanged.
+
+``make regress SEEDS=<n>`` runs the random tests (``REGRESS_TESTS``) for
+seeds 1 to ``n`` outside CI, in ``build/regress``, with one result line per
+test and seed and a closing count. A run is named ``<test>_seed<n>`` and
+runs with ``SEED=<n>``, so one seed of a test can be run again with, for
+example, ``make test-tx_random SEED=17``.
+
 Register tests
 ==============
 
