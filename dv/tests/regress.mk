@@ -7,7 +7,7 @@
 SEEDS ?= 10
 REGRESS_TESTS ?= tx_random tx_random_p8 tx_dpd_random tx_retune tx_cfr_retune tx_late_arm \
   tx_window_change tx_clamp regs_commit regs_shadow
-REGRESS_DIR = $(BUILD)/regress
+REGRESS_DIR ?= $(BUILD)/regress
 DR_REGRESS_RUNS = $(foreach seed,$(shell seq 1 $(SEEDS)),$(addsuffix _seed$(seed),$(REGRESS_TESTS)))
 
 .PHONY: regress
