@@ -248,9 +248,7 @@ they act as the specification says (see the test plan), and ``tx_ramps`` and
 ``tx_meters`` cover the ramp and meter codes.
 
 The adaptation tests draw their engine settings through ``dr_rand_engine``
-with every value held, which checks them against the legal space. The draw
-puts the process's random state back afterwards, so the rest of their
-stimulus is unchanged.
+with every value held, which checks them against the legal space.
 
 ``make regress SEEDS=<n>`` runs the random tests (``REGRESS_TESTS``) for
 seeds 1 to ``n`` outside CI, in ``build/regress``, with one result line per

@@ -223,8 +223,6 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
   // also checks them against the legal space of the engine class
   function dr_rand_engine draw_engine(int p);
     dr_rand_engine engine;
-    std::process self;
-    string random_state;
     int unsigned mu_value;
     int unsigned target_value;
     int unsigned ceiling_value;
@@ -233,11 +231,6 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     target_value = dr_rand_engine::to_ppb(nmse_target);
     ceiling_value = dr_rand_engine::to_ppb(nmse_ceiling);
     margin_value = dr_rand_engine::to_ppm(nmse_margin);
-    // Creating the object seeds it from this process. The draw is held
-    // whole, so we put the process's random state back afterwards and leave
-    // every other random value of the test as it was.
-    self = std::process::self();
-    random_state = self.get_randstate();
     engine = new($sformatf("engine for path %0d", p));
     engine.require(engine.randomize() with {
       capture_log2 == length_log2;
@@ -257,7 +250,6 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
       bin_delays == local::bin_delays;
       orders == local::orders;
     });
-    self.set_randstate(random_state);
     engine.print();
     return engine;
   endfunction
