@@ -238,6 +238,11 @@ to ``n``.
        ``TDD_RAMP`` 13. Path 0 gets the out-of-range code and path 1 the
        value it acts as, with the same carrier samples, and the two DAC
        streams must be equal in every cycle as well as match the model
+   * - ``tx_frame_min``
+     - A committed ``TDD_FRAME_LENGTH`` of 1000, below ``FRAME_MIN``. The
+       timer must leave sync at that boundary and stay out of sync at the
+       next strobes, with the DAC at zero, and lock again after a commit of
+       the right length
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 

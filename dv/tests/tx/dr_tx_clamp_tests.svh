@@ -1,7 +1,6 @@
-// Field values that software can write and the specification clamps. Path 0
-// gets the out-of-range code and path 1 the value it acts as, with the same
-// carrier samples, so the two DAC streams must be identical, and both are
-// also compared with the model.
+// Field values that software can write and the specification clamps. Path 0 gets the out-of-range code and path 1 the value it acts as,
+// with the same carrier samples, so the two DAC streams must be identical,
+// and both are also compared with the model.
 
 class dr_tx_clamp_test extends dr_tx_test_base;
 
@@ -59,7 +58,12 @@ class dr_tx_clamp_test extends dr_tx_test_base;
     for (int p = 0; p < 2; p++) env.dac_monitor.keep[p] = 1;
     arm_commit();
     start_strobes(3000);
-    wait_until(first_strobe + 2);
+
+    // The sources start well before the carriers, so each has a backlog and
+    // fills its FIFO one sample per cycle from the enable on. With sources
+    // on time the random offsets inside a period can move the first pull of
+    // one path and not of the other.
+    wait_until(first_strobe - 200);
     for (int p = 0; p < 2; p++)
       for (int c = 0; c < env.carriers; c++) env.sources[p][c].start();
 
@@ -73,6 +77,7 @@ class dr_tx_clamp_test extends dr_tx_test_base;
     end
     reg_write("CAR_CFG", {cfg.carriers[0].gain, 13'd0, 2'd3, 1'b1}, 0, 0);
     arm_commit();
+
     wait_until(strobe_cycle(3) + 400);
     check(model.tdd.commits_applied == 2,
           $sformatf("model applied %0d commits", model.tdd.commits_applied));
@@ -103,6 +108,75 @@ class dr_tx_clamp_test extends dr_tx_test_base;
                    env.dac_monitor.record[0].size(), nonzero, differences));
     check(differences == 0, $sformatf("%0d cycles differ between the paths", differences));
     check(nonzero >= 10_000, $sformatf("only %0d nonzero DAC cycles compared", nonzero));
+  endfunction
+
+endclass
+
+// A frame length below FRAME_MIN, which the timer cannot synchronize to
+class dr_tx_frame_min_test extends dr_tx_test_base;
+
+  function new();
+    cycle_limit = 150_000;
+  endfunction
+
+  virtual task run();
+    dr_rand_path cfgs[$];
+    apply_tdd(draw_table(frame_length / 2, 64, frame_length / 2 - 64, 3));
+    for (int p = 0; p < env.paths; p++) begin
+      cfgs.push_back(draw_path(p));
+      apply_path(p, cfgs[p]);
+      fill_sources(p, cfgs[p]);
+      env.dac_monitor.keep[p] = 1;
+    end
+    write_path_enables(cfgs);
+    arm_commit();
+    start_strobes(3000);
+    wait_until(first_strobe + 2);
+    start_all_sources();
+
+    // The commit drops the timer out of sync at the boundary before strobe
+    // 2, and the strobes after it cannot lock it again
+    wait_until(strobe_cycle(1) + 100);
+    reg_write("TDD_FRAME_LENGTH", 32'd1000);
+    arm_commit();
+    wait_until(strobe_cycle(2) + 100);
+    check_synchronized(0, "after the commit of frame length 1000");
+
+    // The right length again, decided at strobe 3 while the timer is out of
+    // sync, so the windows come back from strobe 4 on
+    reg_write("TDD_FRAME_LENGTH", 32'(frame_length));
+    arm_commit();
+    wait_until(strobe_cycle(3) + 100);
+    check_synchronized(1, "after the commit of frame length 8192");
+    wait_until(strobe_cycle(5) + 400);
+    check(model.tdd.commits_applied == 3,
+          $sformatf("model applied %0d commits", model.tdd.commits_applied));
+    check_quiet(strobe_cycle(2), strobe_cycle(4) + 63);
+  endtask
+
+  task check_synchronized(bit expected, string when);
+    bit [31:0] status;
+    reg_read("STATUS", status);
+    check(status[dr_reg_map::STATUS_SYNCED] == expected,
+          $sformatf("%s: STATUS.SYNCHRONIZED reads %0b", when, status[dr_reg_map::STATUS_SYNCED]));
+  endtask
+
+  // Without sync every window stays closed, so the DAC carries zeros
+  function void check_quiet(longint first, longint last);
+    int unsigned nonzero;
+    int unsigned seen;
+    for (int p = 0; p < 2; p++)
+      foreach (env.dac_monitor.record[p][i]) begin
+        dr_dac_sample_t sample;
+        sample = env.dac_monitor.record[p][i];
+        if (longint'(sample.cycle) < first || longint'(sample.cycle) > last) continue;
+        seen++;
+        if (sample.data != 0) nonzero++;
+      end
+    info($sformatf("out of sync from cycle %0d to %0d: %0d DAC cycles, %0d nonzero", first, last,
+                   seen, nonzero));
+    check(seen > 0, "no DAC cycle recorded while the timer was out of sync");
+    check(nonzero == 0, $sformatf("%0d nonzero DAC cycles while the timer was out of sync", nonzero));
   endfunction
 
 endclass

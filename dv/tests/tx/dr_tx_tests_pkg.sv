@@ -54,6 +54,7 @@ package dr_tx_tests_pkg;
     `DR_TX_TEST("tx_protect_edge", dr_tx_protect_edge_test)
     `DR_TX_TEST("tx_meters", dr_tx_meters_test)
     `DR_TX_TEST("tx_clamp", dr_tx_clamp_test)
+    `DR_TX_TEST("tx_frame_min", dr_tx_frame_min_test)
   endfunction
 
   `undef DR_TX_TEST
