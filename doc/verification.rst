@@ -242,10 +242,12 @@ array sizes, so the classes size and fill their queues in
 ``post_randomize`` and never constrain a size. Sample payloads (carrier
 samples, LUT entries) stay plain ``$urandom`` values.
 
-Values that software can write but that the specification clamps lie
-outside these classes. ``tx_clamp`` writes them on purpose and checks that
-they act as the specification says (see the test plan), and ``tx_ramps`` and
-``tx_meters`` cover the ramp and meter codes.
+Values that software can write but that the specification clamps or
+rejects lie outside these classes. ``tx_clamp`` and ``tx_frame_min`` write
+them on purpose and check that they act as the specification says (see the
+test plan), and ``tx_ramps`` and ``tx_meters`` cover the ramp and meter
+codes. The engine's clamps (``length_log2`` outside 10 to 13, orders adding
+up to more than 32) have no top-level test yet.
 
 The adaptation tests draw their engine settings through ``dr_rand_engine``
 with every value held, which checks them against the legal space.
