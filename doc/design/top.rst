@@ -74,7 +74,8 @@ The top-level ports are given in the interface specification, section
      - The shadow window table and path enables from ``dr_regs``
    * - ``commit_armed``, ``builds_busy``
      - in
-     - ``COMMIT_ARM`` and the OR of every path's build activity
+     - ``COMMIT_ARM`` masked by ``COMMIT_TAKEN``, and the OR of every path's
+       build activity
    * - ``commit_take``
      - out
      - Combinational pulse in the decision cycle of a taken commit
@@ -118,6 +119,13 @@ In the unsynchronized case the decision is taken on the first strobe itself,
 and ``commit_apply`` fires in that cycle, which puts ``X`` two cycles after
 the strobe. We chose this over a combinational path from the strobe into
 the path copies.
+
+Because ``COMMIT_ARM`` only clears in ``X``, it is still set in the strobe
+cycle after a synchronized take and in the cycle after a first-strobe take.
+A strobe in either cycle that finds the timer unsynchronized (the taken
+table had a frame length below ``FRAME_MIN``) would take the commit again
+and fire a second apply pulse. ``dr_regs`` therefore masks ``commit_armed``
+with ``taken_q``, and the timer needs no guard of its own.
 
 The hold on shadow writes is ``taken_q`` OR ``commit_take``. The
 combinational term matters because a write that would take effect in the

@@ -73,6 +73,11 @@ While ``sync`` is high:
 * When a commit taken in a boundary cycle brings an ``F`` below
   ``FRAME_MIN``, ``sync`` and ``live`` clear.
 
+A commit taken in a boundary cycle is applied once, in the cycle after the
+strobe that follows, and that strobe never takes it again. This holds also when the
+commit has cleared ``sync``, so that the strobe is a first strobe while
+``COMMIT_ARMED`` still reads 1.
+
 Because ``live`` clears at a first strobe and at a mismatch, every window
 stays closed until the next frame position 0 after the timer has locked.
 
@@ -148,7 +153,8 @@ Commit decision and apply
 The commit is decided once per frame, in the boundary cycle ``D`` (the cycle
 with ``c = F - 1``), which is 555 cycles before the predicted strobe
 ``S = D + 555``. A commit is *armed* in cycle ``D`` when
-``STATUS.COMMIT_ARMED`` reads 1 in that cycle.
+``STATUS.COMMIT_ARMED`` reads 1 and ``STATUS.COMMIT_TAKEN`` reads 0 in that
+cycle.
 
 * If it is armed and no pulse build of any path is busy, it is taken. The
   shadow window table, period, frame length, ramp length and path enables

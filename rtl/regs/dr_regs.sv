@@ -307,7 +307,10 @@ module dr_regs
     end
   end
 
-  assign commit_armed = arm_q;
+  // COMMIT_ARM stays set until the apply cycle, one cycle past the strobe.
+  // Mask it from the take on, or a strobe that finds the timer unsynchronized
+  // would take the same commit again.
+  assign commit_armed = arm_q && !taken_q;
 
   // Shadow registers
   logic [1:0] slot_index;
@@ -750,6 +753,10 @@ module dr_regs
 
   a_hold_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !write_shadow);
+
+  // One take per armed commit
+  a_take_once_per_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_take |-> arm_q && !taken_q);
 `endif
 
 endmodule

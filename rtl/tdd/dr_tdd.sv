@@ -91,7 +91,7 @@ module dr_tdd
 
   // Commit decision
   assign first_strobe = frame_strobe && !sync_q;
-  assign decide = (boundary_q || first_strobe) && commit_armed && !waiting_q;
+  assign decide = (boundary_q || first_strobe) && commit_armed;
   assign take_sync = boundary_q && decide && !builds_busy;
   assign take_first = first_strobe && decide && !builds_busy;
   assign load_table = take_sync || take_first;
