@@ -74,9 +74,9 @@ While ``sync`` is high:
   ``FRAME_MIN``, ``sync`` and ``live`` clear.
 
 A commit taken in a boundary cycle is applied once, in the cycle after the
-strobe that follows, and that strobe never takes it again. This holds also when the
-commit has cleared ``sync``, so that the strobe is a first strobe while
-``COMMIT_ARMED`` still reads 1.
+strobe that follows, and that strobe never takes it again. This holds also
+when the commit has cleared ``sync``, so that the strobe is a first strobe
+while ``COMMIT_ARMED`` still reads 1.
 
 Because ``live`` clears at a first strobe and at a mismatch, every window
 stays closed until the next frame position 0 after the timer has locked.
