@@ -675,10 +675,9 @@ what the previous one did.
        0x4000 is committed during a settle step of 20,000 cycles. That visit
        never reaches the capture phase, raises no event, and ends no earlier
        than its settle time, and ``PATH_REF_GAIN`` halves. After each change
-       the next visit of path 0 is judged with the new ``G_ref``, with no
-       reject or identity reload and a ``PATH_NMSE`` below
-       ``NMSE_CEILING``. It may roll back, because the set made at the old
-       drive need not fit the new one
+       the next visit of path 0 is judged with the new ``G_ref``. It makes
+       one iteration with no divergence, rollback, reject or identity
+       reload, and its ``PATH_NMSE`` stays below ``NMSE_CEILING``
 
 Measurements and model checks
 =============================

@@ -320,9 +320,9 @@ class dr_adapt_rescale_capture_test extends dr_adapt_rules_base;
   endtask
 
   // The next visit of path 0 after a rescale is judged with the new G_ref.
-  // The set that was active before the gain change may still fail its
-  // judgement at the new drive, so a rollback is allowed, but its NMSE
-  // must stay well below the ceiling that the old G_ref would cross.
+  // That first judgement restarts the record of the path, so it accepts the
+  // set and never rolls back, and its NMSE must stay well below the ceiling
+  // that the old G_ref would cross.
   task check_next_visit(string what, int index);
     bit [31:0] counts  [DR_ADAPT_EVENTS];
     bit [31:0] iter;
@@ -346,7 +346,7 @@ class dr_adapt_rescale_capture_test extends dr_adapt_rules_base;
          iter,
          diverge
          ));
-    check(reject == 0 && iter + diverge == 1, $sformatf(
+    check(reject == 0 && iter == 1 && diverge == 0, $sformatf(
           "%s: the next visit of path 0 made %0d iterations, %0d divergences, %0d rejects",
           what,
           iter,
