@@ -215,6 +215,13 @@ back substitution, is an operation ``c + a * b`` or ``c - a * b`` with either
 operand optionally conjugated. The sequencer only chooses where ``a``, ``b``
 and ``c`` come from and where the result goes.
 
+The RTL follows that split. ``dr_solve_seq`` holds the state machine and
+issues one operation per cycle, encoded as a ``dr_solve_op_t`` from
+``dr_solve_pkg`` (operand sources, conjugates, sign, destination, keep
+register and both RAM addresses). ``dr_solve_datapath`` reads the operands,
+runs the MAC and writes the result back by its tag. ``dr_solve`` itself keeps
+only the request intake, the pivot unit and the root that the loop borrows.
+
 .. list-table:: Blocks
    :header-rows: 1
    :widths: 25 75
@@ -254,6 +261,13 @@ and ``c`` come from and where the result goes.
    * - ``dr_solve_pivot``
      - Floor test of the pivot and its reciprocal square root through
        ``dr_rsqrt`` (20 cycles).
+   * - ``dr_solve_seq``
+     - Trace chain, column rounds, substitutions and response beats. It
+       counts the operations in flight and drains them between steps.
+   * - ``dr_solve_datapath``
+     - Operand registers and multiplexers, the MAC, both RAMs, the kept
+       scalars (``lambda``, the absolute floor, the last ``1 / sqrt(d)``),
+       the run's ``rho`` and ``1 / K``, and the output scaling.
 
 We take the block exponents out when the entries are stored, so the solver
 works on the integer mantissas and only the results are scaled by
