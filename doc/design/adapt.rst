@@ -379,7 +379,10 @@ Timing
 
 ``make synth SYNTH_TOP=dr_solve FLOW_F=rtl/adapt/dr_engine.f`` runs the
 stock flow to a mapped netlist and times it before placement (see the flow
-notes, section "Synthesis and layout"). Every endpoint meets 2,713 ps.
+notes, section "Synthesis and layout"). Every endpoint meets 2,713 ps. The
+figures below were taken on the solver before it was split into
+``dr_solve_seq`` and ``dr_solve_datapath``, and the flow has not been run
+on the split RTL yet.
 
 .. list-table:: dr_solve after synthesis, slow corner, data pins only
    :header-rows: 1
