@@ -804,16 +804,19 @@ cycle budget.
 dr_loop
 -------
 
-The loop is five modules. ``dr_loop`` is the sequencer: it visits paths,
-talks to ``dr_cap``, ``dr_align``, ``dr_corr`` and ``dr_solve``, judges each
-capture and raises the events. ``dr_loop_paths`` keeps the per-path request
-flags (identity, software set, protection trip, gain rescale), the visit
-timers and the round-robin pick. ``dr_loop_sets`` keeps the slot pointers,
-structure and committed bank of every path, and turns a request
-(housekeeping, accept, rollback, identity, update) into builds and a load.
-``dr_loop_regen`` holds the coefficient RAM and does all the vector work,
-and it is the only block that talks to the actuators. ``dr_loop_ratio``
-computes the NMSE and the ``G_ref`` rescale.
+The loop is seven modules, and ``dr_loop`` only connects them and builds the
+status. ``dr_loop_visit`` is the sequencer: it visits paths, talks to
+``dr_cap``, ``dr_align``, ``dr_corr`` and ``dr_solve``, and raises the
+events. ``dr_loop_judge`` keeps the NMSE records, convergence runs and
+``G_ref`` of every path, and gives the verdict on each capture.
+``dr_loop_paths`` keeps the per-path request flags (identity, software set,
+protection trip, gain rescale), the visit timers and the round-robin pick.
+``dr_loop_sets`` keeps the slot pointers, structure and committed bank of
+every path, and turns a request (housekeeping, accept, rollback, identity,
+update) into builds and a load. ``dr_loop_regen`` holds the coefficient RAM
+and does all the vector work, and it is the only block that talks to the
+actuators. ``dr_loop_ratio``, inside ``dr_loop_judge``, computes the NMSE
+and the ``G_ref`` rescale.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -907,8 +910,8 @@ cycles. The ``G_ref`` rescale uses the same chain with the two gains. It
 runs only at the loop's idle point, where the MAC is free.
 
 A gain commit during a visit leaves the rescale pending in
-``dr_loop_paths`` until the idle point, and ``dr_loop`` reads that flag in
-two places. At the end of the settle step it ends the visit instead of
+``dr_loop_paths`` until the idle point, and ``dr_loop_visit`` reads that
+flag in two places. At the end of the settle step it ends the visit instead of
 arming, and at a capture response it ends the visit instead of retrying or
 aligning. Judged against the old ``G_ref``, a capture taken after a 6 dB
 cut reads as an NMSE of about -6 dB and rolls back a good set. Rescaling on
@@ -946,6 +949,55 @@ reports the load done. Without this wait the next housekeeping check would
 read the stale bank as a software swap and load the set again. The unit
 bench delays the status by two registers and holds back about one actuator
 request in four, as an arbiter would.
+
+Timing
+~~~~~~
+
+Most of the loop's logic is wide words picked by path, and three changes
+keep those selects and enables off single nets of several hundred loads.
+
+``dr_loop_regen`` ends every job with ``job_done`` and, in the same cycle,
+with a copy of it for the job's path in ``job_done_path``. The pointers,
+flags, structure and bank of a path in ``dr_loop_sets`` are enabled by that
+path's copy. With ``job_done`` alone the enable reached about 840 flops on
+one net. The job chaining itself still uses ``job_done``.
+
+``dr_loop_visit`` and ``dr_loop_sets`` keep a one-hot copy of their current
+path beside the binary one (``current_select``), and every word of the
+current path is selected with it. A binary index built mux trees in which
+one bit of ``current`` drove over 600 inputs.
+
+``dr_loop_judge`` forms the verdict (diverged, reload, below target,
+converged) from the ratio outputs in the cycle that ``measured`` and
+``limit`` are taken, and registers it. The judgement step in the next cycle
+uses the register, so the float compares no longer sit in front of the
+record enables. The records behind the verdict cannot change between the
+two cycles, and an assertion compares the register with the verdict formed
+again from ``measured`` and ``limit``.
+
+Assertions check that each copy agrees with what it copies.
+
+.. list-table:: ``make area AREA_TOP=dr_loop`` (ASAP7 cells, no buffering)
+   :header-rows: 1
+
+   * - RTL
+     - Area (um2)
+     - Worst slack (ps)
+     - Failing endpoints
+   * - Before these changes
+     - 10,627
+     - -2,054
+     - 1,228 of 11,312
+   * - After
+     - 10,580
+     - -94
+     - 55 of 11,321
+
+The endpoints that still fail are in two units that failed by about as
+much before: 54 in ``dr_loop_regen`` at -94 ps (47 at -74 ps before) and one
+in ``dr_loop_ratio`` at -60 ps (the same before). The estimate does not
+buffer, so the flow's own synthesis of ``dr_loop`` still has to give the
+figure that counts.
 
 Verification
 ~~~~~~~~~~~~

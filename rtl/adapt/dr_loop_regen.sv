@@ -17,10 +17,11 @@ module dr_loop_regen
     input logic clk,
     input logic rst_n,
 
-    input  logic job_valid,
+    input logic job_valid,
     output logic job_ready,
-    input  job_t job,
+    input job_t job,
     output logic job_done,
+    output logic [P-1:0] job_done_path,
     output logic job_refused,
     output logic job_bank,
 
@@ -627,9 +628,13 @@ module dr_loop_regen
       bank_known <= 1'b0;
       dpd_lock <= '0;
       job_done <= 1'b0;
+      job_done_path <= '0;
       job_refused <= 1'b0;
     end else begin
+      // job_done_path copies job_done for each path, so that the set
+      // registers of a path in dr_loop_sets see an enable of their own
       job_done <= 1'b0;
+      job_done_path <= '0;
       if (job_valid && job_ready) begin
         aborted <= 1'b0;
         bank_known <= 1'b0;
@@ -639,6 +644,7 @@ module dr_loop_regen
       end
       if (building && !walk_active && !build_read_valid && !mac_valid && inflight == '0) begin
         job_done <= 1'b1;
+        job_done_path <= path_onehot;
         job_refused <= 1'b0;
       end
       unique case (writer_state)
@@ -662,6 +668,7 @@ module dr_loop_regen
             end else if (horner_empty) begin
               if (aborted || (!bank_known && bank_busy)) begin
                 job_done <= 1'b1;
+                job_done_path <= path_onehot;
                 job_refused <= 1'b1;
                 dpd_lock <= '0;
               end else begin
@@ -704,6 +711,7 @@ module dr_loop_regen
               writer_state <= W_SETTLE;
             end else begin
               job_done <= 1'b1;
+              job_done_path <= path_onehot;
               job_refused <= response_refused;
               writer_state <= W_IDLE;
             end
@@ -715,6 +723,7 @@ module dr_loop_regen
           settle_count <= settle_count - SETTLE_W'(1);
           if (settle_count == '0) begin
             job_done <= 1'b1;
+            job_done_path <= path_onehot;
             job_refused <= 1'b0;
             writer_state <= W_IDLE;
           end
@@ -752,6 +761,10 @@ module dr_loop_regen
 
   a_one_path :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dpd_req_valid));
+
+  a_done_path_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_done_path == (job_done ? path_onehot : '0));
 
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) entry_valid |-> fifo_in_ready);

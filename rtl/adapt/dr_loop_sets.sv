@@ -25,6 +25,7 @@ module dr_loop_sets
     output logic                            request_ready,
     input  dr_loop_set_op_e                 request_op,
     input  logic            [DR_PATH_W-1:0] request_path,
+    input  logic            [        P-1:0] request_select,
     input  dr_float_t                       request_step,
     output logic                            done,
     output logic                            refused,
@@ -107,6 +108,7 @@ module dr_loop_sets
 
   state_e state;
   path_t current;
+  logic [P-1:0] current_select;
   job_kind_e job_kind;
   logic house_return;
   slot_t active_slot[P];
@@ -117,15 +119,61 @@ module dr_loop_sets
   logic [P-1:0] bank_lost;
   slot_t spare;
 
+  dr_corr_req_t [P-1:0] cfg_clean;
+
   always_comb begin
     for (int p = 0; p < P; p++) begin
-      structure_changed[p] = clean_basis(cfg_basis[p]) != basis[p];
+      cfg_clean[p] = clean_basis(cfg_basis[p]);
+      structure_changed[p] = cfg_clean[p] != basis[p];
       bank_lost[p] = dpd_status[p].active_bank != committed_bank[p];
     end
-    spare = spare_slot(active_slot[current], good_slot[current]);
-    identity_taken = (state == T_HOUSE) && visit_allowed[current] && need_identity[current];
-    apply_taken = (state == T_HOUSE) && visit_allowed[current] && !need_identity[current]
-        && !structure_changed[current] && apply_pending[current];
+  end
+
+  // Words of the current and the requested path, selected one-hot, so that
+  // no path bit drives every word
+  slot_t current_active;
+  slot_t current_good;
+  dr_corr_req_t current_basis;
+  dr_corr_req_t current_cfg_basis;
+  logic current_allowed;
+  logic current_need_identity;
+  logic current_changed;
+  logic current_apply;
+  logic current_stale;
+  slot_t request_active;
+  slot_t request_good;
+  dr_corr_req_t request_basis;
+
+  always_comb begin
+    current_active = '0;
+    current_good = '0;
+    current_basis = '0;
+    current_cfg_basis = '0;
+    request_active = '0;
+    request_good = '0;
+    request_basis = '0;
+    for (int p = 0; p < P; p++) begin
+      if (current_select[p]) begin
+        current_active |= active_slot[p];
+        current_good |= good_slot[p];
+        current_basis |= basis[p];
+        current_cfg_basis |= cfg_clean[p];
+      end
+      if (request_select[p]) begin
+        request_active |= active_slot[p];
+        request_good |= good_slot[p];
+        request_basis |= basis[p];
+      end
+    end
+    current_allowed = |(visit_allowed & current_select);
+    current_need_identity = |(need_identity & current_select);
+    current_changed = |(structure_changed & current_select);
+    current_apply = |(apply_pending & current_select);
+    current_stale = |((stale | bank_lost) & current_select);
+    spare = spare_slot(current_active, current_good);
+    identity_taken = (state == T_HOUSE) && current_allowed && current_need_identity;
+    apply_taken = (state == T_HOUSE) && current_allowed && !current_need_identity
+        && !current_changed && current_apply;
   end
 
   assign request_ready = (state == T_IDLE);
@@ -136,6 +184,7 @@ module dr_loop_sets
   logic job_valid;
   logic job_ready;
   logic job_done;
+  logic [P-1:0] job_done_path;
   logic job_refused;
   logic job_bank;
 
@@ -151,6 +200,7 @@ module dr_loop_sets
       .job_ready    (job_ready),
       .job          (job),
       .job_done     (job_done),
+      .job_done_path(job_done_path),
       .job_refused  (job_refused),
       .job_bank     (job_bank),
       .coeff_write  (coeff_write),
@@ -180,6 +230,7 @@ module dr_loop_sets
     if (!rst_n) begin
       state <= T_IDLE;
       current <= '0;
+      current_select <= P'(1);
       job_kind <= J_LOAD;
       house_return <= 1'b0;
       job <= '0;
@@ -208,12 +259,13 @@ module dr_loop_sets
       unique case (state)
         T_IDLE: begin
           current <= request_path;
+          current_select <= request_select;
           job <= '0;
           job.path <= request_path;
-          job.basis <= basis[request_path];
-          job.source_basis <= basis[request_path];
+          job.basis <= request_basis;
+          job.source_basis <= request_basis;
           job.step <= request_step;
-          job.target <= spare_slot(active_slot[request_path], good_slot[request_path]);
+          job.target <= spare_slot(request_active, request_good);
           house_return <= 1'b0;
           if (request_valid) begin
             unique case (request_op)
@@ -234,7 +286,7 @@ module dr_loop_sets
                 identity_set[request_path] <= good_identity[request_path];
                 stale[request_path] <= 1'b1;
                 job.load <= 1'b1;
-                job.source <= good_slot[request_path];
+                job.source <= request_good;
                 job_kind <= J_LOAD;
                 job_valid <= 1'b1;
                 state <= T_JOB;
@@ -247,7 +299,7 @@ module dr_loop_sets
               end
               default: begin
                 job.mode <= DR_LOOP_BUILD_UPDATE;
-                job.source <= active_slot[request_path];
+                job.source <= request_active;
                 job_kind <= J_UPDATE;
                 job_valid <= 1'b1;
                 state <= T_JOB;
@@ -262,37 +314,37 @@ module dr_loop_sets
           job.path <= current;
           job.target <= spare;
           house_return <= 1'b1;
-          if (!visit_allowed[current]) begin
+          if (!current_allowed) begin
             done <= 1'b1;
             refused <= 1'b1;
             state <= T_IDLE;
-          end else if (need_identity[current]) begin
+          end else if (current_need_identity) begin
             job.mode <= DR_LOOP_BUILD_IDENTITY;
-            job.basis <= clean_basis(cfg_basis[current]);
-            job.source_basis <= clean_basis(cfg_basis[current]);
+            job.basis <= current_cfg_basis;
+            job.source_basis <= current_cfg_basis;
             job_kind <= J_IDENTITY;
             job_valid <= 1'b1;
             state <= T_JOB;
-          end else if (structure_changed[current]) begin
+          end else if (current_changed) begin
             job.mode <= DR_LOOP_BUILD_COPY;
-            job.source <= active_slot[current];
-            job.basis <= clean_basis(cfg_basis[current]);
-            job.source_basis <= basis[current];
+            job.source <= current_active;
+            job.basis <= current_cfg_basis;
+            job.source_basis <= current_basis;
             job_kind <= J_REMAP;
             job_valid <= 1'b1;
             state <= T_JOB;
-          end else if (apply_pending[current]) begin
+          end else if (current_apply) begin
             job.mode <= DR_LOOP_BUILD_COPY;
             job.source <= slot_t'(SOFT_SLOT);
-            job.basis <= basis[current];
-            job.source_basis <= basis[current];
+            job.basis <= current_basis;
+            job.source_basis <= current_basis;
             job_kind <= J_APPLY;
             job_valid <= 1'b1;
             state <= T_JOB;
-          end else if (stale[current] || bank_lost[current]) begin
+          end else if (current_stale) begin
             job.load <= 1'b1;
-            job.source <= active_slot[current];
-            job.basis <= basis[current];
+            job.source <= current_active;
+            job.basis <= current_basis;
             job_kind <= J_LOAD;
             job_valid <= 1'b1;
             state <= T_JOB;
@@ -311,68 +363,32 @@ module dr_loop_sets
             job_valid  <= 1'b1;
             job_kind   <= J_LOAD;
             unique case (job_kind)
-              J_IDENTITY: begin
-                active_slot[current] <= job.target;
-                good_slot[current] <= job.target;
-                good_valid[current] <= 1'b1;
-                newer[current] <= 1'b0;
-                identity_set[current] <= 1'b1;
-                good_identity[current] <= 1'b1;
-                stale[current] <= 1'b1;
-                basis[current] <= job.basis;
-                fresh <= 1'b1;
-              end
-              J_APPLY: begin
-                active_slot[current] <= job.target;
-                good_slot[current] <= job.target;
-                good_valid[current] <= 1'b1;
-                newer[current] <= 1'b0;
-                identity_set[current] <= 1'b0;
-                good_identity[current] <= 1'b0;
-                stale[current] <= 1'b1;
+              J_IDENTITY, J_APPLY: begin
                 fresh <= 1'b1;
               end
               J_REMAP: begin
-                active_slot[current] <= job.target;
-                if (good_slot[current] != active_slot[current]) begin
+                if (current_good != current_active) begin
                   job.load <= 1'b0;
-                  job.source <= good_slot[current];
-                  job.target <= active_slot[current];
-                  job.source_basis <= basis[current];
-                  good_slot[current] <= active_slot[current];
+                  job.source <= current_good;
+                  job.target <= current_active;
+                  job.source_basis <= current_basis;
                   job_kind <= J_REMAP_GOOD;
-                end else begin
-                  good_slot[current] <= job.target;
-                  basis[current] <= job.basis;
-                  stale[current] <= 1'b1;
                 end
               end
               J_REMAP_GOOD: begin
-                job.source <= active_slot[current];
-                basis[current] <= job.basis;
-                stale[current] <= 1'b1;
+                job.source <= current_active;
               end
               J_UPDATE: begin
                 job_kind <= J_LOAD_UPDATE;
               end
               J_LOAD_UPDATE: begin
                 job_valid <= 1'b0;
-                if (!job_refused) begin
-                  active_slot[current] <= job.source;
-                  newer[current] <= 1'b1;
-                  identity_set[current] <= 1'b0;
-                  committed_bank[current] <= job_bank;
-                end
                 done <= 1'b1;
                 refused <= job_refused;
                 state <= T_IDLE;
               end
               default: begin
                 job_valid <= 1'b0;
-                if (!job_refused) begin
-                  stale[current] <= 1'b0;
-                  committed_bank[current] <= job_bank;
-                end
                 if (house_return && !job_refused) begin
                   state <= T_HOUSE;
                 end else begin
@@ -387,6 +403,65 @@ module dr_loop_sets
 
         default: state <= T_IDLE;
       endcase
+
+      // Set registers of the path whose job has ended. The enable is the
+      // registered copy of job_done for that path, because one job_done net
+      // to every path's registers missed timing by most of a cycle.
+      for (int p = 0; p < P; p++) begin
+        if (job_done_path[p]) begin
+          unique case (job_kind)
+            J_IDENTITY: begin
+              active_slot[p] <= job.target;
+              good_slot[p] <= job.target;
+              good_valid[p] <= 1'b1;
+              newer[p] <= 1'b0;
+              identity_set[p] <= 1'b1;
+              good_identity[p] <= 1'b1;
+              stale[p] <= 1'b1;
+              basis[p] <= job.basis;
+            end
+            J_APPLY: begin
+              active_slot[p] <= job.target;
+              good_slot[p] <= job.target;
+              good_valid[p] <= 1'b1;
+              newer[p] <= 1'b0;
+              identity_set[p] <= 1'b0;
+              good_identity[p] <= 1'b0;
+              stale[p] <= 1'b1;
+            end
+            J_REMAP: begin
+              active_slot[p] <= job.target;
+              if (good_slot[p] != active_slot[p]) begin
+                good_slot[p] <= active_slot[p];
+              end else begin
+                good_slot[p] <= job.target;
+                basis[p] <= job.basis;
+                stale[p] <= 1'b1;
+              end
+            end
+            J_REMAP_GOOD: begin
+              basis[p] <= job.basis;
+              stale[p] <= 1'b1;
+            end
+            J_LOAD_UPDATE: begin
+              if (!job_refused) begin
+                active_slot[p] <= job.source;
+                newer[p] <= 1'b1;
+                identity_set[p] <= 1'b0;
+                committed_bank[p] <= job_bank;
+              end
+            end
+            J_LOAD: begin
+              if (!job_refused) begin
+                stale[p] <= 1'b0;
+                committed_bank[p] <= job_bank;
+              end
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
     end
   end
 
@@ -398,6 +473,16 @@ module dr_loop_sets
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid && !job.load |-> job.target != active_slot[current]
       && (job.target != good_slot[current] || job_kind == J_REMAP_GOOD));
+
+  a_current_select :
+  assert property (@(posedge clk) disable iff (!rst_n) current_select == P'(1) << current);
+
+  a_request_select :
+  assert property (@(posedge clk) disable iff (!rst_n) request_select == P'(1) << request_path);
+
+  a_done_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_done |-> state == T_JOB && job_done_path == (P'(1) << current));
 
   a_build_not_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
