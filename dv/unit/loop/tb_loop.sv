@@ -528,13 +528,14 @@ module tb_loop;
     if (captures != armed) fail({what, ": capture armed before the rescale"});
   endtask
 
-  // Gain commit on path 0, with the old gain beside it for one cycle
-  task automatic change_gain(logic [DR_GAIN_W-1:0] gain);
-    gain_prev[0] = path_cfg[0].txout.gain;
-    path_cfg[0].txout.gain = gain;
-    gain_change[0] = 1'b1;
+  // Gain commit on one path, with the old gain beside it for one cycle
+  task automatic change_gain(int path, logic [DR_GAIN_W-1:0] gain_new,
+                             logic [DR_GAIN_W-1:0] gain_old);
+    gain_prev[path] = gain_old;
+    path_cfg[path].txout.gain = gain_new;
+    gain_change[path] = 1'b1;
     @(posedge clk);
-    gain_change[0] = 1'b0;
+    gain_change[path] = 1'b0;
   endtask
 
   task automatic send_command(dr_loop_cmd_e op, int index, real value_re, real value_im);
@@ -649,7 +650,7 @@ module tb_loop;
     check_luts(0, basis0, "after solve failure");
 
     // Gain change rescales G_ref by old over new gain between iterations
-    change_gain(16'h2000);
+    change_gain(0, 16'h2000, 16'h4000);
     step(0.0004);
     add_update(6);
     check_luts(0, basis0, "update across a gain change");
@@ -667,7 +668,7 @@ module tb_loop;
     // A gain change rejects the running capture, and the visit ends without a retry
     events_seen = '0;
     cap_script.push_back(DR_CAP_GAIN_CHANGE);
-    change_gain(16'h1000);
+    change_gain(0, 16'h1000, 16'h2000);
     wait_rescale(3.2, "a capture rejected at a gain change");
     if (!events_seen.cap_rejected || events_seen.retries_exhausted)
       fail("reject events at a gain change");
@@ -685,7 +686,7 @@ module tb_loop;
     while (nmse_script.size() != 0) @(posedge clk);
     while (!cap_busy) @(posedge clk);
     events_seen = '0;
-    change_gain(16'h0800);
+    change_gain(0, 16'h0800, 16'h1000);
     wait_rescale(6.4, "a capture accepted after a gain change");
     if (events_seen != '0) fail("events from a capture accepted after a gain change");
     checkpoint();
@@ -697,7 +698,7 @@ module tb_loop;
     add_update(6);
     while (nmse_script.size() != 0) @(posedge clk);
     while (status.phase != DR_PHASE_SETTLE) @(posedge clk);
-    change_gain(16'h2000);
+    change_gain(0, 16'h2000, 16'h0800);
     wait_rescale(1.6, "a gain change during the settle step");
     checkpoint();
     check_luts(0, basis0, "update across three gain changes");
@@ -874,7 +875,7 @@ module tb_loop;
 
     // A cut to zero gain clears G_ref, so the next capture measures it again
     align_magnitude = 0.9;
-    change_gain(16'h0000);
+    change_gain(0, 16'h0000, 16'h2000);
     step(0.0004);
     if (from_float(align_ref_gain_seen) != 0.0) fail("alignment after a cut to zero gain");
     if (from_float(status.ref_gain[0]) != from_float(to_float(0.9)))
@@ -882,7 +883,7 @@ module tb_loop;
 
     // A G_ref written at zero gain holds through the next gain commit
     send_command(DR_LOOP_CMD_REF_GAIN, 0, 1.75, 0.0);
-    change_gain(16'h4000);
+    change_gain(0, 16'h4000, 16'h0000);
     step(0.0004);
     if (from_float(status.ref_gain[0]) != from_float(to_float(1.75)))
       fail("G_ref written at zero gain was not kept");
