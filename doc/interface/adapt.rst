@@ -1658,10 +1658,10 @@ top level that phase is ``u_adapt.loop_status.phase`` and ``hold`` is
 ``u_adapt.u_cap.hold``. ``ADAPT_STATUS`` shows the phase one cycle later,
 in the same cycle as ``hold``.
 
-Let ``T`` be a cycle in which the phase of ``dr_loop`` changes from a value
-outside 2 to 4 into 2 (the engine takes the buffers), and ``R`` a cycle in
-which it changes from 2, 3 or 4 to a value outside them (the engine releases
-them). ``hold`` rises in ``T + 1`` and falls in ``R + 1``, so:
+Let ``T`` be a cycle in which ``dr_loop`` drives phase 2 after a cycle with
+a phase outside 2 to 4 (the engine takes the buffers), and ``R`` a cycle
+with a phase outside 2 to 4 after a cycle with phase 2, 3 or 4 (the engine
+releases them). ``hold`` rises in ``T + 1`` and falls in ``R + 1``, so:
 
 .. list-table::
    :header-rows: 1
