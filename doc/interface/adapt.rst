@@ -332,8 +332,10 @@ Inside the engine the units hand over as follows.
    * - ``dr_align`` to ``dr_cap``
      - ``dr_cap_rd_req_t``, ``dr_cap_rd_rsp_t``
      - A read issued in cycle ``t`` returns both samples in cycle
-       ``t + DR_CAP_RD_LAT``. Reads of ``dr_align`` are never stalled.
-       Software reads use the cycles that ``dr_align`` leaves free
+       ``t + DR_CAP_RD_LAT``. Reads of ``dr_align`` are never stalled
+   * - ``dr_adapt_regs`` to ``dr_cap``
+     - ``sw_*``, ``hold`` from ``dr_adapt``
+     - Software reads, refused while the loop phase holds the buffers
    * - ``dr_loop`` to ``dr_align``
      - ``dr_align_req_t``, ``dr_align_rsp_t``
      - After the response ``dr_align`` serves every pass that ``dr_corr``
