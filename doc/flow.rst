@@ -307,6 +307,12 @@ one-hot selects, macros or a register in front of a wide clear.
      - 28,185
      - +781
      - into the observation buffer registers
+   * - ``dr_cap``
+     - software reads refused while the engine holds the buffers
+     - 9,869
+     - 28,195
+     - +821
+     - sequencer into the observation buffer registers
    * - ``dr_align``
      - peak search started by the request port
      - 166,357

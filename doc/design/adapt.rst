@@ -209,9 +209,9 @@ eight paths, so we kept the exact squares rather than trade them for a
 cheaper estimate of the power.
 
 ``make area AREA_TOP=dr_cap`` maps the unit to the ASAP7 slow-corner RVT
-cells and times it at 2,713 ps before placement. It gives 9,779 cells and
-28,185 um2, of which 26,831 um2 are the eight macros, and the worst setup
-slack is +781 ps. The tap mux is steered by a one-hot copy of the path,
+cells and times it at 2,713 ps before placement. It gives 9,869 cells and
+28,195 um2, of which 26,831 um2 are the eight macros, and the worst setup
+slack is +821 ps. The tap mux is steered by a one-hot copy of the path,
 because in that run each bit of the binary path drove about 570 mux inputs
 unbuffered and missed by 170 ps. The full flow (``make synth``) has not been
 run on ``dr_cap``.
