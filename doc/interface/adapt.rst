@@ -332,8 +332,10 @@ Inside the engine the units hand over as follows.
    * - ``dr_align`` to ``dr_cap``
      - ``dr_cap_rd_req_t``, ``dr_cap_rd_rsp_t``
      - A read issued in cycle ``t`` returns both samples in cycle
-       ``t + DR_CAP_RD_LAT``. Reads of ``dr_align`` are never stalled.
-       Software reads use the cycles that ``dr_align`` leaves free
+       ``t + DR_CAP_RD_LAT``. Reads of ``dr_align`` are never stalled
+   * - ``dr_adapt_regs`` to ``dr_cap``
+     - ``sw_*``, ``hold`` from ``dr_adapt``
+     - Software reads, refused while the loop phase holds the buffers
    * - ``dr_loop`` to ``dr_align``
      - ``dr_align_req_t``, ``dr_align_rsp_t``
      - After the response ``dr_align`` serves every pass that ``dr_corr``
@@ -1658,10 +1660,10 @@ top level that phase is ``u_adapt.loop_status.phase`` and ``hold`` is
 ``u_adapt.u_cap.hold``. ``ADAPT_STATUS`` shows the phase one cycle later,
 in the same cycle as ``hold``.
 
-Let ``T`` be a cycle in which the phase of ``dr_loop`` changes from a value
-outside 2 to 4 into 2 (the engine takes the buffers), and ``R`` a cycle in
-which it changes from 2, 3 or 4 to a value outside them (the engine releases
-them). ``hold`` rises in ``T + 1`` and falls in ``R + 1``, so:
+Let ``T`` be a cycle in which ``dr_loop`` drives phase 2 after a cycle with
+a phase outside 2 to 4 (the engine takes the buffers), and ``R`` a cycle
+with a phase outside 2 to 4 after a cycle with phase 2, 3 or 4 (the engine
+releases them). ``hold`` rises in ``T + 1`` and falls in ``R + 1``, so:
 
 .. list-table::
    :header-rows: 1
