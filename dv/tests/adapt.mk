@@ -92,6 +92,22 @@ adapt-metrics-8:
 	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_metrics_8
 TESTS += adapt_eight
 $(RESULTS)/adapt_eight.result: TEST_TIMEOUT = 5400
+
+# The same test at full size (+ADAPT_FULL), outside CI. It runs for several
+# hours, so the binary is copied into the run folder first, and a rebuild
+# meanwhile cannot replace it under the running simulation.
+DR_ADAPT8_FULL_DIR = $(BUILD)/adapt_metrics_8_full
+.PHONY: adapt-metrics-8-full
+adapt-metrics-8-full:
+	rm -f $(DR_ADAPT8_FULL_DIR)/loop.txt $(DR_ADAPT8_FULL_DIR)/pa_p*.txt \
+	  $(DR_ADAPT8_FULL_DIR)/ref_p*.txt
+	@mkdir -p $(DR_ADAPT8_FULL_DIR) $(BUILD)/tb
+	flock $(BUILD)/tb/adapt_p8.lock $(MAKE) --no-print-directory $(DR_ADAPT8_BIN)
+	cp $(DR_ADAPT8_BIN) $(DR_ADAPT8_FULL_DIR)/Vtb_top
+	$(PYTHON) dv/py/cfr.py generate $(DR_ADAPT8_FULL_DIR)
+	cd $(DR_ADAPT8_FULL_DIR) && ./Vtb_top +TEST=adapt_eight +ADAPT_FULL $(VL_RUN_FLAGS) \
+	  $(DR_ADAPT_PLUSARGS)
+	$(PYTHON) dv/py/adapt.py eight $(DR_ADAPT8_FULL_DIR)
 # Gain steps, TDD on-edges after a loop commit and the power floor, on eight paths
 DR_ADAPT8_TESTS := adapt_gain_step adapt_tdd_commit adapt_floor_p8
 TESTS += $(DR_ADAPT8_TESTS)

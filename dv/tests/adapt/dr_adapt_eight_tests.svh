@@ -35,9 +35,13 @@ endclass
 // Every path transmits and adapts. The loop must serve the paths in round
 // robin, commit each update while the other seven paths stay bit-exact, and
 // bring every amplifier within the targets in four of its own iterations.
+// The paths use 16 coefficients and 2,048-sample captures to keep the run
+// short, or 32 coefficients and 8,192-sample captures under +ADAPT_FULL.
 class dr_adapt_eight_test extends dr_adapt_test_base;
   localparam int unsigned ITERATIONS = 4;
-  localparam longint VISIT_TIMEOUT = 400_000;
+
+  longint visit_timeout = 400_000;
+  bit full_size;
 
   // Carrier samples by which each path's stimulus is rotated against the
   // previous path, so that no two paths carry the same composite
@@ -54,9 +58,21 @@ class dr_adapt_eight_test extends dr_adapt_test_base;
 
   function new();
     super.new();
-    small_basis();
     track_interval = 0;
-    cycle_limit = 12_000_000;
+    full_size = $test$plusargs("ADAPT_FULL");
+    if (full_size) begin
+      visit_timeout = 1_200_000;
+      cycle_limit   = 30_000_000;
+    end else begin
+      small_basis();
+      cycle_limit = 12_000_000;
+    end
+  endfunction
+
+  // Flushed at once, so that a long run can be followed in its log
+  function void progress(string message);
+    info(message);
+    $fflush();
   endfunction
 
   virtual function dr_tx_listener make_listener();
@@ -242,6 +258,8 @@ class dr_adapt_eight_test extends dr_adapt_test_base;
         last = int'(env.obs.vif.select);
         visit_path.push_back(last);
         visit_cycle.push_back(env.sys.cycle);
+        progress($sformatf("visit %0d to path %0d in cycle %0d", visit_path.size(), last,
+                           env.sys.cycle));
       end
     end
   endtask
@@ -356,13 +374,21 @@ class dr_adapt_eight_test extends dr_adapt_test_base;
     // A path leaves the round once it has its own four iterations, which its
     // next visit cannot change because that visit finds it disabled
     done = 0;
-    deadline = env.sys.cycle + VISIT_TIMEOUT * (ITERATIONS + 1) * env.paths;
+    deadline = env.sys.cycle + visit_timeout * (ITERATIONS + 1) * env.paths;
     while (done != all_paths && longint'(env.sys.cycle) < deadline) begin
       run_cycles(4000);
       for (int p = 0; p < env.paths; p++) begin
         if (done[p]) continue;
         path_read(dr_adapt_map::CNT_ITER, p, value);
         iterations[p] += value;
+        // Only the full-size run reads the NMSE here, so that the reduced
+        // run keeps the bus timing its figures were measured with
+        if (full_size && value != 0) begin
+          bit [31:0] nmse;
+          path_read(dr_adapt_map::PATH_NMSE, p, nmse);
+          progress($sformatf("path %0d: iteration %0d done by cycle %0d, NMSE register %.2f dB",
+                             p, iterations[p], env.sys.cycle, path_nmse_db(nmse)));
+        end
         if (iterations[p] >= ITERATIONS) begin
           done[p] = 1;
           set_adapting(all_paths & ~done);
@@ -372,7 +398,7 @@ class dr_adapt_eight_test extends dr_adapt_test_base;
     end
     check(done == all_paths, $sformatf("paths 0x%02h have four iterations by the deadline", done));
     stop_loop();
-    wait_idle_loop(VISIT_TIMEOUT);
+    wait_idle_loop(visit_timeout);
     for (int p = 0; p < env.paths; p++) poll_counters(p);
 
     dump_all("set4");
