@@ -48,6 +48,15 @@ def carrier_symbols(seed):
     return qam64(rng, SYMBOLS * SUBCARRIERS).reshape(SYMBOLS, SUBCARRIERS)
 
 
+def carrier_seed(carrier, symbol_seed=1):
+    """Generator seed of one carrier's symbols. Symbol seed 1 gives the
+    seeds 1 to 4 that the CFR figures were measured with, and every further
+    symbol seed takes the next four, so no two seeds share a carrier."""
+    if symbol_seed < 1:
+        raise ValueError(f"symbol seed {symbol_seed} is below 1")
+    return (symbol_seed - 1) * len(CARRIER_FREQUENCIES) + carrier + 1
+
+
 def modulate(symbols):
     """OFDM with a cyclic prefix, band-limited as one looping sequence.
 
@@ -96,10 +105,10 @@ def composite_rms_code():
     return CARRIER_RMS * FULL_SCALE * np.sqrt(len(CARRIER_FREQUENCIES))
 
 
-def generate(folder, stage_db, clip_db):
+def generate(folder, stage_db, clip_db, symbol_seed=1):
     folder.mkdir(parents=True, exist_ok=True)
     for carrier, frequency in enumerate(CARRIER_FREQUENCIES):
-        samples = modulate(carrier_symbols(carrier + 1))
+        samples = modulate(carrier_symbols(carrier_seed(carrier, symbol_seed)))
         i, q = quantize(samples, CARRIER_RMS)
         words = ((q & 0xFFFF) << 16) | (i & 0xFFFF)
         np.savetxt(folder / f"carrier{carrier}.hex", words, fmt="%08x")
@@ -113,7 +122,8 @@ def generate(folder, stage_db, clip_db):
     lines += [f"threshold {threshold}", "half_window 16", f"clip {clip}"]
     lines += [f"cycles {period_cycles() + 6000}"]
     (folder / "setup.txt").write_text("\n".join(lines) + "\n")
-    print(f"wrote {len(CARRIER_FREQUENCIES)} carriers of {SYMBOLS} symbols to {folder}")
+    print(f"wrote {len(CARRIER_FREQUENCIES)} carriers of {SYMBOLS} symbols "
+          f"(symbol seed {symbol_seed}) to {folder}")
 
 
 def load_dac(path):
@@ -154,7 +164,7 @@ def evm_percent(x, carrier):
     estimate per subcarrier is smoothed by a polynomial fit, so it removes the
     upconverter's passband shape and delay but not the CFR noise.
     """
-    i, q = quantize(modulate(carrier_symbols(carrier + 1)), CARRIER_RMS)
+    i, q = quantize(modulate(carrier_symbols(carrier_seed(carrier))), CARRIER_RMS)
     reference = (i + 1j * q) / (CARRIER_RMS * FULL_SCALE)
     reference_symbols = demodulate(reference)
     n = np.arange(len(x))
@@ -198,7 +208,7 @@ def ideal_composite():
     total = 0
     taps = channel_filter() * INTERPOLATION
     for carrier, frequency in enumerate(CARRIER_FREQUENCIES):
-        i, q = quantize(modulate(carrier_symbols(carrier + 1)), CARRIER_RMS)
+        i, q = quantize(modulate(carrier_symbols(carrier_seed(carrier))), CARRIER_RMS)
         baseband = (i + 1j * q) / FULL_SCALE
         upsampled = signal.resample_poly(np.tile(baseband, 2), INTERPOLATION, 1, window=taps)
         n = np.arange(len(upsampled))
@@ -245,10 +255,12 @@ def main():
     parser.add_argument("--strict", action="store_true", help="fail when a target is missed")
     parser.add_argument("--stage-db", type=float, default=STAGE_THRESHOLD_DB)
     parser.add_argument("--clip-db", type=float, default=CLIP_THRESHOLD_DB)
+    parser.add_argument("--seed", type=int, default=1,
+                        help="symbol seed of the generated carriers, 1 for the CFR figures")
     args = parser.parse_args()
     try:
         if args.mode == "generate":
-            generate(args.folder, args.stage_db, args.clip_db)
+            generate(args.folder, args.stage_db, args.clip_db, args.seed)
             return 0
         if args.mode == "selfcheck":
             return 0 if self_check() else 1

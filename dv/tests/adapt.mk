@@ -24,12 +24,15 @@ $(BUILD)/tb/adapt_p%/Vtb_top: $(DR_ADAPT_SOURCES)
 
 # $(call dr_adapt_run,FOLDER,TEST[,PATHS]) builds under the lock, writes the
 # carrier stimulus into the folder and runs the test there. PATHS is 2 when
-# it is left out.
+# it is left out. The engine tests (adapt_*) draw their carrier symbols from
+# SEED as well, and SEED=1 gives the symbols of the CFR figures.
+dr_adapt_seed = $(if $(filter adapt_%,$(1)),--seed $(SEED))
+
 define dr_adapt_run
 	@mkdir -p $(1) $(BUILD)/tb
 	flock $(BUILD)/tb/adapt_p$(or $(3),2).lock $(MAKE) --no-print-directory \
 	  $(BUILD)/tb/adapt_p$(or $(3),2)/Vtb_top
-	$(PYTHON) dv/py/cfr.py generate $(1)
+	$(PYTHON) dv/py/cfr.py generate $(1) $(call dr_adapt_seed,$(2))
 	cd $(1) && $(abspath $(BUILD))/tb/adapt_p$(or $(3),2)/Vtb_top +TEST=$(2) $(VL_RUN_FLAGS) \
 	  $(DR_ADAPT_PLUSARGS)
 endef
@@ -104,7 +107,7 @@ adapt-metrics-8-full:
 	@mkdir -p $(DR_ADAPT8_FULL_DIR) $(BUILD)/tb
 	flock $(BUILD)/tb/adapt_p8.lock $(MAKE) --no-print-directory $(DR_ADAPT8_BIN)
 	cp $(DR_ADAPT8_BIN) $(DR_ADAPT8_FULL_DIR)/Vtb_top
-	$(PYTHON) dv/py/cfr.py generate $(DR_ADAPT8_FULL_DIR)
+	$(PYTHON) dv/py/cfr.py generate $(DR_ADAPT8_FULL_DIR) --seed $(SEED)
 	cd $(DR_ADAPT8_FULL_DIR) && ./Vtb_top +TEST=adapt_eight +ADAPT_FULL $(VL_RUN_FLAGS) \
 	  $(DR_ADAPT_PLUSARGS)
 	$(PYTHON) dv/py/adapt.py eight $(DR_ADAPT8_FULL_DIR)
