@@ -97,7 +97,9 @@ def read_loop(path):
     return values
 
 
-def measure(folder):
+def closed_loop_figures(folder):
+    """ACLR of every dumped set, the NMSE after the last iteration and the
+    worst ITER_CYCLES of one closed-loop run."""
     loop = read_loop(folder / "loop.txt")
     rows = []
     for k in range(ITERATIONS + 1):
@@ -108,34 +110,100 @@ def measure(folder):
         reference = load_reference(ref_file)
         rows.append((k, aclr_db(output), nmse_db(reference, output)))
     cycles = loop.get("iter_cycles", {})
-    if len(cycles) < ITERATIONS:
+    if any(k not in cycles for k in range(1, ITERATIONS + 1)):
         raise ValueError(f"loop.txt holds {len(cycles)} iteration cycle counts")
+    return {
+        "loop": loop,
+        "rows": rows,
+        "cycles": cycles,
+        "aclr_gain": rows[ITERATIONS][1] - rows[0][1],
+        "nmse": rows[ITERATIONS][2],
+        "iter_cycles": max(cycles[k] for k in range(1, ITERATIONS + 1)),
+    }
+
+
+def target_rows(figures):
+    return [
+        (f"ACLR gain after {ITERATIONS} iterations", figures["aclr_gain"], TARGET_ACLR_GAIN_DB,
+         "dB", "min"),
+        (f"NMSE after {ITERATIONS} iterations", figures["nmse"], TARGET_NMSE_DB, "dB", "max"),
+        ("end of capture to commit", figures["iter_cycles"], TARGET_ITER_CYCLES, "cycles", "max"),
+    ]
+
+
+def print_targets(rows):
+    met = True
+    print(f"  {'figure':<34}{'measured':>12}{'target':>12}")
+    for name, value, target, unit, kind in rows:
+        ok = value >= target if kind == "min" else value <= target
+        met &= bool(ok)
+        bound = ">=" if kind == "min" else "<="
+        shown = f"{value:>12.0f}" if unit == "cycles" else f"{value:>12.2f}"
+        print(f"  {name:<34}{shown} {unit:<6} {bound} {target:<8} "
+              f"{'met' if ok else 'missed'}")
+    return met
+
+
+def measure(folder):
+    figures = closed_loop_figures(folder)
+    loop, cycles = figures["loop"], figures["cycles"]
     print(f"closed loop, {int(loop.get('coefficients', 0))} coefficients, "
           f"{int(loop.get('capture_samples', 0))}-sample captures")
     print(f"  {'set':<12}{'ACLR dBc':>10}{'NMSE dB':>10}{'NMSE reg':>10}{'cycles':>10}")
-    for k, aclr, nmse in rows:
+    for k, aclr, nmse in figures["rows"]:
         register = loop.get("path_nmse_db", {}).get(k)
         name = "no DPD" if k == 0 else f"iteration {k}"
         print(f"  {name:<12}{aclr:>10.2f}{nmse:>10.2f}"
               f"{register if register is not None else float('nan'):>10.2f}"
               f"{int(cycles.get(k, 0)):>10}")
-    gain = rows[ITERATIONS][1] - rows[0][1]
-    nmse = rows[ITERATIONS][2]
-    worst = max(cycles[k] for k in range(1, ITERATIONS + 1))
-    figures = [
-        (f"ACLR gain after {ITERATIONS} iterations", gain, TARGET_ACLR_GAIN_DB, "dB", "min"),
-        (f"NMSE after {ITERATIONS} iterations", nmse, TARGET_NMSE_DB, "dB", "max"),
-        ("end of capture to commit", worst, TARGET_ITER_CYCLES, "cycles", "max"),
-    ]
-    met = True
-    print(f"  {'figure':<34}{'measured':>12}{'target':>12}")
-    for name, value, target, unit, kind in figures:
-        ok = value >= target if kind == "min" else value <= target
-        met &= bool(ok)
-        bound = ">=" if kind == "min" else "<="
-        print(f"  {name:<34}{value:>12.2f} {unit:<6} {bound} {target:<8} "
-              f"{'met' if ok else 'missed'}")
-    return met
+    return print_targets(target_rows(figures))
+
+
+def simulation_verdict(folder):
+    """Last PASS or FAIL line of the simulation log, or None."""
+    log = folder / "sim.log"
+    if not log.exists():
+        return None
+    verdicts = [line.strip() for line in log.read_text(errors="replace").splitlines()
+                if line.strip() in ("PASS", "FAIL")]
+    return verdicts[-1] if verdicts else None
+
+
+def measure_seeds(folder, seeds):
+    """One closed-loop run per seed in folder/seed<n>, one line each, then the
+    worst of each figure against its target. Returns whether every figure
+    could be computed and whether every simulation passed its own checks."""
+    print(f"closed loop on path 0 over seeds {', '.join(str(seed) for seed in seeds)}")
+    print(f"  {'seed':<6}{'sim':<6}{'ACLR 0':>10}{'ACLR 4':>10}{'gain dB':>10}{'NMSE dB':>10}"
+          f"{'NMSE reg':>10}{'cycles':>10}")
+    computed, simulated, results = True, True, []
+    for seed in seeds:
+        run = folder / f"seed{seed}"
+        verdict = simulation_verdict(run)
+        simulated &= verdict == "PASS"
+        try:
+            figures = closed_loop_figures(run)
+        except (OSError, ValueError, KeyError) as error:
+            print(f"  {seed:<6}{verdict or 'none':<6}figures could not be computed: {error}")
+            computed = False
+            continue
+        results.append(figures)
+        rows = figures["rows"]
+        register = figures["loop"].get("path_nmse_db", {}).get(ITERATIONS, float("nan"))
+        print(f"  {seed:<6}{verdict or 'none':<6}{rows[0][1]:>10.2f}{rows[ITERATIONS][1]:>10.2f}"
+              f"{figures['aclr_gain']:>10.2f}{figures['nmse']:>10.2f}{register:>10.2f}"
+              f"{int(figures['iter_cycles']):>10}")
+    if results:
+        worst = {
+            "aclr_gain": min(figures["aclr_gain"] for figures in results),
+            "nmse": max(figures["nmse"] for figures in results),
+            "iter_cycles": max(figures["iter_cycles"] for figures in results),
+        }
+        print(f"worst over {len(results)} of {len(seeds)} seeds")
+        print_targets(target_rows(worst))
+    if not simulated:
+        print("a simulation did not pass its own checks (column sim)")
+    return computed and len(results) == len(seeds), simulated
 
 
 def measure_eight(folder, paths=8):
@@ -167,6 +235,9 @@ def measure_eight(folder, paths=8):
               f"{nmse:>10.2f}{register:>10.2f}  {'met' if ok else 'missed'}")
     print(f"  targets: ACLR gain >= {TARGET_ACLR_GAIN_DB} dB and NMSE <= {TARGET_NMSE_DB} dB "
           f"after at most {ITERATIONS} iterations of the path")
+    if "last_iter_cycles" in loop:
+        print(f"  end of capture to commit of the last iteration: "
+              f"{int(loop['last_iter_cycles'])} cycles")
     return met
 
 
@@ -286,10 +357,13 @@ def self_check():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["measure", "lstsq", "nmse", "selfcheck", "eight"])
+    parser.add_argument("mode", choices=["measure", "lstsq", "nmse", "selfcheck", "eight",
+                                         "seeds"])
     parser.add_argument("--tag", default="after", help="dump to check in nmse mode")
     parser.add_argument("folder", type=Path, nargs="?", default=Path("build/adapt_metrics"))
     parser.add_argument("--strict", action="store_true", help="fail when a target is missed")
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3, 4, 5],
+                        help="seeds of the runs in FOLDER/seed<n>, in seeds mode")
     args = parser.parse_args()
     if args.mode == "selfcheck":
         return 0 if self_check() else 1
@@ -312,6 +386,18 @@ def main():
             met = False
         print("PASS" if met else "FAIL")
         return 0 if met else 1
+    if args.mode == "seeds":
+        try:
+            if not self_check():
+                raise ValueError("the measurement failed its own check")
+            computed, simulated = measure_seeds(args.folder, args.seeds)
+        except (OSError, ValueError, KeyError) as error:
+            print(f"adapt metrics could not be computed: {error}")
+            computed, simulated = False, False
+        if not computed:
+            print("adapt metrics could not be computed for every seed")
+        print("PASS" if computed and simulated else "FAIL")
+        return 0 if computed and simulated else 2
     try:
         if not self_check():
             raise ValueError("the measurement failed its own check")

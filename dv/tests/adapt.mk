@@ -22,10 +22,11 @@ $(BUILD)/tb/adapt_p%/Vtb_top: $(DR_ADAPT_SOURCES)
 	  -Mdir $(BUILD)/tb/adapt_p$* -o Vtb_top dv/tb/tb_top.sv >$(BUILD)/tb/adapt_p$*/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/tb/adapt_p$*/build.log; exit 1; }
 
-# $(call dr_adapt_run,FOLDER,TEST[,PATHS]) builds under the lock, writes the
-# carrier stimulus into the folder and runs the test there. PATHS is 2 when
-# it is left out. The engine tests (adapt_*) draw their carrier symbols from
-# SEED as well, and SEED=1 gives the symbols of the CFR figures.
+# $(call dr_adapt_run,FOLDER,TEST[,PATHS[,REDIRECT]]) builds under the lock,
+# writes the carrier stimulus into the folder and runs the test there, with
+# REDIRECT after the command. PATHS is 2 when it is left out. The engine
+# tests (adapt_*) draw their carrier symbols from SEED as well, and SEED=1
+# gives the symbols of the CFR figures.
 dr_adapt_seed = $(if $(filter adapt_%,$(1)),--seed $(SEED))
 
 define dr_adapt_run
@@ -34,7 +35,7 @@ define dr_adapt_run
 	  $(BUILD)/tb/adapt_p$(or $(3),2)/Vtb_top
 	$(PYTHON) dv/py/cfr.py generate $(1) $(call dr_adapt_seed,$(2))
 	cd $(1) && $(abspath $(BUILD))/tb/adapt_p$(or $(3),2)/Vtb_top +TEST=$(2) $(VL_RUN_FLAGS) \
-	  $(DR_ADAPT_PLUSARGS)
+	  $(DR_ADAPT_PLUSARGS) $(4)
 endef
 
 # $(call dr_adapt_test,TEST[,PATHS])
@@ -49,18 +50,34 @@ DR_ADAPT_TESTS := adapt_port_loads adapt_overrange adapt_low_drive adapt_long ad
 TESTS += $(DR_ADAPT_TESTS)
 $(foreach name,$(DR_ADAPT_TESTS),$(eval $(call dr_adapt_test,$(name))))
 
-# Closed loop on path 0. adapt-metrics prints every figure against its
-# target and fails only when one cannot be computed, and the test
-# adapt_targets also fails when a target is missed.
-.PHONY: test-adapt_closed_loop adapt-metrics test-adapt_targets
+# Closed loop on path 0. The test adapt_targets fails when a target is
+# missed.
+.PHONY: test-adapt_closed_loop test-adapt_targets
 test-adapt_closed_loop:
 	$(call dr_adapt_run,$(BUILD)/adapt_closed_loop,adapt_closed_loop)
 	$(PYTHON) dv/py/adapt.py measure $(BUILD)/adapt_closed_loop
 
-adapt-metrics test-adapt_targets:
+test-adapt_targets:
 	$(call dr_adapt_run,$(BUILD)/adapt_metrics,adapt_closed_loop)
-	$(PYTHON) dv/py/adapt.py measure $(BUILD)/adapt_metrics $(if $(filter test-adapt_targets,$@),--strict)
+	$(PYTHON) dv/py/adapt.py measure $(BUILD)/adapt_metrics --strict
 TESTS += adapt_closed_loop adapt_targets
+
+# The same closed loop on every seed of ADAPT_SEEDS, JOBS at a time.
+# adapt-metrics prints one line per seed and the worst of each figure
+# against its target. It fails when a figure cannot be computed or a
+# simulation fails its own checks, never on a missed target.
+ADAPT_SEEDS ?= 1 2 3 4 5
+DR_SEEDS_DIR = $(BUILD)/adapt_metrics_seeds
+.PHONY: adapt-metrics
+adapt-metrics:
+	-$(MAKE) --no-print-directory -k -j $(JOBS) $(ADAPT_SEEDS:%=adapt-metrics-seed-%)
+	$(PYTHON) dv/py/adapt.py seeds $(DR_SEEDS_DIR) --seeds $(ADAPT_SEEDS)
+
+adapt-metrics-seed-%: override SEED = $*
+adapt-metrics-seed-%:
+	rm -f $(DR_SEEDS_DIR)/seed$*/loop.txt $(DR_SEEDS_DIR)/seed$*/pa_set*.txt \
+	  $(DR_SEEDS_DIR)/seed$*/ref_set*.txt $(DR_SEEDS_DIR)/seed$*/sim.log
+	$(call dr_adapt_run,$(DR_SEEDS_DIR)/seed$*,adapt_closed_loop,2,>sim.log 2>&1)
 
 # The loop's update against numpy.linalg.lstsq, and the NMSE after a drift
 .PHONY: test-adapt_lstsq test-adapt_drift
