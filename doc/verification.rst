@@ -228,13 +228,15 @@ For example, ``tx_random`` draws each path with
 .. code-block:: systemverilog
 
    cfg.require(cfg.randomize() with {
-     enable dist {1 := 5, 0 := 1};
      foreach (threshold[s]) threshold[s] inside {[4000 : 14000]};
      tx_gain inside {[16'h2000 : 16'h5000]};
    });
 
 ``require`` fails the test and prints the object when ``randomize()`` does
-not return 1. Verilator solves constraints with the SMT solver ``z3``, which
+not return 1. Verilator honours the weights of a ``dist`` only in a class
+constraint (in an inline one it acts as ``inside``), so the classes carry the
+weights: a path is enabled seven times in eight and a window three times in
+five. Verilator solves constraints with the SMT solver ``z3``, which
 must be on ``PATH`` at run time, and it manages about 100 calls a second at
 best (a path with its four carriers takes a few tenths of a second), so tests
 draw once per frame or per visit. Verilator also mishandles constraints on

@@ -19,7 +19,6 @@ class dr_tx_random_test extends dr_tx_test_base;
     tdd.require(tdd.randomize() with {
       frame_length == frame_cycles;
       repeats inside {1, 2, 4};
-      foreach (window_enable[w]) window_enable[w] dist {1 := 3, 0 := 2};
     }, $sformatf("for frame %0d", frame));
     apply_tdd(tdd);
   endtask
@@ -30,7 +29,6 @@ class dr_tx_random_test extends dr_tx_test_base;
     dr_rand_path cfg;
     cfg = path_cfg[p];
     cfg.require(cfg.randomize() with {
-      enable dist {1 := 5, 0 := 1};
       foreach (threshold[s]) threshold[s] inside {[4000 : 14000]};
       clip <= 20000;
       tx_gain inside {[16'h2000 : 16'h5000]};
