@@ -233,10 +233,11 @@ For example, ``tx_random`` draws each path with
    });
 
 ``require`` fails the test and prints the object when ``randomize()`` does
-not return 1. Verilator honours the weights of a ``dist`` only in a class
-constraint (in an inline one it acts as ``inside``), so the classes carry the
-weights: a path is enabled seven times in eight and a window three times in
-five. Verilator solves constraints with the SMT solver ``z3``, which
+not return 1. Verilator drops the weights of a ``dist`` in an inline
+constraint (it acts as ``inside``) and holds a ``dist`` of a class
+constraint as a hard choice that an inline constraint cannot override, so
+the classes carry no ``dist`` and ``tx_random`` draws its weighted enables
+with ``$urandom`` and holds them inline. Verilator solves constraints with the SMT solver ``z3``, which
 must be on ``PATH`` at run time, and it manages about 100 calls a second at
 best (a path with its four carriers takes a few tenths of a second), so tests
 draw once per frame or per visit. Verilator also mishandles constraints on

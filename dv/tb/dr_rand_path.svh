@@ -33,10 +33,6 @@ class dr_rand_path extends dr_rand_item;
 
   constraint c_sync {sync_path < paths;}
 
-  // Keep the mostly-on weighting here. In an inline constraint the simulator
-  // treats a dist as a plain inside and drops the weights.
-  constraint c_enable_weight {enable dist {1 := 7, 0 := 1};}
-
   function new(string name = "path");
     super.new(name);
   endfunction

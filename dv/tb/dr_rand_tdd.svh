@@ -42,8 +42,6 @@ class dr_rand_tdd extends dr_rand_item;
     }
   }
 
-  constraint c_window_weight {foreach (window_enable[w]) window_enable[w] dist {1 := 3, 0 := 2};}
-
   function new(string name = "tdd");
     super.new(name);
   endfunction

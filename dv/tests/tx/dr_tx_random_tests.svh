@@ -13,12 +13,18 @@ class dr_tx_random_test extends dr_tx_test_base;
     cycle_limit = 400_000;
   endfunction
 
+  // The simulator ignores dist weights in an inline constraint and holds a
+  // class dist as hard, so the weights of the enables are drawn here. A
+  // window is on three times in five and a path seven times in eight.
   task random_table(int frame);
     longint frame_cycles;
+    bit [DR_WINDOWS-1:0] windows_on;
     frame_cycles = frame_length;
+    for (int w = 0; w < DR_WINDOWS; w++) windows_on[w] = $urandom_range(4, 0) < 3;
     tdd.require(tdd.randomize() with {
       frame_length == frame_cycles;
       repeats inside {1, 2, 4};
+      foreach (window_enable[w]) window_enable[w] == windows_on[w];
     }, $sformatf("for frame %0d", frame));
     apply_tdd(tdd);
   endtask
@@ -27,8 +33,11 @@ class dr_tx_random_test extends dr_tx_test_base;
   // retunes and gain changes meet a carrier in mid-stream
   task random_path(int p, int frame);
     dr_rand_path cfg;
+    bit path_on;
     cfg = path_cfg[p];
+    path_on = $urandom_range(7, 0) != 0;
     cfg.require(cfg.randomize() with {
+      enable == path_on;
       foreach (threshold[s]) threshold[s] inside {[4000 : 14000]};
       clip <= 20000;
       tx_gain inside {[16'h2000 : 16'h5000]};
