@@ -47,7 +47,7 @@ VL_COVER_FLAGS = --coverage-line --coverage-user dv/coverage/coverage.vlt
 # built at -O0 here.
 VL_OPT_FLAGS = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VL_COVER_RUN_FLAGS = +verilator+coverage+file+$(COVERAGE_DATA)/$${DR_TEST_NAME}.dat
-DR_COVER_SOURCES = dv/coverage/dr_cover_points.sv
+DR_COVER_SOURCES = dv/coverage/dr_cover_points.sv dv/coverage/dr_cover_groups.sv
 endif
 
 # Keep this the first rule, so fragments cannot change the default goal
@@ -173,7 +173,8 @@ AREA_TOP ?= dr_cfr
 area:
 	@bash syn/area.sh $(AREA_TOP) $(BUILD)/area/$(AREA_TOP) $(PRODUCT_F)
 
-# Line and branch coverage of rtl/ and the cover points of the test plan.
+# Line and branch coverage of rtl/, the cover points of the test plan and the
+# covergroup bins.
 # The tests run again in an instrumented build folder of their own, and the
 # target fails when that make test fails or the coverage falls short.
 
@@ -187,7 +188,7 @@ coverage:
 	@$(MAKE) --no-print-directory BUILD=$(COVERAGE_BUILD) COVERAGE=1 TESTS="$(COVERAGE_TESTS)" \
 	  test; tests=$$?; \
 	$(PYTHON) scripts/coverage.py $(COVERAGE_BUILD) dv/coverage/exclusions.tsv \
-	  $(COVERAGE_TESTS); judged=$$?; \
+	  dv/coverage/bin_exclusions.tsv $(COVERAGE_TESTS); judged=$$?; \
 	if [ $$tests -ne 0 ]; then echo "coverage: FAILED, make test failed in $(COVERAGE_BUILD)"; fi; \
 	[ $$tests -eq 0 ] && [ $$judged -eq 0 ]
 

@@ -319,14 +319,15 @@ Coverage
 ``make coverage`` runs ``make test`` again in ``build/coverage`` with
 ``COVERAGE=1``, which builds every Verilator binary with ``--coverage-line``
 and ``--coverage-user`` and binds the test plan's cover points
-(``dv/coverage/dr_cover_points.sv``) into the top-level binaries. Each run
+(``dv/coverage/dr_cover_points.sv``) and the probe covergroups
+(``dv/coverage/dr_cover_groups.sv``) into the top-level binaries. Each run
 writes its data to ``build/coverage/coverage/<test>.dat``, named after the
 test because several unit benches run from the repository root.
 ``scripts/coverage.py`` then merges the files with ``verilator_coverage``,
-prints line and branch coverage per file, per RTL folder and in total,
-writes ``uncovered.txt`` and an annotated copy of every source
-(``annotated/``) beside the data, and checks the result. ``COVERAGE_TESTS``
-limits the run to some tests, for example
+prints line and branch coverage per file, per RTL folder and in total, the
+cover points and the covergroup bins, writes ``uncovered.txt`` and an
+annotated copy of every source (``annotated/``) beside the data, and checks
+the result. ``COVERAGE_TESTS`` limits the run to some tests, for example
 ``make coverage COVERAGE_TESTS="tx_lut regs_access"``.
 
 The target fails when any of these holds:
@@ -336,11 +337,102 @@ The target fails when any of these holds:
 * line or branch coverage of ``rtl/`` is below 90% in total,
 * a cover point of the test plan is never reached (see the test plan,
   section "Cover points in the coverage build"),
-* a row of the exclusion file matches no line.
+* a covergroup left no data, or one of its bins was never hit and is not
+  excluded,
+* a row of an exclusion file matches nothing, or an excluded bin was hit.
 
-Only the RTL under ``rtl/`` is measured. ``dv/coverage/coverage.vlt`` turns
-instrumentation off for the testbench, the reference model, the unit benches
-and the behavioural models of the memory macros in ``rtl/sim``.
+Lines and branches are measured on ``rtl/`` only. ``dv/coverage/coverage.vlt``
+turns line instrumentation off for the testbench, the reference model, the
+unit benches, the probe modules and the behavioural models of the memory
+macros in ``rtl/sim``. Cover points and covergroups are recorded wherever
+they are declared.
+
+Covergroups
+-----------
+
+The covergroups record which configurations the tests gave the design and
+what it did with them. Verilator ignores ``binsof`` and its
+``get_coverage()`` returns 0, so every group uses plain coverpoints and
+crosses, and the script reads the bins from the merged database. A bin is
+named ``group.coverpoint.bin``, a cross bin joins the bins of its
+coverpoints with ``_x_`` (for example ``cg_tdd.x_ramp_windows.long_x_four``),
+and the counts of all instances of a group are added.
+
+The groups of ``dr_coverage`` (``dv/tb/dr_coverage.svh``) sit in a listener
+that ``dr_env`` adds in every top-level test. It keeps its own
+``dr_regs_model`` from the writes answered ``OKAY`` and samples what
+software committed at the first frame strobe after an accepted
+``COMMIT_ARM``. The build without coverage compiles them too, because they
+are ordinary testbench classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Group
+     - Sampled
+     - Coverpoints and crosses
+   * - ``cg_carriers``
+     - At a commit, for every enabled path with an enabled carrier
+     - Path, rate mix (one rate of three, two rates, three rates) crossed
+       with the number of enabled carriers
+   * - ``cg_cfr``
+     - At a commit, for every enabled path
+     - Stage count, the threshold (below ``0x2000``, below ``0x4000``,
+       above) and half window of each stage that is on, and the clip
+       threshold (off or the same ranges)
+   * - ``cg_retune``
+     - At a commit, for every enabled path with an enabled carrier
+     - A changed ``CAR_NCO`` on a carrier that was already enabled,
+       crossed with the NCO sync enable of ``PATH_CTRL``
+   * - ``cg_tdd``
+     - At a commit with at least one window enabled
+     - ``ramp_log2`` (0, 1 to 3, 4 to 6, 7 and 8, above 8) crossed with
+       the number of enabled windows
+   * - ``cg_dpd_structure``
+     - For every enabled branch of a ``STRUCT_WRITE`` that the actuator
+       took, and of ``ADAPT_BRANCH`` when the loop is enabled for the path
+     - Number of enabled branches crossed with the branch's bin delay
+       ``l_k``, and the source (software or loop)
+
+The probe groups are bound into units, because the events they sample
+cannot be seen at the ports. They read the unit ports that the interface
+specification names, and ``generator_free`` of both CFR detectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Group
+     - Sampled
+     - Coverpoints and crosses
+   * - ``cg_cfr_window`` (``dr_cfr``)
+     - When a TX window leaves ``dr_cfr``, with the peaks assigned or
+       dropped in both stages since the previous window left
+     - Peaks per window, peaks per window in which all twelve generators
+       were busy at once, and the peaks dropped by each stage
+   * - ``cg_bank_swap`` (``dr_dpd_act``)
+     - At every change of ``status.active_bank``
+     - Position of the first pair from the new bank in its window (gap,
+       on-edge pair, pairs 1 to 7 whose memory taps reach across the
+       on-edge, later) crossed with an immediate or a strobe swap
+   * - ``cg_loop_event`` (``dr_loop``)
+     - At every bit of ``status.event_pulse``
+     - The event crossed with ``status.event_path``
+   * - ``cg_capture`` (``dr_loop``)
+     - At every capture response
+     - The status (accepted or the reject reason) crossed with the path of
+       the request
+   * - ``cg_protect_adapt`` (``dr_loop``)
+     - At every rise of ``protect`` while the loop is busy
+     - The tripped path being the visited one or another, crossed with the
+       loop phase
+
+``dv/coverage/bin_exclusions.tsv`` lists the bins that need not be hit, one
+row each with the bin and the reason. A ``*`` in the name stands for any
+text. A row whose group has data but which matches no bin stops the run, and
+so does an excluded bin that was hit, so the file stays honest as the groups
+change.
 
 Counting
 --------
@@ -425,9 +517,36 @@ transmit tests. Building costs far more. Verilator registers every point
 of every instance in one constructor (about 19,000 calls in
 ``tx_p2``), and gcc at the project's ``-O1`` spends many minutes on that
 file. The coverage build therefore compiles cold code at ``-O0`` and the
-rest at ``-O1``. These flags were tried on a unit bench, and on the
-top-level binaries only by compiling that one file by hand, so the whole
-instrumented build has not been timed with them.
+rest at ``-O1``. With these flags the six top-level binaries built in 45
+minutes of wall time, two at a time on five cores of the shared machine
+(``make coverage`` on five tests, ``JOBS=2``). ``adapt_p8`` took 19.5 minutes
+of that and each of the others 12 to 16. We have no CPU-time figure for
+these builds.
+
+The covergroups of ``dr_coverage`` are compiled into the plain build too.
+We built ``tx_p2`` once without and once with them, and ran two tests in
+turns on both binaries, in CPU seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step
+     - Without
+     - With
+   * - Build of ``tx_p2``
+     - 290
+     - 270
+   * - Run of ``tx_random``, mean of five
+     - 7.65
+     - 7.74
+   * - Run of ``tx_dpd_reset``, median of three
+     - 4.33
+     - 4.19
+
+The differences are within the spread of repeated runs (7.1 to 8.5 s for
+``tx_random`` on one binary), so the covergroups cost ``make test`` nothing
+we could measure.
 
 Because of the build cost and the slower transmit runs, ``make test``
 stays uninstrumented, and ``make coverage`` builds and runs the suite on its

@@ -5,11 +5,15 @@ import argparse
 import collections
 import fnmatch
 import pathlib
+import re
 import subprocess
 import sys
 
 LIMIT = 90.0
 COVER_FILE = "dv/coverage/dr_cover_points.sv"
+GROUP_FILES = ("dv/tb/dr_coverage.svh", "dv/coverage/dr_cover_groups.sv")
+# Verilator names a covergroup declared in a class with this prefix
+CLASS_GROUP_PREFIX = "__vlAnonCG_"
 
 
 def fail(message):
@@ -29,6 +33,50 @@ def read_points(path):
                  fields.get("o", ""), span, fields.get("page", ""))
         points[point] += int(count)
     return points
+
+
+# Covergroup bins by name (group.coverpoint.bin), summed over instances
+def read_bins(path):
+    bins = collections.Counter()
+    for line in open(path):
+        if not line.startswith("C '"):
+            continue
+        key, count = line[3:].rsplit("' ", 1)
+        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
+        if fields.get("t") != "covergroup":
+            continue
+        name = fields.get("h", "")
+        if name.startswith(CLASS_GROUP_PREFIX):
+            name = name[len(CLASS_GROUP_PREFIX):]
+        if name.count(".") != 2:
+            fail(f"cannot read the covergroup bin '{name}'")
+        bins[name] += int(count)
+    return bins
+
+
+def declared_groups():
+    groups = set()
+    for name in GROUP_FILES:
+        if not pathlib.Path(name).is_file():
+            fail(f"missing {name}")
+        groups.update(re.findall(r"^\s*covergroup\s+(\w+)", pathlib.Path(name).read_text(), re.M))
+    if not groups:
+        fail("no covergroup declared in " + ", ".join(GROUP_FILES))
+    return groups
+
+
+# A row names a bin as group.coverpoint.bin, where * stands for any text
+def read_bin_exclusions(path):
+    rows = []
+    for number, line in enumerate(open(path), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        cells = line.rstrip("\n").split("\t")
+        if len(cells) != 2 or not all(cell.strip() for cell in cells):
+            fail(f"{path}:{number} needs a bin and a reason")
+        pattern = re.compile(".*".join(re.escape(part) for part in cells[0].strip().split("*")))
+        rows.append((number, cells[0].strip(), pattern))
+    return rows
 
 
 def span_lines(span):
@@ -104,6 +152,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("build")
     parser.add_argument("exclusions")
+    parser.add_argument("bin_exclusions")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
@@ -125,8 +174,9 @@ def main():
             fail(f"{name} passed but left no coverage data")
         else:
             print(f"coverage: {name} failed and left no data")
-    if not pathlib.Path(args.exclusions).is_file():
-        fail(f"missing {args.exclusions}")
+    for name in (args.exclusions, args.bin_exclusions):
+        if not pathlib.Path(name).is_file():
+            fail(f"missing {name}")
 
     merged = data / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs, check=True)
@@ -193,6 +243,50 @@ def main():
     for name in missed:
         print(f"  not reached: {name}")
 
+    # Covergroup bins, summed over instances and runs
+    bins = read_bins(merged)
+    groups = declared_groups()
+    present = {name.split(".")[0] for name in bins}
+    absent = sorted(groups - present)
+    excluded_bins = {}
+    for number, text, pattern in read_bin_exclusions(args.bin_exclusions):
+        group = text.split(".")[0]
+        matched = [name for name in bins if pattern.fullmatch(name)]
+        if not matched and group in present:
+            fail(f"{args.bin_exclusions}:{number} matches no bin ({text})")
+        for name in matched:
+            excluded_bins[name] = number
+    group_counts = collections.defaultdict(lambda: [0, 0, 0])
+    missed_bins = []
+    hit_excluded = []
+    for name, count in sorted(bins.items()):
+        counts = group_counts[name.split(".")[0]]
+        if name in excluded_bins:
+            counts[2] += 1
+            if count:
+                hit_excluded.append(name)
+            continue
+        counts[1] += 1
+        if count:
+            counts[0] += 1
+        else:
+            missed_bins.append(name)
+            print(f"{name} covergroup bin", file=uncovered)
+    bin_total = [sum(counts[index] for counts in group_counts.values()) for index in range(3)]
+    print(f"\n{'covergroup':44} {'bins hit':>16} {'excluded':>9}")
+    for group, counts in sorted(group_counts.items()):
+        print(f"{group:44} {counts[0]:6}/{counts[1]:<6}{percent(counts[0], counts[1]):5.1f}% "
+              f"{counts[2]:6}")
+    print(f"{'total':44} {bin_total[0]:6}/{bin_total[1]:<6}"
+          f"{percent(bin_total[0], bin_total[1]):5.1f}% {bin_total[2]:6}")
+    for name in missed_bins:
+        print(f"  not hit: {name}")
+    for name in hit_excluded:
+        print(f"  excluded but hit: {name} ({args.bin_exclusions}:{excluded_bins[name]})")
+    for group in absent:
+        print(f"  no data: covergroup {group}")
+    uncovered.close()
+
     problems = []
     if line_total < LIMIT:
         problems.append(f"line coverage {line_total:.1f}% is below {LIMIT:.0f}%")
@@ -200,6 +294,12 @@ def main():
         problems.append(f"branch coverage {branch_total:.1f}% is below {LIMIT:.0f}%")
     if missed:
         problems.append(f"{len(missed)} cover points not reached")
+    if absent:
+        problems.append(f"{len(absent)} covergroups left no data")
+    if missed_bins:
+        problems.append(f"{len(missed_bins)} covergroup bins not hit")
+    if hit_excluded:
+        problems.append(f"{len(hit_excluded)} excluded covergroup bins were hit")
     if problems:
         fail(", ".join(problems))
     print("coverage: passed")

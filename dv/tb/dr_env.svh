@@ -23,6 +23,7 @@ class dr_env;
   dr_watchdog        watchdog;
   dr_reset_checker   reset_checker;
   dr_obs_model       obs;
+  dr_coverage        coverage;
 
   function new(dr_cfg_t cfg);
     this.cfg = cfg;
@@ -49,6 +50,8 @@ class dr_env;
     end
     obs = new(obs_vif);
     foreach (reset_checker.dac_vifs[p]) obs.add_path(reset_checker.dac_vifs[p]);
+    coverage = new(paths, carriers, cfg.generators, cfg.branches);
+    add_listener(coverage);
   endfunction
 
   // Hooks a listener to every monitor and driver

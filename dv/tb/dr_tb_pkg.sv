@@ -16,6 +16,7 @@ package dr_tb_pkg;
   `include "dr_reset_checker.svh"
   `include "dr_pa_model.svh"
   `include "dr_obs_model.svh"
+  `include "dr_coverage.svh"
   `include "dr_env.svh"
   `include "dr_test_registry.svh"
   `include "dr_test_base.svh"
