@@ -150,7 +150,11 @@ FLOW_F ?= $(PRODUCT_F)
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   DR_ROOT=$(CURDIR) DR_FILE_LIST=$(FLOW_F)
 
-.PHONY: synth pnr
+.PHONY: synth pnr synth-units
+
+# Units of the path and the shared blocks, one flow synthesis each
+SYNTH_UNITS ?= dr_txout dr_tdd dr_regs dr_dpd_arb dr_clip dr_cfr_pulse dr_cfr_table \
+  dr_cfr_stage dr_duc_nco dr_duc_feed dr_duc_x3 dr_duc_halfband dr_duc dr_dpd_act
 
 synth:
 	@test -d $(FLOW_HOME) || { echo "synth: no flow at $(FLOW_HOME)"; exit 1; }
@@ -161,8 +165,31 @@ synth:
 
 pnr:
 	@test -d $(FLOW_HOME) || { echo "pnr: no flow at $(FLOW_HOME)"; exit 1; }
-	$(ORFS) DR_TOP=$(PNR_TOP) WORK_HOME=$(abspath $(BUILD)/orfs/$(PNR_TOP)) finish
-	@bash syn/check_flow.sh pnr $(abspath $(BUILD)/orfs/$(PNR_TOP)) $(PNR_TOP)
+	$(ORFS) DR_TOP=$(PNR_TOP) WORK_HOME=$(abspath $(BUILD)/pnr/$(PNR_TOP)) finish
+	$(ORFS) DR_TOP=$(PNR_TOP) WORK_HOME=$(abspath $(BUILD)/pnr/$(PNR_TOP)) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=6_summary
+	@bash syn/check_flow.sh pnr $(abspath $(BUILD)/pnr/$(PNR_TOP)) $(PNR_TOP)
+
+synth-units:
+	@BUILD=$(BUILD) bash syn/synth_units.sh $(SYNTH_UNITS)
+
+# Gate-level run of dr_txout from X, on the synthesized netlist or, with
+# GLS_NETLIST=routed, on the netlist of its layout
+
+GLS_NETLIST ?= synth
+GLS_SYNTH_V = $(BUILD)/orfs/dr_txout/results/asap7/darter_dr_txout/base/1_2_yosys.v
+GLS_ROUTED_V = $(BUILD)/pnr/dr_txout/results/asap7/darter_dr_txout/base/6_final.v
+
+.PHONY: gls
+
+gls:
+ifeq ($(GLS_NETLIST),routed)
+	@test -f $(GLS_ROUTED_V) || { echo "gls: no $(GLS_ROUTED_V), run make pnr PNR_TOP=dr_txout"; exit 1; }
+	@bash dv/gls/run.sh $(BUILD)/gls/routed $(GLS_ROUTED_V)
+else
+	@test -f $(GLS_SYNTH_V) || $(MAKE) --no-print-directory synth SYNTH_TOP=dr_txout
+	@bash dv/gls/run.sh $(BUILD)/gls/synth $(GLS_SYNTH_V)
+endif
 
 # Cell area and pre-layout setup timing of one unit, outside CI
 
