@@ -499,6 +499,12 @@ one-hot selects, macros or a register in front of a wide clear.
      - 28,185
      - +781
      - into the observation buffer registers
+   * - ``dr_cap``
+     - software reads refused while the engine holds the buffers
+     - 9,869
+     - 28,195
+     - +821
+     - sequencer into the observation buffer registers
    * - ``dr_align``
      - peak search started by the request port
      - 166,357
@@ -523,6 +529,12 @@ one-hot selects, macros or a register in front of a wide clear.
      - 2,141
      - -180
      - a decode of the held access, about 240 loads
+   * - ``dr_adapt_regs``
+     - one-hot read and write select per register
+     - 15,316
+     - 2,186
+     - +956
+     - ``cmd_ready`` input into the command state
 
 After the changes, 1,315 ``dr_loop`` endpoints still fail. 995 of them are
 in ``dr_loop_sets``, where the completion of a job enables the per-path

@@ -63,6 +63,23 @@ on all eight paths.
        three consecutive reads add up to one, then read with stalls
      - Increment in the cycle of the clearing read (reached every third
        read)
+   * - ``regs_saturation``
+     - Three counters are loaded with ``0xFFFFFFFD`` from the testbench
+       (a force on the counter flop, released at once) and events take them
+       past the top: ``CNT_CFR_DROPPED[0]`` of path 0, while path 1 carries
+       the same carriers and drops at least 16 peaks after the load,
+       ``CNT_EVENT[6]``, while ``CNT_CAP_REJECT`` of path 0 counts at least
+       four rejected captures (receiver off), and ``CNT_UNDERFLOW[1]`` of
+       path 0 with its carrier stopped (an underflow every third cycle).
+       Each must read ``0xFFFFFFFF``, and a read in the next cycle at most
+       one. The underflow counter is then loaded again for rounds of four
+       reads in consecutive cycles, each round one cycle later in the pull
+       period, until an underflow has fallen both in the cycle of the
+       clearing read and outside it. In every round the three reads after
+       the clearing read must add up to one
+     - Saturation of a path counter, an engine event counter and a CFR
+       counter (checked), an increment in the cycle of the read that clears
+       a saturated counter (checked)
    * - ``regs_protect``
      - PA protection on path 0 raising ``IRQ_STATUS`` bit 0, ``irq``,
        ``PATH_STATUS`` bit 5 and ``CNT_PROTECT``, the DAC silent at a zero
@@ -126,6 +143,16 @@ Transmit-path tests
 These compare every DAC sample of every enabled path with the reference
 model, cycle by cycle. They live in ``dv/tests/tx`` and run on a two-path
 build unless named otherwise.
+
+The random tests (``tx_random``, ``tx_random_p8``, ``tx_dpd_random``) draw
+their window tables, paths, carriers and actuator structures from the
+constrained-random classes described in the verification guide. The retune
+and commit tests (``tx_retune``, ``tx_cfr_retune``, ``tx_window_change``,
+``tx_late_arm``, and ``regs_commit`` and ``regs_shadow`` above) draw from the
+same classes and hold their directed values with inline constraints, so
+their carriers and unused windows change with the seed.
+``make regress SEEDS=<n>`` runs these tests and ``tx_clamp`` over seeds 1
+to ``n``.
 
 .. list-table::
    :header-rows: 1
@@ -219,7 +246,20 @@ build unless named otherwise.
        tripping and cleared in every gap
    * - ``tx_random``, ``tx_random_p8``
      - Random configurations, carrier mixes, retunes and windows over
-       several frames, also on all eight paths
+       several frames, also on all eight paths. A carrier that keeps its
+       rate keeps its stream across the commit, so it is retuned in
+       mid-stream
+   * - ``tx_clamp``
+     - Values that the specification clamps: CFR stage count 3,
+       half windows below 16 and above 32, carrier rate code 3 and
+       ``TDD_RAMP`` 13. Path 0 gets the out-of-range code and path 1 the
+       value it acts as, with the same carrier samples, and the two DAC
+       streams must be equal in every cycle as well as match the model
+   * - ``tx_frame_min``
+     - A committed ``TDD_FRAME_LENGTH`` of 1000, below ``FRAME_MIN``. The
+       timer must leave sync at that boundary and stay out of sync at the
+       next strobes, with the DAC at zero, and lock again after a commit of
+       the right length
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 
@@ -495,12 +535,16 @@ and up to about 22 minutes with other eight-path runs beside it.
        ``20 log10(1 + sqrt(NMSE))`` at -35 dB, since a residual error of that
        NMSE can move each of the two measurements by that much.
        ``PATH_NMSE`` must fall below ``NMSE_TARGET`` within four iterations
-       of the step. Divergences and identity reloads after the step are
-       reported but not checked. The test was written when the retry of
-       path 5 was still judged with the old ``G_ref``, and a check of zero
-       divergences after the step has not been added since
+       of the step. The visits are read off ``obs_select``, and the loop
+       events off the per-path counters and ``CNT_EVENT``, which are polled
+       every 2,000 cycles and credited to the visit that had settled when
+       the polled span began. The first visit of each path after the step
+       that shows a judgement (an iteration, a solve failure, a divergence
+       or an identity reload) must show no divergence and no rollback, and
+       no visit may show two judgements
      - Capture over a gain commit (checked), gain up and gain down in one
-       commit (checked), rescale read back (checked), recovery (checked)
+       commit (checked), rescale read back (checked), recovery (checked),
+       first judgement after a rescale without a rollback (checked)
    * - ``adapt_tdd_commit``
      - Paths 3 and 6 adapt with branch 1 on ``u(n - 7)``, branch 2 on
        ``r(n - 9)`` and branch 3 on ``u(n - 15)`` and ``r(n - 15)``, orders
@@ -675,10 +719,42 @@ what the previous one did.
        0x4000 is committed during a settle step of 20,000 cycles. That visit
        never reaches the capture phase, raises no event, and ends no earlier
        than its settle time, and ``PATH_REF_GAIN`` halves. After each change
-       the next visit of path 0 is judged with the new ``G_ref``, with no
-       reject or identity reload and a ``PATH_NMSE`` below
-       ``NMSE_CEILING``. It may roll back, because the set made at the old
-       drive need not fit the new one
+       the next visit of path 0 is judged with the new ``G_ref``. It makes
+       one iteration with no divergence, rollback, reject or identity
+       reload, and its ``PATH_NMSE`` stays below ``NMSE_CEILING``
+
+Capture-buffer reads
+--------------------
+
+``adapt_capture_read`` runs on the two-path build with path 0 adapting,
+eight coefficients, 1,024-sample captures, 4,096-cycle frames and a
+``SWITCH_SETTLE`` of 400 cycles. A probe bound into ``dr_adapt`` logs the
+phase that ``dr_loop`` drives, and the expected answer of each read comes
+from that phase and the rules of the capture-buffer window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_capture_read``
+     - After one update, let through with the loop enable cleared, both
+       buffers are read whole with the loop idle and found word for word in
+       the testbench's record of the actuator input and of the observation
+       port, with the observation ``CAP_LOOP_DELAY`` samples behind. Then
+       each visit runs from the loop enable to its idle point under a
+       stream of reads at random samples of both buffers, one at a time,
+       and the buffers are read whole again after it. Every read must
+       answer nine cycles after its AR handshake, ``SLVERR`` with zero data
+       when the phase was 2, 3 or 4 two cycles after the handshake, and
+       otherwise ``OKAY`` with the word of the capture before the visit or,
+       after the release, of the capture that the visit used. From the
+       second visit on, single reads are placed from the probe on the
+       handshake cycles ``T - 3`` and ``T - 2`` of the take and ``R - 3``
+       and ``R - 2`` of the release, predicted from the settle and the
+       correlation start of the visit before. The test runs up to eight
+       visits and fails if one of the four cycles was never reached
 
 Measurements and model checks
 =============================

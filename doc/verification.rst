@@ -178,6 +178,89 @@ of every group whose define is set.
      - Adaptation engine at the top level, on its own binaries ``adapt_p2``
        and ``adapt_p8`` (two and eight paths)
 
+Stimulus
+========
+
+Configurations come from constrained-random classes in ``dr_tb_pkg``. Each
+holds ``rand`` fields whose constraints give the legal space of the interface
+specification, so a plain ``randomize()`` draws any setting that software may
+write. A test narrows that space with inline constraints, and a directed test
+holds every value it needs in the same way. Every class prints itself with
+``print()``, and the tests print each configuration as they apply it, so the
+log of a failing seed shows what was running.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Fields and rules
+   * - ``dr_rand_carrier``
+     - Enable, rate, gain, NCO frequency and the frequency and gain after a
+       retune. The frequency is drawn in kHz plus a fraction of a kHz in step
+       codes. The occupied band (100, 50 or 20 MHz for the three rates) stays
+       inside the stretch that the path leaves free, before and after the
+       retune.
+   * - ``dr_rand_path``
+     - Path enable, carrier enables and rates, CFR stage count (0 to 2),
+       thresholds, half windows (16 to 32), clip threshold, DPD enable, NCO
+       sync and its source path, transmit and backoff gain. Its
+       ``post_randomize`` places the enabled carriers in random order across
+       a band of plus or minus 250 MHz without overlap, draws each as a
+       ``dr_rand_carrier`` and draws a ``dr_rand_dpd``.
+   * - ``dr_rand_dpd``
+     - Branch enables and the sample and bin delays of the eight branches.
+   * - ``dr_rand_tdd``
+     - Frame length (at least ``FRAME_MIN``), a period that divides it,
+       ``ramp_log2`` from 0 to 8 and four windows. An enabled window is never
+       empty and is at least ``2^ramp_log2`` cycles long, counted across the
+       end of the period when it wraps, so both ramps fit.
+   * - ``dr_rand_engine``
+     - Capture length (``length_log2`` 10 to 13), trigger offset, loop
+       delay, power floor, retries, settle time, ``mu`` (0 to 1), NMSE target
+       below the ceiling, margin of at least 1, convergence count, tracking
+       interval and the basis. The orders of the enabled branches add up to
+       at most 32. The float settings are drawn as integers in millionths or
+       billionths and converted.
+
+For example, ``tx_random`` draws each path with
+
+.. code-block:: systemverilog
+
+   cfg.require(cfg.randomize() with {
+     foreach (threshold[s]) threshold[s] inside {[4000 : 14000]};
+     tx_gain inside {[16'h2000 : 16'h5000]};
+   });
+
+``require`` fails the test and prints the object when ``randomize()`` does
+not return 1. Verilator drops the weights of a ``dist`` in an inline
+constraint (it acts as ``inside``) and holds a ``dist`` of a class
+constraint as a hard choice that an inline constraint cannot override, so
+the classes carry no ``dist`` and ``tx_random`` draws its weighted enables
+with ``$urandom`` and holds them inline. Verilator solves constraints with the SMT solver ``z3``, which
+must be on ``PATH`` at run time, and it manages about 100 calls a second at
+best (a path with its four carriers takes a few tenths of a second), so tests
+draw once per frame or per visit. Verilator also mishandles constraints on
+array sizes, so the classes size and fill their queues in
+``post_randomize`` and never constrain a size. Sample payloads (carrier
+samples, LUT entries) stay plain ``$urandom`` values.
+
+Values that software can write but that the specification clamps or
+rejects lie outside these classes. ``tx_clamp`` and ``tx_frame_min`` write
+them on purpose and check that they act as the specification says (see the
+test plan), and ``tx_ramps`` and ``tx_meters`` cover the ramp and meter
+codes. The engine's clamps (``length_log2`` outside 10 to 13, orders adding
+up to more than 32) have no top-level test yet.
+
+The adaptation tests draw their engine settings through ``dr_rand_engine``
+with every value held, which checks them against the legal space.
+
+``make regress SEEDS=<n>`` runs the random tests (``REGRESS_TESTS``) for
+seeds 1 to ``n`` outside CI, in ``build/regress``, with one result line per
+test and seed and a closing count. A run is named ``<test>_seed<n>`` and
+runs with ``SEED=<n>``, so one seed of a test can be run again with, for
+example, ``make test-tx_random SEED=17``.
+
 Register tests
 ==============
 
@@ -319,14 +402,15 @@ Coverage
 ``make coverage`` runs ``make test`` again in ``build/coverage`` with
 ``COVERAGE=1``, which builds every Verilator binary with ``--coverage-line``
 and ``--coverage-user`` and binds the test plan's cover points
-(``dv/coverage/dr_cover_points.sv``) into the top-level binaries. Each run
+(``dv/coverage/dr_cover_points.sv``) and the probe covergroups
+(``dv/coverage/dr_cover_groups.sv``) into the top-level binaries. Each run
 writes its data to ``build/coverage/coverage/<test>.dat``, named after the
 test because several unit benches run from the repository root.
 ``scripts/coverage.py`` then merges the files with ``verilator_coverage``,
-prints line and branch coverage per file, per RTL folder and in total,
-writes ``uncovered.txt`` and an annotated copy of every source
-(``annotated/``) beside the data, and checks the result. ``COVERAGE_TESTS``
-limits the run to some tests, for example
+prints line and branch coverage per file, per RTL folder and in total, the
+cover points and the covergroup bins, writes ``uncovered.txt`` and an
+annotated copy of every source (``annotated/``) beside the data, and checks
+the result. ``COVERAGE_TESTS`` limits the run to some tests, for example
 ``make coverage COVERAGE_TESTS="tx_lut regs_access"``.
 
 The target fails when any of these holds:
@@ -336,11 +420,102 @@ The target fails when any of these holds:
 * line or branch coverage of ``rtl/`` is below 90% in total,
 * a cover point of the test plan is never reached (see the test plan,
   section "Cover points in the coverage build"),
-* a row of the exclusion file matches no line.
+* a covergroup left no data, or one of its bins was never hit and is not
+  excluded,
+* a row of an exclusion file matches nothing, or an excluded bin was hit.
 
-Only the RTL under ``rtl/`` is measured. ``dv/coverage/coverage.vlt`` turns
-instrumentation off for the testbench, the reference model, the unit benches
-and the behavioural models of the memory macros in ``rtl/sim``.
+Lines and branches are measured on ``rtl/`` only. ``dv/coverage/coverage.vlt``
+turns line instrumentation off for the testbench, the reference model, the
+unit benches, the probe modules and the behavioural models of the memory
+macros in ``rtl/sim``. Cover points and covergroups are recorded wherever
+they are declared.
+
+Covergroups
+-----------
+
+The covergroups record which configurations the tests gave the design and
+what it did with them. Verilator ignores ``binsof`` and its
+``get_coverage()`` returns 0, so every group uses plain coverpoints and
+crosses, and the script reads the bins from the merged database. A bin is
+named ``group.coverpoint.bin``, a cross bin joins the bins of its
+coverpoints with ``_x_`` (for example ``cg_tdd.x_ramp_windows.long_x_four``),
+and the counts of all instances of a group are added.
+
+The groups of ``dr_coverage`` (``dv/tb/dr_coverage.svh``) sit in a listener
+that ``dr_env`` adds in every top-level test. It keeps its own
+``dr_regs_model`` from the writes answered ``OKAY`` and samples what
+software committed at the first frame strobe after an accepted
+``COMMIT_ARM``. The build without coverage compiles them too, because they
+are ordinary testbench classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Group
+     - Sampled
+     - Coverpoints and crosses
+   * - ``cg_carriers``
+     - At a commit, for every enabled path with an enabled carrier
+     - Path, rate mix (one rate of three, two rates, three rates) crossed
+       with the number of enabled carriers
+   * - ``cg_cfr``
+     - At a commit, for every enabled path
+     - Stage count, the threshold (below ``0x2000``, below ``0x4000``,
+       above) and half window of each stage that is on, and the clip
+       threshold (off or the same ranges)
+   * - ``cg_retune``
+     - At a commit, for every enabled path with an enabled carrier
+     - A changed ``CAR_NCO`` on a carrier that was already enabled,
+       crossed with the NCO sync enable of ``PATH_CTRL``
+   * - ``cg_tdd``
+     - At a commit with at least one window enabled
+     - ``ramp_log2`` (0, 1 to 3, 4 to 6, 7 and 8, above 8) crossed with
+       the number of enabled windows
+   * - ``cg_dpd_structure``
+     - For every enabled branch of a ``STRUCT_WRITE`` that the actuator
+       took, and of ``ADAPT_BRANCH`` when the loop is enabled for the path
+     - Number of enabled branches crossed with the branch's bin delay
+       ``l_k``, and the source (software or loop)
+
+The probe groups are bound into units, because the events they sample
+cannot be seen at the ports. They read the unit ports that the interface
+specification names, and ``generator_free`` of both CFR detectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Group
+     - Sampled
+     - Coverpoints and crosses
+   * - ``cg_cfr_window`` (``dr_cfr``)
+     - When a TX window leaves ``dr_cfr``, with the peaks assigned or
+       dropped in both stages since the previous window left
+     - Peaks per window, peaks per window in which all twelve generators
+       were busy at once, and the peaks dropped by each stage
+   * - ``cg_bank_swap`` (``dr_dpd_act``)
+     - At every change of ``status.active_bank``
+     - Position of the first pair from the new bank in its window (gap,
+       on-edge pair, pairs 1 to 7 whose memory taps reach across the
+       on-edge, later) crossed with an immediate or a strobe swap
+   * - ``cg_loop_event`` (``dr_loop``)
+     - At every bit of ``status.event_pulse``
+     - The event crossed with ``status.event_path``
+   * - ``cg_capture`` (``dr_loop``)
+     - At every capture response
+     - The status (accepted or the reject reason) crossed with the path of
+       the request
+   * - ``cg_protect_adapt`` (``dr_loop``)
+     - At every rise of ``protect`` while the loop is busy
+     - The tripped path being the visited one or another, crossed with the
+       loop phase
+
+``dv/coverage/bin_exclusions.tsv`` lists the bins that need not be hit, one
+row each with the bin and the reason. A ``*`` in the name stands for any
+text. A row whose group has data but which matches no bin stops the run, and
+so does an excluded bin that was hit, so the file stays honest as the groups
+change.
 
 Counting
 --------
@@ -425,9 +600,36 @@ transmit tests. Building costs far more. Verilator registers every point
 of every instance in one constructor (about 19,000 calls in
 ``tx_p2``), and gcc at the project's ``-O1`` spends many minutes on that
 file. The coverage build therefore compiles cold code at ``-O0`` and the
-rest at ``-O1``. These flags were tried on a unit bench, and on the
-top-level binaries only by compiling that one file by hand, so the whole
-instrumented build has not been timed with them.
+rest at ``-O1``. With these flags the six top-level binaries built in 45
+minutes of wall time, two at a time on five cores of the shared machine
+(``make coverage`` on five tests, ``JOBS=2``). ``adapt_p8`` took 19.5 minutes
+of that and each of the others 12 to 16. We have no CPU-time figure for
+these builds.
+
+The covergroups of ``dr_coverage`` are compiled into the plain build too.
+We built ``tx_p2`` once without and once with them, and ran two tests in
+turns on both binaries, in CPU seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step
+     - Without
+     - With
+   * - Build of ``tx_p2``
+     - 290
+     - 270
+   * - Run of ``tx_random``, mean of five
+     - 7.65
+     - 7.74
+   * - Run of ``tx_dpd_reset``, median of three
+     - 4.33
+     - 4.19
+
+The differences are within the spread of repeated runs (7.1 to 8.5 s for
+``tx_random`` on one binary), so the covergroups cost ``make test`` nothing
+we could measure.
 
 Because of the build cost and the slower transmit runs, ``make test``
 stays uninstrumented, and ``make coverage`` builds and runs the suite on its

@@ -2,6 +2,7 @@ rtl/common/dr_pkg.sv
 rtl/common/dr_ram_pkg.sv
 rtl/common/dr_reset_sync.sv
 rtl/common/dr_delay.sv
+rtl/common/dr_onehot_mux.sv
 rtl/common/dr_fifo.sv
 rtl/common/dr_cmul3.sv
 rtl/common/dr_ram_1rw_macro.sv
@@ -52,8 +53,11 @@ rtl/adapt/dr_fp_mul.sv
 rtl/adapt/dr_fp_add.sv
 rtl/adapt/dr_fp_cmac.sv
 rtl/adapt/dr_fp_from_int.sv
+rtl/adapt/dr_solve_pkg.sv
 rtl/adapt/dr_solve_intake.sv
 rtl/adapt/dr_solve_pivot.sv
+rtl/adapt/dr_solve_seq.sv
+rtl/adapt/dr_solve_datapath.sv
 rtl/adapt/dr_solve.sv
 rtl/adapt/dr_corr_basis.sv
 rtl/adapt/dr_corr.sv
@@ -61,6 +65,8 @@ rtl/adapt/dr_loop_ratio.sv
 rtl/adapt/dr_loop_paths.sv
 rtl/adapt/dr_loop_regen.sv
 rtl/adapt/dr_loop_sets.sv
+rtl/adapt/dr_loop_judge.sv
+rtl/adapt/dr_loop_visit.sv
 rtl/adapt/dr_loop.sv
 rtl/adapt/dr_cap_buffer.sv
 rtl/adapt/dr_cap.sv

@@ -45,6 +45,10 @@ specification lists them and adds only flops and one multiplexer.
    * - ``obs_select``, ``obs_select_valid``
      - Registered, because they leave the chip. The settle time of the
        switch covers the extra cycle.
+   * - ``hold`` of ``dr_cap``
+     - A register beside the status copy, set while the loop phase is 2, 3
+       or 4, so it moves in the same cycle as the phase that
+       ``ADAPT_STATUS`` reads. An assertion checks that the two agree.
 
 The loop's actuator port goes straight out to the arbiters in ``dr_dfe``.
 We put no register slice on it, because the loop relies on the answer
@@ -132,12 +136,26 @@ latency. The macro output goes through the wrapper's row mux and our bank
 mux straight to ``rd_rsp``, and ``dr_align`` is expected to register it.
 
 A capture writes both banks of a buffer in every cycle, so a single-port
-bank has no cycle to spare during its writes. Writes therefore win, reads
-of ``dr_align`` must not overlap a capture (an assertion checks this), and a
-software read waits in a one-entry hold for a cycle in which neither
-``dr_align`` nor the capture uses its buffer. The hold keeps ``sw_ready`` a
-plain register output, at the cost of one software read per two cycles at
-best.
+bank has no cycle to spare during its writes. Writes therefore win, and
+reads of ``dr_align`` must not overlap a capture (an assertion checks this).
+
+Software reads never compete for a bank. While ``hold`` is high, ``dr_cap``
+refuses every software read it takes and touches no bank. A read taken
+while ``hold`` is low goes to its bank in the next cycle. An assertion
+checks that ``hold`` is high in every cycle with a capture write or a
+``dr_align`` read, in the two cycles before it and in the one after, so the
+bank is always free for the read. A refused read still answers three cycles
+after it was taken, so answers stay in order and ``sw_ready`` can stay high.
+We refuse rather than wait because a read that waited for a free bank could
+wait for a whole alignment and correlation, about 90,000 cycles, with the
+AXI4-Lite read channel held all that time.
+
+``dr_adapt`` derives ``hold`` from the loop phase, so the margin comes from
+the loop's order of work. A capture request is taken no earlier than the
+first cycle ``T`` of phase 2, and its first write is issued no earlier than
+``T + 3``, while ``hold`` is high from ``T + 1``. At the other end the loop
+leaves phase 4 only when it takes the response of ``dr_corr``, which comes
+after the last pair that ``dr_align`` read.
 
 Reference power
 ~~~~~~~~~~~~~~~
@@ -191,9 +209,9 @@ eight paths, so we kept the exact squares rather than trade them for a
 cheaper estimate of the power.
 
 ``make area AREA_TOP=dr_cap`` maps the unit to the ASAP7 slow-corner RVT
-cells and times it at 2,713 ps before placement. It gives 9,779 cells and
-28,185 um2, of which 26,831 um2 are the eight macros, and the worst setup
-slack is +781 ps. The tap mux is steered by a one-hot copy of the path,
+cells and times it at 2,713 ps before placement. It gives 9,869 cells and
+28,195 um2, of which 26,831 um2 are the eight macros, and the worst setup
+slack is +821 ps. The tap mux is steered by a one-hot copy of the path,
 because in that run each bit of the binary path drove about 570 mux inputs
 unbuffered and missed by 170 ps. The full flow (``make synth``) has not been
 run on ``dr_cap``.
@@ -214,6 +232,13 @@ root (``dr_rsqrt``). Every step of the algorithm, from the trace to the last
 back substitution, is an operation ``c + a * b`` or ``c - a * b`` with either
 operand optionally conjugated. The sequencer only chooses where ``a``, ``b``
 and ``c`` come from and where the result goes.
+
+The RTL follows that split. ``dr_solve_seq`` holds the state machine and
+issues one operation per cycle, encoded as a ``dr_solve_op_t`` from
+``dr_solve_pkg`` (operand sources, conjugates, sign, destination, keep
+register and both RAM addresses). ``dr_solve_datapath`` reads the operands,
+runs the MAC and writes the result back by its tag. ``dr_solve`` itself keeps
+only the request intake, the pivot unit and the root that the loop borrows.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -254,6 +279,13 @@ and ``c`` come from and where the result goes.
    * - ``dr_solve_pivot``
      - Floor test of the pivot and its reciprocal square root through
        ``dr_rsqrt`` (20 cycles).
+   * - ``dr_solve_seq``
+     - Trace chain, column rounds, substitutions and response beats. It
+       counts the operations in flight and drains them between steps.
+   * - ``dr_solve_datapath``
+     - Operand registers and multiplexers, the MAC, both RAMs, the kept
+       scalars (``lambda``, the absolute floor, the last ``1 / sqrt(d)``),
+       the run's ``rho`` and ``1 / K``, and the output scaling.
 
 We take the block exponents out when the entries are stored, so the solver
 works on the integer mantissas and only the results are scaled by
@@ -365,7 +397,10 @@ Timing
 
 ``make synth SYNTH_TOP=dr_solve FLOW_F=rtl/adapt/dr_engine.f`` runs the
 stock flow to a mapped netlist and times it before placement (see the flow
-notes, section "Synthesis and layout"). Every endpoint meets 2,713 ps.
+notes, section "Synthesis and layout"). Every endpoint meets 2,713 ps. The
+figures below were taken on the solver before it was split into
+``dr_solve_seq`` and ``dr_solve_datapath``, and the flow has not been run
+on the split RTL yet.
 
 .. list-table:: dr_solve after synthesis, slow corner, data pins only
    :header-rows: 1
@@ -787,16 +822,19 @@ cycle budget.
 dr_loop
 -------
 
-The loop is five modules. ``dr_loop`` is the sequencer: it visits paths,
-talks to ``dr_cap``, ``dr_align``, ``dr_corr`` and ``dr_solve``, judges each
-capture and raises the events. ``dr_loop_paths`` keeps the per-path request
-flags (identity, software set, protection trip, gain rescale), the visit
-timers and the round-robin pick. ``dr_loop_sets`` keeps the slot pointers,
-structure and committed bank of every path, and turns a request
-(housekeeping, accept, rollback, identity, update) into builds and a load.
-``dr_loop_regen`` holds the coefficient RAM and does all the vector work,
-and it is the only block that talks to the actuators. ``dr_loop_ratio``
-computes the NMSE and the ``G_ref`` rescale.
+The loop is seven modules, and ``dr_loop`` only connects them and builds the
+status. ``dr_loop_visit`` is the sequencer: it visits paths, talks to
+``dr_cap``, ``dr_align``, ``dr_corr`` and ``dr_solve``, and raises the
+events. ``dr_loop_judge`` keeps the NMSE records, convergence runs and
+``G_ref`` of every path, and gives the verdict on each capture.
+``dr_loop_paths`` keeps the per-path request flags (identity, software set,
+protection trip, gain rescale), the visit timers and the round-robin pick.
+``dr_loop_sets`` keeps the slot pointers, structure and committed bank of
+every path, and turns a request (housekeeping, accept, rollback, identity,
+update) into builds and a load. ``dr_loop_regen`` holds the coefficient RAM
+and does all the vector work, and it is the only block that talks to the
+actuators. ``dr_loop_ratio``, inside ``dr_loop_judge``, computes the NMSE
+and the ``G_ref`` rescale.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -890,8 +928,8 @@ cycles. The ``G_ref`` rescale uses the same chain with the two gains. It
 runs only at the loop's idle point, where the MAC is free.
 
 A gain commit during a visit leaves the rescale pending in
-``dr_loop_paths`` until the idle point, and ``dr_loop`` reads that flag in
-two places. At the end of the settle step it ends the visit instead of
+``dr_loop_paths`` until the idle point, and ``dr_loop_visit`` reads that
+flag in two places. At the end of the settle step it ends the visit instead of
 arming, and at a capture response it ends the visit instead of retrying or
 aligning. Judged against the old ``G_ref``, a capture taken after a 6 dB
 cut reads as an NMSE of about -6 dB and rolls back a good set. Rescaling on
@@ -929,6 +967,55 @@ reports the load done. Without this wait the next housekeeping check would
 read the stale bank as a software swap and load the set again. The unit
 bench delays the status by two registers and holds back about one actuator
 request in four, as an arbiter would.
+
+Timing
+~~~~~~
+
+Most of the loop's logic is wide words picked by path, and three changes
+keep those selects and enables off single nets of several hundred loads.
+
+``dr_loop_regen`` ends every job with ``job_done`` and, in the same cycle,
+with a copy of it for the job's path in ``job_done_path``. The pointers,
+flags, structure and bank of a path in ``dr_loop_sets`` are enabled by that
+path's copy. With ``job_done`` alone the enable reached about 840 flops on
+one net. The job chaining itself still uses ``job_done``.
+
+``dr_loop_visit`` and ``dr_loop_sets`` keep a one-hot copy of their current
+path beside the binary one (``current_select``), and every word of the
+current path is selected with it. A binary index built mux trees in which
+one bit of ``current`` drove over 600 inputs.
+
+``dr_loop_judge`` forms the verdict (diverged, reload, below target,
+converged) from the ratio outputs in the cycle that ``measured`` and
+``limit`` are taken, and registers it. The judgement step in the next cycle
+uses the register, so the float compares no longer sit in front of the
+record enables. The records behind the verdict cannot change between the
+two cycles, and an assertion compares the register with the verdict formed
+again from ``measured`` and ``limit``.
+
+Assertions check that each copy agrees with what it copies.
+
+.. list-table:: ``make area AREA_TOP=dr_loop`` (ASAP7 cells, no buffering)
+   :header-rows: 1
+
+   * - RTL
+     - Area (um2)
+     - Worst slack (ps)
+     - Failing endpoints
+   * - Before these changes
+     - 10,627
+     - -2,054
+     - 1,228 of 11,312
+   * - After
+     - 10,580
+     - -94
+     - 55 of 11,321
+
+The endpoints that still fail are in two units that failed by about as
+much before: 54 in ``dr_loop_regen`` at -94 ps (47 at -74 ps before) and one
+in ``dr_loop_ratio`` at -60 ps (the same before). The estimate does not
+buffer, so the flow's own synthesis of ``dr_loop`` still has to give the
+figure that counts.
 
 Verification
 ~~~~~~~~~~~~
@@ -1002,8 +1089,8 @@ Engine registers
 ----------------
 
 ``dr_adapt_regs`` takes one forwarded access at a time from ``dr_regs``. It
-decodes the address when it accepts the request into a small select
-(register, path, index) and works in one of three ways:
+decodes the address when it accepts the request and works in one of three
+ways:
 
 .. list-table::
    :header-rows: 1
@@ -1022,7 +1109,19 @@ decodes the address when it accepts the request into a small select
        coefficient command is taken.
    * - Capture-buffer reads
      - The access offers the sample address on ``dr_cap``'s software port
-       and answers with its data. Buffer writes answer ``SLVERR`` at once.
+       and answers with its data, or with ``SLVERR`` when ``dr_cap`` refuses
+       the read. Buffer writes answer ``SLVERR`` at once.
+
+The decode is registered as one-hot selects, one flop per register and
+per path, set at the accept and high only in the access cycle. Reads and
+writes have separate selects, and the read select of a counter is its clear
+flop. Each select drives one word of the read multiplexer (an AND-OR) or
+the enables of one register. With a single registered select the decode of
+one register group drove about 240 multiplexer inputs unbuffered and missed
+timing by 180 ps in ``make area AREA_TOP=dr_adapt_regs``. With the one-hot
+selects the same run gives 15,316 cells and 2,186 um2 (from 14,355 and
+2,141) and a worst setup slack of +956 ps, on a path from the ``cmd_ready``
+input.
 
 The settings are flops that feed ``dr_loop`` directly as ``dr_adapt_cfg_t``.
 ``dr_loop`` snapshots them when it arms a capture, so they need no shadow.
@@ -1041,7 +1140,8 @@ stand-ins for ``dr_loop`` and ``dr_cap``: reset values, read-back of every
 settings field and its place in ``dr_adapt_cfg_t``, status fields, 300
 random events with the all-path and per-path counts and their clearing,
 coefficient and reference-gain commands under a stalling ``cmd_ready``,
-200 buffer reads with a random ``sw_ready``, and ``SLVERR`` for holes,
+200 buffer reads with a random ``sw_ready`` and a quarter of them refused,
+and ``SLVERR`` for holes,
 buffer writes, unaligned addresses and the paths a build does not have. It
 runs with eight paths (``adapt_regs``) and two (``adapt_regs_p2``). The
 same folder holds ``dpd_arb``, which drives ``dr_dpd_arb`` with a streaming
