@@ -264,7 +264,8 @@ and includes the macros at their liberty area. Slack is the worst setup
 slack before placement at the slow corner, data pins only, and the latest
 output is the arrival at an output port, input delay included. The commit
 is the one the run was started on. The path units were measured on the RTL
-of commit ``a122ad2``, which the later commits on this list did not change.
+of commit ``a122ad2``, which the later commits on this list did not change,
+and the engine units on the RTL of ``86bcc27``.
 
 .. list-table:: Unit runs
    :header-rows: 1
@@ -350,6 +351,14 @@ of commit ``a122ad2``, which the later commits on this list did not change.
      - 328
      - 10
      - ``a81c364``
+   * - ``dr_dpd_act``
+     - 144,163
+     - 23,094
+     - +1,263
+     - 0 of 12,273
+     - 352
+     - 15
+     - ``17d83b0``
    * - ``dr_txout``
      - 28,124
      - 3,661
@@ -382,6 +391,24 @@ of commit ``a122ad2``, which the later commits on this list did not change.
      - 927
      - 2
      - ``a81c364``
+   * - ``dr_cap``
+     - 12,644
+     - 28,440
+     - +1,273
+     - 0 of 1,486
+     - 408
+     - 2
+     - ``86bcc27``
+
+Every unit meets 2,713 ps before placement. The DUC units, which fail by
+up to 63,985 ps under ``make area`` (section "Quick area and timing"), meet
+once the flow buffers their fanout, and ``dr_duc`` as a whole keeps
++835 ps. ``dr_cfr`` itself was not run. Its parts add up to 415,655 cells
+and 56,693 um2 (``dr_cfr_pulse``, two ``dr_cfr_stage``, ``dr_cfr_table``
+and ``dr_clip``), without the shared reciprocal square root. One path is
+then, as a sum of the unit runs above, 935,212 cells and 128,723 um2
+(``dr_duc``, the ``dr_cfr`` parts, ``dr_dpd_act`` and ``dr_txout``), and
+the eight paths are 7,481,696 cells and 1,029,780 um2.
 
 Earlier runs
 ------------
