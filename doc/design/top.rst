@@ -259,7 +259,9 @@ two units into one path, and such units must be timed together.
 We checked every output of the units inside ``dr_path`` and ``dr_adapt``
 by reading the RTL and by a Yosys query on each elaborated, flattened unit,
 which traces every output bit back to a register, a macro or an input port.
-A read of a flop array at a fixed index counts as a register. Every output
+A read of a flop array at a fixed index counts as a register. The
+engine units were checked again after ``dr_solve`` and ``dr_loop`` were
+split into their sequencers and datapaths, with the same result. Every output
 not listed below leaves from a register, which covers all outputs of
 ``dr_dpd_act`` and ``dr_txout``.
 
@@ -330,7 +332,8 @@ not listed below leaves from a register, which covers all outputs of
      - Acceptable while the arrival stays within 800 ps
    * - ``dr_loop``
      - ``align_req``, ``corr_req``
-     - Per-path settings chosen by the current path, one multiplexer
+     - Per-path settings chosen by the current path through a one-hot
+       multiplexer
      - Acceptable
    * - ``dr_loop``
      - ``dpd_req_valid``, ``cmd_ready``, response readies
