@@ -234,6 +234,40 @@ register-file macros. The macros are placed by the flow's macro placer with
 a halo of 2 um, and the platform's power grid ties their M4 pins to the M5
 stripes.
 
+.. list-table:: ``make pnr PNR_TOP=dr_txout``, first run
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - WC
+     - BC
+   * - Setup WNS and TNS (ps)
+     - +378.5, 0
+     - +1,195.0, 0
+   * - Hold WNS and TNS (ps)
+     - +47.8, 0
+     - -3.2, -68.5
+   * - Power (mW)
+     - 14.66
+     - 24.49
+
+The core of that run is 9,110 um2 with 3,971 um2 of cells (43.6 %), and
+the router left no DRC violation. It was made on commit ``e28ffa1``, before
+the hold margin and the raised buffer limit of ``syn/config.mk``, and misses
+hold at the fast corner by 3.2 ps on register-to-register paths of the
+output pipeline. A second run from clock tree synthesis on with the margin
+had not finished detailed routing when this was written.
+
+The first ``dr_dpd_branch`` run stopped in clock tree synthesis, where hold
+repair reached the resizer's limit of 20 % added buffers (3,414), almost all
+of them on the input ports. With the limit raised the second run got
+through clock tree synthesis and global routing (3,449 hold buffers, setup
++749.8 ps at the slow corner on global-route parasitics) and was still in
+detailed routing, with 2,782 violations after the first iteration, when
+this was written. Its core is 83.8 um square (6,327 um2) with 2,882 um2 of
+cells (46 %). Both ``fakeregfile_128x64`` macros are placed and locked inside
+the core, one at each side, with the 2 um halo.
+
 Gate-level check
 ================
 
