@@ -264,7 +264,7 @@ of them on the input ports. With the limit raised the second run got
 through clock tree synthesis and global routing (3,449 hold buffers, setup
 +749.8 ps at the slow corner on global-route parasitics) and was still in
 detailed routing, with 2,782 violations after the first iteration, when
-this was written. Its core is 83.8 um square (6,327 um2) with 2,882 um2 of
+this was written. Its die is 83.8 um square, with a core of 6,327 um2 and 2,882 um2 of
 cells (46 %). Both ``fakeregfile_128x64`` macros are placed and locked inside
 the core, one at each side, with the 2 um halo.
 
