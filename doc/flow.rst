@@ -227,8 +227,10 @@ the violation count of the router's DRC report and fails on any missing line,
 on a violation or on negative slack.
 
 The whole product cannot be laid out on this machine. The flow routes about
-30,000 cells an hour and needs about 18 GB for 60,000 cells, and one path
-alone comes to several hundred thousand cells. Layout is therefore run on
+30,000 cells an hour and needs about 18 GB for 60,000 cells, while the
+product comes to about 8.5 million cells and one path to 935,212 (sums of
+the unit runs, section "Synthesis results"). Routing the product would
+take some 280 hours. Layout is therefore run on
 units, ``dr_txout`` for the standard cells and ``dr_dpd_branch`` for the
 register-file macros. The macros are placed by the flow's macro placer with
 a halo of 2 um, and the platform's power grid ties their M4 pins to the M5
@@ -442,7 +444,14 @@ and 56,693 um2 (``dr_cfr_pulse``, two ``dr_cfr_stage``, ``dr_cfr_table``
 and ``dr_clip``), without the shared reciprocal square root. One path is
 then, as a sum of the unit runs above, 935,212 cells and 128,723 um2
 (``dr_duc``, the ``dr_cfr`` parts, ``dr_dpd_act`` and ``dr_txout``), and
-the eight paths are 7,481,696 cells and 1,029,780 um2.
+the eight paths are 7,481,696 cells and 1,029,780 um2. With the shared
+blocks the whole product comes to about 8,453,000 cells and 1,183,800 um2,
+also as a sum. The shared part adds ``dr_regs``, ``dr_tdd``, eight
+``dr_dpd_arb`` and ``dr_cap`` from the table, and for the other engine
+units the latest figures of other runs: ``dr_align`` (166,360 cells,
+23,231 um2), ``dr_adapt_regs`` (15,316, 2,186) and ``dr_loop`` (55,018,
+10,645) from ``make area``, ``dr_solve`` (54,568, 9,851) and the flat
+``dr_corr`` run (602,531, 70,487) from earlier ``make synth`` runs.
 
 Earlier runs
 ------------
