@@ -435,6 +435,22 @@ and the engine units on the RTL of ``86bcc27``.
      - 408
      - 2
      - ``86bcc27``
+   * - ``dr_align``
+     - 211,328
+     - 27,005
+     - +676
+     - 0 of 14,661
+     - 915
+     - 26
+     - ``86bcc27``
+   * - ``dr_adapt_regs``
+     - 16,295
+     - 2,329
+     - +1,381
+     - 0 of 4,063
+     - 402
+     - 3
+     - ``f83bdef``
 
 Every unit meets 2,713 ps before placement. The DUC units, which fail by
 up to 63,985 ps under ``make area`` (section "Quick area and timing"), meet
@@ -445,13 +461,13 @@ and ``dr_clip``), without the shared reciprocal square root. One path is
 then, as a sum of the unit runs above, 935,212 cells and 128,723 um2
 (``dr_duc``, the ``dr_cfr`` parts, ``dr_dpd_act`` and ``dr_txout``), and
 the eight paths are 7,481,696 cells and 1,029,780 um2. With the shared
-blocks the whole product comes to about 8,453,000 cells and 1,183,800 um2,
+blocks the whole product comes to about 8,499,000 cells and 1,187,700 um2,
 also as a sum. The shared part adds ``dr_regs``, ``dr_tdd``, eight
-``dr_dpd_arb`` and ``dr_cap`` from the table, and for the other engine
-units the latest figures of other runs: ``dr_align`` (166,360 cells,
-23,231 um2), ``dr_adapt_regs`` (15,316, 2,186) and ``dr_loop`` (55,018,
-10,645) from ``make area``, ``dr_solve`` (54,568, 9,851) and the flat
-``dr_corr`` run (602,531, 70,487) from earlier ``make synth`` runs.
+``dr_dpd_arb``, ``dr_cap``, ``dr_align`` and ``dr_adapt_regs`` from the
+table, and for the other engine units the latest figures of other runs:
+``dr_loop`` (55,018 cells, 10,645 um2) from ``make area``, and ``dr_solve``
+(54,568, 9,851) and the flat ``dr_corr`` run (602,531, 70,487) from earlier
+``make synth`` runs.
 
 Earlier runs
 ------------
