@@ -256,6 +256,8 @@ arrives within those 800 ps, because that is what the receiving unit was
 timed with. An output that depends combinationally on an input joins the
 two units into one path, and such units must be timed together.
 
+The arrivals below are those of ``make synth-units`` at the slow corner
+before placement (see "Build and flow", section "Synthesis results").
 We checked every output of the units inside ``dr_path`` and ``dr_adapt``
 by reading the RTL and by a Yosys query on each elaborated, flattened unit,
 which traces every output bit back to a register, a macro or an input port.
@@ -303,7 +305,7 @@ not listed below leaves from a register, which covers all outputs of
      - ``rd_rsp``, ``sw_rsp_data``
      - Macro read data through the buffer select, and for software reads
        the choice of buffer
-     - Acceptable while the arrival stays within 800 ps
+     - Acceptable, every output of ``dr_cap`` arrives by 408 ps
    * - ``dr_align``
      - ``req_ready``, ``rsp_valid``, ``rd_valid``, ``pair_valid``
      - State and counter decodes
@@ -316,11 +318,11 @@ not listed below leaves from a register, which covers all outputs of
      - ``rd_req`` (address)
      - An adder on the read pointer, into the address pins of the capture
        macros in ``dr_cap``
-     - Acceptable while the arrival stays within 800 ps
+     - Acceptable, arrives at 616 ps
    * - ``dr_align``
      - ``pair``
      - Read multiplexer of the 16-entry output FIFO
-     - Acceptable while the arrival stays within 800 ps
+     - Acceptable, arrives at 309 ps
    * - ``dr_corr``
      - ``solve_req``, ``solve_valid``, ``pair_ready``, ``req_ready``
      - Read multiplexer of the output FIFO, and state decodes
