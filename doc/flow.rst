@@ -257,16 +257,17 @@ The core of that run is 9,110 um2 with 3,971 um2 of cells (43.6 %), and
 the router left no DRC violation. It was made on commit ``e28ffa1``, before
 the hold margin and the raised buffer limit of ``syn/config.mk``, and misses
 hold at the fast corner by 3.2 ps on register-to-register paths of the
-output pipeline. A second run from clock tree synthesis on with the margin
-had not finished detailed routing when this was written.
+output pipeline. A second run from clock tree synthesis on with the margin,
+on one thread, was stopped at the end of the session after the first
+detailed-routing iteration (5,411 violations left).
 
 The first ``dr_dpd_branch`` run stopped in clock tree synthesis, where hold
 repair reached the resizer's limit of 20 % added buffers (3,414), almost all
 of them on the input ports. With the limit raised the second run got
 through clock tree synthesis and global routing (3,449 hold buffers, setup
-+749.8 ps at the slow corner on global-route parasitics) and was still in
-detailed routing, with 2,782 violations after the first iteration, when
-this was written. Its die is 83.8 um square, with a core of 6,327 um2 and 2,882 um2 of
++749.8 ps at the slow corner on global-route parasitics). It was stopped at
+the end of the session in the second detailed-routing iteration, with 834
+violations left. Its die is 83.8 um square, with a core of 6,327 um2 and 2,882 um2 of
 cells (46 %). Both ``fakeregfile_128x64`` macros are placed and locked inside
 the core, one at each side, with the 2 um halo.
 
@@ -451,6 +452,14 @@ and the engine units on the RTL of ``86bcc27``.
      - 402
      - 3
      - ``f83bdef``
+   * - ``dr_solve``
+     - 61,955
+     - 10,785
+     - +1,004
+     - 0 of 6,718
+     - 345
+     - 8
+     - ``f83bdef``
 
 Every unit meets 2,713 ps before placement. The DUC units, which fail by
 up to 63,985 ps under ``make area`` (section "Quick area and timing"), meet
@@ -461,13 +470,15 @@ and ``dr_clip``), without the shared reciprocal square root. One path is
 then, as a sum of the unit runs above, 935,212 cells and 128,723 um2
 (``dr_duc``, the ``dr_cfr`` parts, ``dr_dpd_act`` and ``dr_txout``), and
 the eight paths are 7,481,696 cells and 1,029,780 um2. With the shared
-blocks the whole product comes to about 8,499,000 cells and 1,187,700 um2,
+blocks the whole product comes to about 8,506,600 cells and 1,188,600 um2,
 also as a sum. The shared part adds ``dr_regs``, ``dr_tdd``, eight
-``dr_dpd_arb``, ``dr_cap``, ``dr_align`` and ``dr_adapt_regs`` from the
-table, and for the other engine units the latest figures of other runs:
-``dr_loop`` (55,018 cells, 10,645 um2) from ``make area``, and ``dr_solve``
-(54,568, 9,851) and the flat ``dr_corr`` run (602,531, 70,487) from earlier
-``make synth`` runs.
+``dr_dpd_arb``, ``dr_cap``, ``dr_align``, ``dr_adapt_regs`` and
+``dr_solve`` from the table, and for the other engine units the latest
+figures of other runs: ``dr_loop`` (55,018 cells, 10,645 um2) from
+``make area`` and the flat ``dr_corr`` run (602,531, 70,487) from an earlier
+``make synth``. The ``dr_loop`` run of this list was stopped in ``abc``
+mapping at the end of the session, and ``dr_corr`` and ``dr_path`` were not
+started.
 
 Earlier runs
 ------------

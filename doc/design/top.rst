@@ -331,7 +331,7 @@ not listed below leaves from a register, which covers all outputs of
      - ``root_inverse``, ``root_done``
      - Exponent adjustment after the last register of the reciprocal
        square root, two subtractions, two additions and a multiplexer
-     - Acceptable while the arrival stays within 800 ps
+     - Acceptable, every output of ``dr_solve`` arrives by 345 ps
    * - ``dr_loop``
      - ``align_req``, ``corr_req``
      - Per-path settings chosen by the current path through a one-hot
