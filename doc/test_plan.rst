@@ -322,8 +322,11 @@ windows are scored from the port itself.
        least-squares gain, and ``ITER_CYCLES``. The targets are an ACLR
        gain of at least 15 dB and an NMSE below -35 dB after the fourth
        iteration, and at most 600,000 cycles per iteration.
-       ``adapt_targets`` fails on a miss, ``make adapt-metrics`` only when
-       a figure cannot be computed
+       ``adapt_targets`` runs seed 1 and fails on a miss. ``make
+       adapt-metrics`` runs the seeds of ``ADAPT_SEEDS`` (1 to 5 by default),
+       each with its own carrier symbols, prints a line per seed and the
+       worst figure, and fails only when a figure cannot be computed or a
+       seed's own checks fail
    * - ``adapt_lstsq``
      - ``PATH_REF_GAIN`` is written after the first ``TX_GAIN`` commit.
        The loop enable is cleared while
@@ -494,7 +497,10 @@ measurement adds two to three minutes. The test's time limit is 90 minutes,
 and ``make test`` starts it first.
 The iteration-cycle target is measured on 8,192 samples and 32 coefficients
 by ``adapt_closed_loop``. ``make adapt-metrics-8`` runs the same simulation
-and prints the figures without failing on a miss.
+and prints the figures without failing on a miss. ``make
+adapt-metrics-8-full`` runs it at the full size instead (``+ADAPT_FULL``, 32
+coefficients and 8,192-sample captures), which takes about 13 million
+cycles.
 
 Gain steps, on-edges and the power floor
 ----------------------------------------

@@ -8,13 +8,14 @@ clipper, predistorts it through look-up tables and gates it to the DAC at two
 samples per cycle. Software programs the block over AXI4-Lite through shadow
 registers committed at the frame strobe.
 
-The transmit paths are complete. Every unit of the shared adaptation engine
-is built. The alignment unit (`dr_align`), the solver (`dr_solve`), the Gram
-accumulator (`dr_corr`) and the loop (`dr_loop`) are tested on their own, and
-the capture unit (`dr_cap`) has no test of its own. The engine top `dr_adapt`
-wires them into `dr_dfe`, and the closed loop meets its ACLR,
-NMSE and cycle targets at the top level on one path, and its ACLR and NMSE
-targets on all eight paths at once (see Measured results).
+The transmit paths and the shared adaptation engine are complete. The
+alignment unit (`dr_align`), the solver (`dr_solve`), the Gram accumulator
+(`dr_corr`) and the loop (`dr_loop`) are tested on their own, and the capture
+unit (`dr_cap`) through the top-level engine tests. The engine top `dr_adapt`
+wires them into `dr_dfe`, and the closed loop meets its ACLR, NMSE and cycle
+targets at the top level on one path, and its ACLR and NMSE targets on all
+eight paths at once (see Measured results). Timing is not closed and no
+layout has passed, so this is not a release (see Known issues).
 
 ```
                          AXI4-Lite          frame_strobe
@@ -52,11 +53,12 @@ targets on all eight paths at once (see Measured results).
 | Polar hard clipper whose output never exceeds its threshold | built, asserted, proved at reduced size |
 | LUT predistorter with eight branches of 128 complex entries, sample and bin delays up to 15, two banks with structure per bank, refusal of writes to the active or pending bank | built, 52 multipliers |
 | Output gain, ramps, gate, PA protection to backoff within 16 cycles, average and peak power meters | built |
-| AXI4-Lite register file with shadow commit, interrupts, saturating counters, byte-strobe check, C header (`rtl/regs/dr_regs.h`) | built |
+| AXI4-Lite register file with shadow commit, interrupts, saturating counters, byte-strobe check, C header (`rtl/regs/dr_regs.h`) | built, counter saturation checked by loading counters near the top (`regs_saturation`) |
 | Engine registers, event counters and capture-buffer window forwarded from `dr_regs`, one actuator arbiter per path between software and the loop | built, unit level (`adapt_regs`, `dpd_arb`) and top-level register tests |
 | Regularized Cholesky solver for up to 32 complex unknowns in floating point with a 24-bit significand | built, unit level and in the closed loop |
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level and in the closed loop |
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, tested through the top-level engine tests |
+| Software reads of the capture buffers in a fixed 9 cycles, answered `SLVERR` while the engine captures, aligns or correlates | built, checked cycle by cycle against the loop phase (`adapt_capture_read`) |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
 | Direct-learning loop over eight paths in round robin: damped update, NMSE judgement, rollback, identity reload, convergence and tracking, reference-gain rescale at a gain change, rollback at PA protection, software sets and structure changes between iterations | built; unit level (`loop_unit`), closed loop on one path of a two-path build, on all eight paths with eight different amplifiers (`adapt_eight`), and on the eight-path build the round robin, PA protection against the loop and every loop event (`adapt_protect_other`, `adapt_protect_captured`, `adapt_events`) |
 
@@ -69,6 +71,8 @@ targets on all eight paths at once (see Measured results).
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Class-based testbench, transaction-level reference model, top-level tests |
 | `dv/unit/` | Unit testbenches of the shared blocks, the DUC, CFR and register timer (all stepping `dv/model`), the engine units, the engine registers and the actuator arbiter |
 | `dv/py/` | NumPy and SciPy references and measurements |
+| `dv/gls/` | Gate-level check of `dr_txout` |
+| `dv/coverage/` | Cover points, coverage configuration and exclusions |
 | `dv/mutants/` | One-line fault table |
 | `formal/` | SymbiYosys proofs |
 | `doc/` | Interface specification, design description, design review, test plan, verification and flow notes |
@@ -77,7 +81,7 @@ targets on all eight paths at once (see Measured results).
 
 ## Building and testing
 
-The test command, which `.ci/run` runs after installing NumPy and SciPy, is
+The test command, which `.ci/run` runs after installing NumPy, SciPy and (if it is missing) z3, is
 
 ```
 make lint elab mults formal test mutants
@@ -87,13 +91,26 @@ make lint elab mults formal test mutants
 A test named in `dv/known_failures.rst` that fails is printed as `KNOWN FAIL`
 and counted on a line of its own, so it neither fails the run nor is hidden.
 Single tests run as `make test-<name>`, and `make list-tests` lists them.
-`make coverage` runs the tests again in `build/coverage` with Verilator
-coverage on and reports line and branch coverage of `rtl/` per file and in
-total, together with the cover points of the test plan. It fails below 90%
-or on a cover point that is never reached (see "Verification", section
-"Coverage"). `make synth` and `make pnr` run the OpenROAD flow with ASAP7 and
-are not part of CI. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Icarus
-Verilog must be on the path.
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog
+and z3 (which Verilator's `randomize()` calls) must be on the path.
+
+Test configurations come from constrained-random classes (`dv/tb/dr_rand_*.svh`
+for carriers, paths, actuator structures, TDD patterns and engine settings).
+Directed tests narrow them with inline constraints, and a failing seed prints
+its configuration.
+
+These targets run outside CI:
+
+| Target | What it does |
+|---|---|
+| `make regress SEEDS=N` | The random, retune and commit tests over seeds 1 to N, one line per test and seed |
+| `make coverage` | The whole suite again in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") |
+| `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed |
+| `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures |
+| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back |
+| `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners |
+| `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL |
+| `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only |
 
 ## Measured results
 
@@ -115,102 +132,81 @@ customer's figures.
 | Alignment delay spread over twelve 1,024-sample captures of one amplified four-carrier-wide signal | 0.49/64 sample standard deviation, 2/64 span | 1/64 and 3/64 | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,800 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement and NMSE after four iterations, path 0 of a two-path build, seeds 1, 2 and 3 | 22.09, 22.28 and 19.88 dB, -61.24, -61.50 and -61.05 dB | 15 dB, -35 dB | `make test-adapt_closed_loop SEED=<n>` (`make adapt-metrics` runs the same simulation) |
-| End of capture to commit (`ITER_CYCLES`) in the same run | 392,797 cycles | 600,000 cycles | `make test-adapt_closed_loop` |
+| Closed-loop ACLR improvement after four iterations, path 0 of a two-path build, 32 coefficients, 8,192-sample captures, seeds 1 to 5 (each seed draws its own carrier symbols) | 22.09, 21.86, 22.83, 22.26 and 23.08 dB, worst 21.86 dB | 15 dB | `make adapt-metrics` (seed 1 also `make test-adapt_closed_loop`) |
+| NMSE after four iterations in the same runs | -61.24, -61.29, -61.33, -61.38 and -61.49 dB, worst -61.24 dB | -35 dB | `make adapt-metrics` |
+| End of capture to commit (`ITER_CYCLES`) in the same runs | 392,797 cycles on every seed | 600,000 cycles | `make adapt-metrics` |
 | Closed-loop ACLR improvement per path, all eight paths adapting in round robin, each with its own amplifier, 16 coefficients, 2,048-sample captures, four iterations per path (paths 0 to 7) | 24.67, 21.13, 21.18, 21.13, 21.28, 24.85, 21.84, 21.34 dB | 15 dB | `make test-adapt_eight` (`make adapt-metrics-8` runs the same simulation) |
 | NMSE per path in the same run (paths 0 to 7) | -58.55, -49.61, -57.18, -55.29, -55.77, -57.67, -59.59, -50.38 dB | -35 dB | `make test-adapt_eight` |
+| `PATH_NMSE` judged at the fourth visit, all eight paths adapting at 32 coefficients and 8,192-sample captures, paths 0 to 2 (the run had not finished the other paths) | -60.26, -63.90 and -58.63 dB | -35 dB | `make adapt-metrics-8-full` |
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
 | Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
-| Line and branch coverage of `rtl/` over 77 tests, every unit and two-path test of the suite except `adapt_lstsq`, `adapt_long`, `adapt_drift` and `adapt_targets`, exclusions in `dv/coverage/exclusions.tsv` | 99.5% of lines (6,329 of 6,364), 97.5% of branches (1,330 of 1,364) | 90% each | `make coverage` |
-| Cover points of the test plan reached in the same run | 30 of 35. The five missing (a capture rejected on a gain commit or on protection, a divergence, a rollback and an identity reload) belong to `adapt_drift` and the eight-path tests, which were not run | all 35 | `make coverage` |
+| Line and branch coverage of `rtl/` over the 93 of 100 tests that finished in the whole-suite run (all but the seven eight-path adaptation tests), exclusions in `dv/coverage/exclusions.tsv` | 99.5% of lines (6,555 of 6,585), 97.7% of branches (1,422 of 1,456) | 90% each | `make coverage` |
+| Cover points of the test plan in the same run | 33 of 35. `capture_protect` and `event_identity_reload` are reached only by `adapt_protect_captured` and `adapt_events`, which had not finished | all 35 | `make coverage` |
+| Covergroup bins in the same run | 154 of 313 hit (49.2%), 3 excluded as impossible in `dv/coverage/bin_exclusions.tsv` | every bin | `make coverage` |
+| Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5 | 450 passed, 0 failed, and 5 passed, 0 failed | no failure | `make regress SEEDS=50`, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
 
 ## Area and timing
 
-Area per path sets the die size. `make area AREA_TOP=<module>` maps a module
-with Yosys and ABC to the ASAP7 slow-corner cells and times it in OpenSTA at
-2,713 ps, data pins only, before placement, and lists the worst slack and
-failing endpoints of every instance. `make synth SYNTH_TOP=<module>` runs the OpenROAD
-flow's synthesis (engine units with `FLOW_F=rtl/adapt/dr_engine.f`). Areas
-are in um2 and include the memory macros at their liberty area.
+Area per path sets the die size. The figures below come from the OpenROAD
+flow's own synthesis with ASAP7 (`make synth SYNTH_TOP=<unit>`, run back to
+back by `make synth-units`, engine units with `FLOW_F=rtl/adapt/dr_engine.f`),
+timed at the slow corner at 2,713 ps before placement, data pins only. Areas
+are in um2 and include the memory macros at their liberty area. The flow
+notes ("Build and flow", section "Synthesis results") give every run with its
+commit and the latest output arrival of each unit.
 
-Note that `make area` adds no buffers, so a net with a large fanout is timed
-as one small gate driving every load. The flow's own mapping in `make synth`
-buffers and sizes gates. For example, the x3 engine inside the path fails by
-11,973 ps under `make area` but meets 2,713 ps with +908 ps under `make
-synth SYNTH_TOP=dr_duc_x3`. Negative slack from `make area` therefore points
-at a fanout or a long path, and only the flow can say whether it closes.
-
-### One path
-
-The table comes from one `make area AREA_TOP=dr_path` run, which took 91
-minutes on the RTL before the two timing fixes listed below it. The flow's
-`make synth` of a whole path has not finished (see Known issues). Blocks
-shared by the eight paths (`dr_regs`, `dr_tdd`, `dr_dpd_arb` and the
-adaptation engine) are outside `dr_path` and not counted.
-
-| Unit | Cells | Area | Multipliers | Worst slack (ps) | Failing endpoints |
-|---|---|---|---|---|---|
-| `dr_duc` | 265,539 | 38,006 | 216 | -63,985 (half-band tap select) | 16,763 |
-| `dr_cfr` | 365,841 | 53,533 | 131 | -334 (pulse-table write) | 4,480 |
-| `dr_dpd_act` (16 `fakeregfile_128x64`) | 108,174 | 19,965 | 52 | +397 | 0 |
-| `dr_txout` | 23,385 | 3,149 | 12 | -2,400 (average meter) | 145 |
-| `dr_path` configuration copy and event flags | 1,120 | 237 | 0 | +920 | 0 |
-| One path | 764,059 | 114,890 | 411 | -63,985 | 21,388 of 92,386 |
-
-The multipliers are counted by `make mults MULT_TOP=<module>`, which counts
-Yosys `$mul` cells before they are mapped. The actuator's count is the one
-with a limit (`make mults`, 52 of 56).
-
-The units changed after that run were measured again on their own:
-
-| Unit | Change | Area | Worst slack (ps) | Make target |
+| Unit | Cells | Area | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|
-| `dr_cfr` | Pulse-table write registered in `dr_cfr_table` | 53,738 (367,184 cells) | +99.8, no failing endpoint of 48,225 (input port into the stage 0 squares) | `make area AREA_TOP=dr_cfr` |
-| `dr_txout` | Meter ring read through a one-hot register | 3,150 (23,057 cells), before 3,157 | -1,036 (gain choice), 97 of 2,231 failing, before -2,502 (meter ring read). The meter now meets with +1,063 | `make area AREA_TOP=dr_txout` |
+| `dr_duc` (one per path) | 347,270 | 45,275 | +835 | 0 of 29,389 |
+| `dr_cfr_stage` (two per path) | 124,293 | 17,119 | +414 | 0 of 11,725 |
+| `dr_cfr_table` (one per path) | 119,162 | 15,952 | +1,550 | 0 of 20,548 |
+| `dr_cfr_pulse` (one per path) | 18,987 | 2,255 | +662 | 0 of 1,004 |
+| `dr_clip` (one per path) | 28,920 | 4,247 | +422 | 0 of 3,931 |
+| `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 144,163 | 23,094 | +1,263 | 0 of 12,273 |
+| `dr_txout` (one per path) | 28,124 | 3,661 | +354 | 0 of 2,235 |
+| `dr_regs` | 54,391 | 7,494 | +668 | 0 |
+| `dr_tdd` | 8,553 | 1,444 | +771 | 0 of 2,699 |
+| `dr_dpd_arb` (one per path) | 278 | 27 | +936 | 0 of 127 |
+| `dr_cap` (eight `fakeram7_2048x39`) | 12,644 | 28,440 | +1,273 | 0 of 1,486 |
+| `dr_align` | 211,328 | 27,005 | +676 | 0 of 14,661 |
+| `dr_adapt_regs` | 16,295 | 2,329 | +1,381 | 0 |
+| `dr_solve` | 61,955 | 10,785 | +1,004 | 0 |
 
-The DUC paths that fail under `make area` are listed among the known
-issues. They were not changed.
+Every unit that was run meets 2,713 ps before placement. One path, as a sum
+of the unit runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`,
+`dr_cfr_pulse`, `dr_clip`, `dr_dpd_act` and `dr_txout`), is 935,212 cells
+and 128,723 um2. The whole product, eight paths and the shared units, is
+about 8.5 million cells and 1.19 mm2, also a sum, which takes `dr_loop` from
+`make area` (10,580 um2) and `dr_corr` from an earlier flat `make synth`
+(70,487 um2) because neither finished the flow here this time. A whole
+`dr_path` and `dr_dfe` were not run through the flow.
 
-### Unit history
+Two signal chains cross units without a register and are timed only in a
+whole-product run (design description, section "Outputs between units"):
+the commit build check from `dr_regs` through `dr_cfr` and `dr_tdd` back to
+the AXI4-Lite ready signals, and the peak-meter clear from `dr_regs` into
+`dr_txout`.
 
-Each unit was first synthesized on its own and cut where it was largest.
-Old figures come from the same target run on the previous RTL.
+`make area AREA_TOP=<unit>` maps with Yosys and ABC without buffering, so a
+net with a large fanout is timed as one small gate. It is a quick estimate
+only. The DUC, for example, fails by up to 63,985 ps under `make area` and
+meets with +835 ps in the flow.
 
-| Unit | Before | After | Worst slack after | Make target |
-|---|---|---|---|---|
-| CFR of one path (two stages, shared pulse table, clipper) | 76,367 | 53,410 | -806 ps (pulse-table read select) | `make area AREA_TOP=dr_cfr` |
-| CFR of one path, read request registered beside the pulse table | 53,410, -806 ps | 53,698 | -368 ps (pulse-table write enable) | `make area AREA_TOP=dr_cfr` |
-| CFR detector, one stage (shares one `dr_rsqrt` per path with the pulse builder) | 6,823 | 3,625 | +122 ps alone | `make area AREA_TOP=dr_cfr` (area, per-module breakdown), `AREA_TOP=dr_cfr_det` (slack) |
-| CFR generators, one stage | 23,841 | 11,291 | +242 ps alone | `make area AREA_TOP=dr_cfr` (area), `AREA_TOP=dr_cfr_gen` (slack) |
-| Clipper (seed table and one Newton step) | 9,985 | 3,805 | +86 ps alone | `make area AREA_TOP=dr_cfr` (area), `AREA_TOP=dr_clip` (slack) |
-| Actuator LUTs of one path | about 38,000 in flops (estimate from the flop cell area, not synthesized) | 16 register-file macros, 2,492 per branch with its write logic | -234 ps (LUT write-mask fanout) | `make synth SYNTH_TOP=dr_dpd_branch` |
-| Actuator branch, LUT write registered in the branch with one flop per mask half | 2,492, -234 ps | 2,536 (15,790 cells) | +1,263 ps (complex product), the write mask now has +1,996 ps | `make synth SYNTH_TOP=dr_dpd_branch` |
-| DUC x3 engine | not measured | 14,942 | +908 ps | `make synth SYNTH_TOP=dr_duc_x3` |
-| `dr_solve` (one for the block) | 12,710 | 9,851 | +926 ps | `make synth SYNTH_TOP=dr_solve` |
-| `dr_corr` (one for the block), basis generator 40,844 of it | 70,487 | not run after the cuts below | +247 ps before the cuts (`pair` input port into the basis squares), no failing endpoint | `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f` |
-| `dr_loop`, before and after it borrowed the reciprocal square root of `dr_solve` | 15,438 | 12,067 | -7,445 ps (read of the `dc` buffer in `dr_loop_regen`, where one address bit and its inverse drive 2,050 mux inputs unbuffered, also in the old RTL) | `make area AREA_TOP=dr_loop` |
-| `dr_loop`, `dc` buffer in a register-file macro, one-hot FIFO read, ratio operands loaded while idle | 12,067 (66,754 cells), -7,445 ps | 10,645 (55,018 cells) | -1,805 ps (job-completion enable of the per-path set registers in `dr_loop_sets`, 840 loads unbuffered), 1,315 failing endpoints | `make area AREA_TOP=dr_loop` |
-| `dr_cap`, tap mux steered by a one-hot path instead of the binary path | 28,207 (10,124 cells), -170 ps (path bits into the tap mux, about 570 loads unbuffered) | 28,185 (9,779 cells, 26,831 of it the eight `fakeram7_2048x39`) | +781 ps | `make area AREA_TOP=dr_cap` |
-| `dr_align`, peak search started from a register instead of the request port | 23,229 (166,357 cells), -7,136 ps (`req_valid` into the clear of the correlation history) | 23,231 (166,360 cells) | -6,108 ps (the shared clear and load enable of the 1,196 history flops in `dr_align_peak`, unbuffered) | `make area AREA_TOP=dr_align` |
-| `dr_adapt_regs`, one clear flop per event counter, set when a read is taken | 2,103 (13,993 cells), -600 ps (the read decode into the clears of all 40 counters) | 2,141 (14,355 cells) | -180 ps (a decode of the held access, about 240 loads unbuffered) | `make area AREA_TOP=dr_adapt_regs` |
+### Layout and gate level
 
-`make synth` is now hierarchical, so `abc` maps each module above 1,000
-NAND2 equivalents on its own instead of the whole path at once ("Build and
-flow", section "Synthesis and layout").
+| Run | Result | Make target |
+|---|---|---|
+| `dr_txout` layout, first run | Routed with no DRC violation, core 9,110 um2 at 43.6% utilization. Setup +378.5 ps (WC) and +1,195 ps (BC), hold +47.8 ps (WC) and -3.2 ps, TNS -68.5 ps (BC). Power 14.66 mW (WC), 24.49 mW (BC) | `make pnr PNR_TOP=dr_txout` |
+| `dr_txout` layout with a 20 ps hold margin | Stopped unfinished after its first detailed-routing pass (5,411 violations left) | `make pnr PNR_TOP=dr_txout` |
+| `dr_dpd_branch` layout (two `fakeregfile_128x64`) | First run stopped in clock tree synthesis at the resizer's buffer limit. The second, with the limit raised, placed and locked both macros and reached global routing at +749.8 ps setup (WC), and was stopped in detailed routing with 834 violations left | `make pnr PNR_TOP=dr_dpd_branch` |
+| Gate-level check of the synthesized and of the first routed `dr_txout` netlist in Icarus, from X, against the RTL | Every output known after reset and equal to the RTL's on all 3,996 cycles, 8 protection trips included. Run before the one-hot multiplexer change in `dr_txout_meter` | `make gls` |
 
-The `dr_corr` row was measured before two cuts that we then made by
-reading the RTL, and neither cut is measured yet. The Gram entry
-RAM now holds the 560 entries that 32 terms use instead of 1,024, so it maps
-to ten `fakeregfile_128x64` macros instead of sixteen, which is 1,651 um2
-less at their liberty area. Basis slots 0 to 13 only select the powers they
-can hold, which removes 105 of the 480 power inputs (16 bits each) of the
-widest multiplexer in the unit. `dr_align`, `dr_loop` and the solver intake
-also share one integer-to-float converter now (`dr_fp_from_int`), and the
-alignment gain feeds its three sums through one lane of it instead of three.
+The whole product is not laid out on this machine. At about 8.5 million
+cells it would take some 280 hours to route at the flow's rate here.
 
 ## Proofs and faults
 
@@ -257,29 +253,27 @@ open.
 
 | Issue | Reason |
 |---|---|
-| The closed-loop targets are measured on three seeds of one stimulus on one path, and on eight paths only on one seed with 16 coefficients and 2,048-sample captures | The simulation seed changes the receiver noise and the register bus timing but not the carrier symbols, which `dv/py/cfr.py` draws from a fixed seed. Each top-level engine run takes several minutes, and `adapt_eight` simulates for about 33 minutes at that size |
+| Timing at 368.64 MHz is closed only before placement, unit by unit. No layout has passed: `dr_txout` misses hold at the fast corner by 3.2 ps, and `dr_dpd_branch` did not finish routing. The whole product was not laid out | Both reruns (with a 20 ps hold margin, and with the resizer's buffer limit raised) were stopped unfinished at the end of the session. The product is about 8.5 million cells, some 280 hours of routing here |
+| `dr_loop` and `dr_corr` have no flow synthesis figure on this RTL, and `dr_path` and `dr_dfe` none at all | `dr_loop` was stopped in `abc` mapping after the other units, and `dr_corr` and `dr_path` did not start before the session ended |
+| The commit build check (`dr_regs` to `dr_cfr` to `dr_tdd` and back to `awready` and `wready`) and the peak-meter clear (`dr_regs` to `dr_txout`) cross units without a register | They are timed only in a whole-product run. A register in the build check would move the specified commit outcome by a cycle |
+| On eight paths the closed-loop ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures on seed 1. The full-size eight-path run had finished four visits on three of its eight paths when this was written, so it gives `PATH_NMSE` on those paths and no ACLR figure | The full-size run is about 13 million cycles, four to five hours on one core beside other work (`make adapt-metrics-8-full`) |
+| `dr_loop_regen` has 685 lines of logic, past the house limit of about 600 | The loop proof's file list and the m033 proof row name its file, and a split was not done with them |
+| In `make area AREA_TOP=dr_loop` 55 of 11,321 endpoints miss 2,713 ps, the worst by 94 ps, in `dr_loop_regen` and `dr_loop_ratio` | That run does not buffer fanout, and the flow's own synthesis of `dr_loop` after its split has not finished |
+| A commit is decided once per arm by construction (`a_take_once_per_arm` in `dr_regs`), but no formal proof covers `dr_regs` or `dr_tdd`, and a first-strobe take with a frame length below `FRAME_MIN` followed by a strobe in the next cycle has no directed test | `tx_frame_min` covers the boundary take. The first-strobe case follows from the same mask by reading the RTL only |
+| The engine's clamped capture length (`length_log2` outside 10 to 13) and branch orders adding up to more than 32 have no top-level test | The transmit clamps are tested by `tx_clamp`. The engine clamps are named in the test plan |
+| `make regress` ran `tx_random_p8` over five seeds only, and runs no adaptation test | The eight-path build is several times slower, and each adaptation run takes minutes |
+| CI's time on two cores is not measured on this RTL. A run of `.ci/run` pinned to two cores, on the last commit that changed RTL or tests, passed lint, elab, mults and formal in its first 30 minutes and had passed 23 of its 100 tests, the eight-path runs first, an hour in, when the session ended. The previous RTL took 33 minutes and about 130 CPU-minutes on eight cores | The two-core run needs about 80 minutes and did not fit in the session after the last test change |
+| `make coverage` fails. In a whole-suite run 159 covergroup bins were never hit (120 of them per-path engine crosses) and two cover points were not reached, and the seven eight-path adaptation tests had not finished when the run was judged, after 31 minutes of builds and 69 minutes of tests on two cores | Each unhit bin is reachable and is a test still to write (a capture rejected for protection, window end or bank change on each path, protection while the loop works, a strobe swap on the on-edge pair, three windows with long ramps, CFR thresholds at or above `0x4000`, a half window of 32, all eight branches at bin delay 0 or 15, and a few carrier mixes). The eight-path tests may reach some of the engine bins |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
-| `make synth` has no figures for `dr_align`, `dr_loop` or `dr_cap`, and none for `dr_corr` after its two area cuts. The first three have only the quick `make area` figures, which leave fanout unbuffered | The last flat `dr_corr` run took two hours, 90 minutes of it in ABC mapping. A hierarchical `make synth SYNTH_TOP=dr_corr FLOW_F=rtl/adapt/dr_engine.f`, run at nice 5 on a machine at a load of about 34, took 95 minutes to reach ABC mapping (most of it in Yosys's repeated `opt` passes) and was stopped unfinished after mapping nine of the MAC modules. Only one synthesis runs at a time |
-| In `make area AREA_TOP=dr_loop` 1,315 endpoints miss 2,713 ps, the worst by 1,805 ps. 995 of them are in `dr_loop_sets`, where the completion of a regeneration job enables the per-path set registers through one net of 840 loads | That run does not buffer fanout, and every failing net has 200 to 840 loads (flow notes, section "Quick area and timing"). The planned fix is a registered copy of the job completion per path in `dr_loop_sets`, then a `make synth SYNTH_TOP=dr_loop` run, whose `abc` script buffers |
-| In `make area AREA_TOP=dr_align` the worst path misses 2,713 ps by 6,108 ps. The clear and the load of the 13-entry correlation history in `dr_align_peak` share one enable that reaches all 1,196 history flops through two unbuffered gates | The planned fix is a registered copy of that enable per history entry (about 92 loads each), kept apart in synthesis, then a `make synth SYNTH_TOP=dr_align` run, whose `abc` script buffers |
-| In `make area AREA_TOP=dr_adapt_regs` the worst path misses 2,713 ps by 180 ps, on a decode of the held access that drives about 240 inputs unbuffered | Found in the last `make area` run. The planned fix is a registered one-hot select per register group, set when the access is taken, as was done for the counter clears |
-| Timing at 368.64 MHz is not closed. `make pnr` was not run, `make synth` finished on `dr_solve` and on single units but not on a whole path or the product, and the gate-level check from X in Icarus was not run. `make area AREA_TOP=dr_path` finished once and fails 2,713 ps at 21,388 of 92,386 endpoints before placement, nearly all in the DUC (see Area and timing) | A flat `make synth SYNTH_TOP=dr_path` run spent over 70 minutes in `abc` and was stopped. The hierarchical one got through coarse and fine synthesis in about 105 minutes (the `check` pass alone took about 25) with 3 GB resident and was then still mapping in `abc`. The machine ran at a load of 20 to 28 on 8 cores, so the run had only about 22 CPU-minutes by then. The eight-path `make synth SYNTH_TOP=dr_dfe`, run at the lowest priority beside it, was stopped after 98 minutes while still in the flow's first step (reading and canonicalizing the design), having had 1.6 CPU-minutes. The slang frontend makes every instance a module of its own, so the eight paths are mapped eight times. `make area AREA_TOP=dr_path` took 91 minutes. A second run of it on the same RTL was stopped after 31 minutes in Yosys's coarse synthesis, because it repeated the finished one. Every `dr_solve` endpoint meets 2,713 ps before placement (flow notes, section "Synthesis results") |
-| Under `make area` the DUC misses 2,713 ps at 16,763 endpoints: the half-band units by up to 63,985 ps, the x3 engine by up to 11,973 ps, the four carrier feeds by up to 2,725 ps and `dr_duc` itself by 1,839 ps | Not fixed. In the half-band the worst path has ten gates, but one register bit of the schedule slot drives 1,082 loads and three gates after it drive 1,539, 3,073 and 3,073 loads, each without a buffer. The worst paths into the x3 engine, the feeds and `dr_duc` start at the same slot bit, whose inverter alone takes 3,573 ps, and the x3 path then passes five more gates with 224 to 1,358 loads. Only the x3 engine was run through `make synth`, where the flow buffers it and it meets 2,713 ps with +908 ps. Registering the decoded slot would not remove these fanouts, since each decoded select still drives every tap multiplexer of its unit |
-| In `make area AREA_TOP=dr_txout` 97 endpoints miss 2,713 ps, the worst by 1,036 ps. The protection flag chooses between `TX_GAIN` and the backoff gain in front of the four gain multipliers, and its inverter drives 437 loads unbuffered | Not fixed. Registering the chosen gain would move every gain change one cycle against the protection and commit timing of the specification, so the fix needs the choice made from the next value of the flag and of the configuration copy |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
-| Counter saturation at `0xFFFFFFFF` is not tested | 2^32 events cannot be reached in simulation |
-| `make coverage` has not been run on the whole suite and is not in CI. The figures above come from its instrumented builds and test rules, driven by hand in three parallel streams to fit the time, and judged by `scripts/coverage.py`. That run left out the eight-path tests, `adapt_targets` (the same simulation as `adapt_closed_loop`), the long two-path runs `adapt_lstsq`, `adapt_long` and `adapt_drift`, and the tests added since, so it fails on the five cover points that only those tests reach. The target reruns the whole suite in an instrumented build | The instrumented build is far slower to compile (see "Verification", section "Coverage"), and the instrumented runs took 1% to 55% more CPU time, so a second pass would add about an hour to CI against the half-hour aim. Instrumenting `make test` itself would need the build cost measured first |
 | The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide it within 29 minutes. The full-width bound follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
 | Six fault rows (m020, m022, m024, m025, m026, m033) are proved equal to the original by a register-matching miter in SymbiYosys, not by eqy or mcy as the requirements name | eqy did not finish within the 600-second row limit on `dr_duc_halfband`, `dr_duc_x3`, `dr_cfr_pulse`, `dr_dpd_branch` or `dr_loop_regen`. The miter is also a formal equivalence proof, and m033 holds only from the all-zero state (see Proofs and faults) |
-| `adapt_gain_step` reports the divergences and identity reloads after its gain step but does not check them | The test predates the rule that no capture is used while a `G_ref` rescale is pending and that the first judgement after a rescale never rolls back. Its eight-path run takes about 45 minutes, and a check was not added and run in time. The specification rules out a rollback only at the first judgement after the rescale, so the check would have to find that judgement. The last `make test-adapt_gain_step` run logged no divergence after the step on either path |
 | Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
-| A software read of a capture buffer waits without limit while `dr_align` reads in every cycle | The single-port banks give `dr_align` every cycle it asks for |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate, and 0.11 for its repeated short captures |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
 | A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
-| CI takes about an hour, against the half-hour aim | Each top-level testbench build takes several minutes, and the eight-path adaptation tests run for 10 to 50 minutes each. `make test` starts the longest runs first |
