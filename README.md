@@ -262,7 +262,7 @@ open.
 | A commit is decided once per arm by construction (`a_take_once_per_arm` in `dr_regs`), but no formal proof covers `dr_regs` or `dr_tdd`, and a first-strobe take with a frame length below `FRAME_MIN` followed by a strobe in the next cycle has no directed test | `tx_frame_min` covers the boundary take. The first-strobe case follows from the same mask by reading the RTL only |
 | The engine's clamped capture length (`length_log2` outside 10 to 13) and branch orders adding up to more than 32 have no top-level test | The transmit clamps are tested by `tx_clamp`. The engine clamps are named in the test plan |
 | `make regress` ran `tx_random_p8` over five seeds only, and runs no adaptation test | The eight-path build is several times slower, and each adaptation run takes minutes |
-| CI's time on two cores is not measured on this RTL. A run of `.ci/run` pinned to two cores, on the last commit that changed RTL or tests, passed lint, elab, mults and formal in its first 30 minutes and had passed 23 of its 100 tests, the eight-path runs first, an hour in, when the session ended. The previous RTL took 33 minutes and about 130 CPU-minutes on eight cores | The two-core run needs about 80 minutes and did not fit in the session after the last test change |
+| CI's time on two cores is not measured whole on this RTL. A run of `.ci/run` pinned to two cores with `taskset`, on the last commit that changed RTL or tests, passed lint, elab, mults and formal in 30 minutes and `make test` (100 passed, 0 failed) 78 minutes after its start, and was still running `make mutants` (21 of 34 rows done, 17 killed and 3 proved equivalent, none surviving) when the session ended at 92 minutes. The previous RTL took 33 minutes and about 130 CPU-minutes on eight cores | The two-core run did not fit in the session after the last test change |
 | `make coverage` fails. In a whole-suite run 159 covergroup bins were never hit (120 of them per-path engine crosses) and two cover points were not reached, and the seven eight-path adaptation tests had not finished when the run was judged, after 31 minutes of builds and 69 minutes of tests on two cores | Each unhit bin is reachable and is a test still to write (a capture rejected for protection, window end or bank change on each path, protection while the loop works, a strobe swap on the on-edge pair, three windows with long ramps, CFR thresholds at or above `0x4000`, a half window of 32, all eight branches at bin delay 0 or 15, and a few carrier mixes). The eight-path tests may reach some of the engine bins |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
