@@ -5,10 +5,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
-plan and the requirements added the cases ``S1`` to ``S6``. Each row gives
+plan and the requirements added the cases ``S1`` to ``S9``. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
-The status column says whether that test runs today. Test names are the
-``make test`` names in the test plan.
+Test names are the ``make test`` names in the test plan. Where a test covers
+less than the row asks, the row says what is left.
 
 First review
 ============
@@ -30,7 +30,8 @@ First review
      - The half-band engine issues three operations per cycle (36 slots) and
        every carrier index owns fixed slots.
      - ``duc_rates`` (unit), ``tx_fast_carriers`` and ``tx_slow_carriers``
-       (top level, every DAC sample checked)
+       (top level, four carriers at one rate for three frames, every DAC
+       sample checked against the model)
    * - R2
      - After reset the first CFR pulse is unwritten RAM, and after a retune
        the old pulse is used for about 1,300 cycles, so cancellation noise
@@ -51,28 +52,44 @@ First review
      - Loop commits swap at the next cycle boundary, frame-strobe swaps are
        for software loads only, a pending flag per bank, and the write port
        refuses the active and the pending bank.
-     - ``tx_lut`` and ``tx_dpd_strobe_commit`` (top level). ``loop_unit``
-       keeps a path with a pending bank out of the round robin, and
-       abandons a load when a write is refused or a bank goes pending as
-       the load starts. ``formal/loop/dr_loop.sby`` proves that the loop names only the idle
-       bank (bounded, depth 24).
+     - ``adapt_pending`` (top level) holds a software set pending over 16
+       skipped strobes while the loop runs, and checks the refused write,
+       that every loop request is refused and no loop commit is made
+       meanwhile, the swap at the strobe at the DAC, and the loop's own set
+       restored after it. ``tx_lut`` and ``tx_dpd_strobe_commit`` check the
+       refusals and strobe swaps without the loop. ``loop_unit`` keeps a
+       path with a pending bank out of the round robin, and abandons a load
+       when a write is refused or a bank goes pending as the load starts.
+       ``formal/loop/dr_loop.sby`` proves on ``dr_loop_regen``, the LUT
+       writer of the loop, that it never names the active bank (bounded,
+       depth 24).
    * - R4
      - Branch enables and delays take effect while a new branch's LUT was
        never written, so unwritten entries reach the DAC.
      - high
      - The branch structure is stored per bank and swaps with the LUTs.
-     - ``tx_branch`` and ``tx_dpd_random`` (top level). ``loop_unit``
-       changes the structure from 6 to 32 terms and checks the remapped set
-       in the new LUTs.
+     - ``adapt_structure`` (top level) enables a branch and moves delays
+       while the loop runs, checks the structure of every later commit and
+       scores every DAC sample. ``tx_branch`` and ``tx_dpd_random`` change
+       the structure through software loads. ``loop_unit`` changes the
+       structure from 6 to 32 terms and checks the remapped set in the new
+       LUTs. Not covered: no test compares the first solve after a
+       structure change with ``numpy.linalg.lstsq`` (a planned test in the
+       test plan).
    * - R5
      - A drifting PA makes the last good set measure worse than its record,
        so the loop rolls back to it at every visit and never updates.
      - high
      - Roll back only a set newer than the last good one, once. A judged last
        good set refreshes its record and the update goes ahead.
-     - ``loop_unit`` rolls back once and then updates from the refreshed
-       last good set. The drifting-PA run at the top level is
-       ``adapt_drift``.
+     - ``loop_unit`` rolls back once, then judges the restored set worse
+       than its record and checks that it is refreshed and updated with no
+       second rollback. ``adapt_drift`` (top level) drifts the amplifier
+       after four iterations and allows at most one divergence and one
+       rollback in the next six, no identity reload, and an NMSE below
+       -35 dB at the end. It does not check that the drift pushed the last
+       good set past the margin, so with a small drift it would pass on the
+       unfixed rule as well.
    * - R6
      - A gain re-estimated at every capture lets the predistorter gain creep
        up by about mu times NMSE per iteration.
@@ -81,7 +98,11 @@ First review
        adaptation start. Only the phase is tracked.
      - ``align_numpy`` checks ``g_hat = G_ref * g / |g|`` in the pairs.
        ``loop_unit`` checks that ``G_ref`` is fixed once from ``|g|`` and
-       sent with every later alignment. The long run is ``adapt_long``.
+       sent with later alignments. ``adapt_long`` runs 20 iterations after
+       convergence and checks that the gain from actuator input to
+       amplifier output stays within 0.1 dB, with no divergence. It runs
+       with eight coefficients and 1,024-sample captures, not the full
+       size.
    * - R7
      - Window flags for the first samples of a frame are made a fixed latency
        before the strobe, so a window-table commit at the strobe is too late.
@@ -113,8 +134,8 @@ First review
      - medium
      - 18-bit byte address, buffers mapped above the registers.
      - ``regs_access`` and ``regs_engine`` check the map. ``adapt_lstsq``
-       reads both buffers back with the loop idle and finds them word for
-       word in the testbench's records.
+       and ``adapt_capture_read`` read both buffers back with the loop idle
+       and find them word for word in the testbench's records.
 
 Second review
 =============
@@ -160,6 +181,9 @@ Second review
        rejected.
      - ``loop_unit`` halves the gain and checks that ``G_ref`` doubles.
        ``dr_align`` applies the ``G_ref`` it is given (``align_numpy``).
+       ``adapt_rescale_capture`` (top level) puts a gain commit under a
+       capture and checks the ``DR_CAP_GAIN_CHANGE`` reject and the
+       rescale by 2 and by 0.5.
    * - S4
      - A diverged set that trips PA protection is never judged, because the
        loop skips protected paths, so the bad set stays active.
@@ -168,7 +192,9 @@ Second review
        good one counts a divergence and commits the last good set.
      - ``loop_unit`` trips protection on a converged path with a newer set
        and checks the events, the rolled-back LUTs and that the path is not
-       captured while protected.
+       captured while protected. ``adapt_protect_other`` (top level) trips
+       two paths whose update is newer than their last good set and checks
+       the rollback commits and the divergence events.
    * - S5
      - A commit deferred by an unfinished pulse build still applied its
        window table at the look-ahead boundary, a frame early.
@@ -192,7 +218,11 @@ Second review
      - high
      - A newer set is diverged only at or above ``NMSE_CEILING``, or when it
        is worse than the margin allows and also at or above ``NMSE_TARGET``.
-     - ``adapt_drift`` and ``adapt_empty_symbol`` (top level)
+     - ``loop_unit`` keeps a newer set that is worse than the margin
+       allows but below ``NMSE_TARGET``. ``adapt_long`` allows no
+       divergence in 20 iterations after convergence. ``adapt_drift`` and
+       ``adapt_empty_symbol`` (top level) limit the divergences after a
+       drift and after an empty symbol.
    * - S8
      - ``TX_GAIN`` resets to zero, so the first gain commit after reset
        rescales ``G_ref`` by zero over the new gain and clears a reference
@@ -213,5 +243,8 @@ Second review
        pending. The visit ends, and the rescale runs at the idle point
        after it.
      - ``loop_unit`` (a gain change during a rejected capture, an accepted
-       capture and a settle step). ``adapt_gain_step`` (top level) counts
-       the divergences after its step but does not check them.
+       capture and a settle step). ``adapt_rescale_capture`` (top level)
+       commits a gain change under a capture and in a settle step and
+       checks that the visit is not judged and that the next visit is
+       judged with the new ``G_ref``. ``adapt_gain_step`` counts the
+       divergences after its step but does not check them.

@@ -13,7 +13,7 @@ A test that misses one of the points marked as checked fails.
 Register, commit and reset tests
 ================================
 
-These run on a two-path build (``regs_p2``), and ``regs_access`` also runs
+These run on a two-path build (``top_p2``), and ``regs_access`` also runs
 on all eight paths.
 
 .. list-table::
@@ -168,7 +168,7 @@ to ``n``.
      - A random mix of rates, also on all eight paths
    * - ``tx_retune``, ``tx_cfr_retune``
      - NCO retune with phase continuity, with and without CFR across the
-       epoch change
+       epoch change, and in ``tx_cfr_retune`` peaks in stage 1 after it
    * - ``tx_cfr_first``
      - CFR and clipper on from the first commit after reset
    * - ``tx_late_arm``
@@ -188,7 +188,7 @@ to ``n``.
      - Bursty sources that hold samples back and drop some
    * - ``tx_late_enable``
      - A carrier enabled with an empty FIFO and fed at its nominal rate
-   * - ``tx_nco_sync``
+   * - ``tx_nco_sync``, ``tx_nco_sync_p8``
      - A carrier on path 1 enabled with NCO sync to path 0
    * - ``tx_peak_burst``
      - Low thresholds so that peaks exhaust all twelve generators
@@ -774,11 +774,12 @@ Measurements and model checks
    * - ``tb_models``
      - The amplifier and receiver models against their NumPy
        recomputation, compression at full drive and overrange reached
-   * - ``make cfr-metrics``
+   * - ``cfr_targets``, ``make cfr-metrics``
      - PAPR at 0.01% CCDF (7.5 dB or lower), per-carrier EVM (2.5% rms or
        less) and ACLR from CFR alone (55 dBc or better) of path 0 on four
        OFDM carriers, after the measurement's own check on a NumPy
-       composite
+       composite. ``cfr_targets`` fails when a target is missed, and
+       ``make cfr-metrics`` only prints the figures.
 
 Unit tests
 ==========
@@ -848,7 +849,9 @@ reasonable run time:
        ``lstsq``
    * - ``loop_unit``
      - ``dr_loop`` against models of the other engine units and the
-       actuator banks: identity load, updates, rollback, convergence,
+       actuator banks: identity load, updates, rollback, a restored last
+       good set that measures worse than its record, convergence, a newer
+       set worse than the margin but below the target,
        solve failure, gain change, capture retries, software set, identity
        reload and a structure change with remap, loads abandoned after a
        refused LUT write and when a bank is pending at the first request,

@@ -632,6 +632,16 @@ module tb_loop;
     if (status.newer[0]) fail("newer after rollback");
     if (from_float(align_ref_gain_seen) != from_float(to_float(0.8))) fail("ref_gain not sent");
 
+    // The restored last good set measures worse than its record, as after a
+    // PA drift: its record is refreshed and the update goes ahead
+    events_seen = '0;
+    step(0.05);
+    add_update(6);
+    if (events_seen.diverged || events_seen.rolled_back) fail("second rollback onto the last good set");
+    if (!events_seen.iter_done) fail("no update from the refreshed last good set");
+    if (!near(from_float(status.nmse[0]), 0.05, 1.0e-6)) fail("last good record not refreshed");
+    check_luts(0, basis0, "update from the refreshed last good set");
+
     // Two iterations below target converge the path
     events_seen = '0;
     step(0.0009);
@@ -641,6 +651,15 @@ module tb_loop;
     add_update(6);
     check_luts(0, basis0, "third update");
     if (!events_seen.converged || !status.converged[0]) fail("path did not converge");
+
+    // A newer set worse than the margin allows but still below the target
+    // is kept, because near the floor the NMSE spreads between captures
+    events_seen = '0;
+    step(0.0009);
+    add_update(6);
+    if (events_seen.diverged || events_seen.rolled_back) fail("set below the target rolled back");
+    if (!events_seen.iter_done) fail("no update from a set below the target");
+    check_luts(0, basis0, "update from a set below the target");
 
     // Solve failure makes no update
     events_seen = '0;
