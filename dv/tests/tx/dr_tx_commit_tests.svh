@@ -10,6 +10,7 @@ class dr_tx_retune_test extends dr_tx_test_base;
 
   virtual task run();
     dr_rand_path cfgs[$];
+    longint assigned[DR_MAX_PATHS];
     apply_tdd(draw_table(frame_length / 2, 64, frame_length / 2 - 64, 3));
     for (int p = 0; p < env.paths; p++) begin
       if (stages != 0) cfgs.push_back(draw_path(p, stages, 16'd9000, 16'd10000, 16'd16000));
@@ -28,9 +29,17 @@ class dr_tx_retune_test extends dr_tx_test_base;
     for (int p = 0; p < env.paths; p++)
       for (int c = 0; c < env.carriers; c++) apply_carrier(p, c, cfgs[p].carriers[c], 1);
     arm_commit();
+
+    // Peaks after the retune, so that the new pulse is played
+    wait_until(strobe_cycle(2) + 1000);
+    for (int p = 0; p < env.paths; p++) assigned[p] = model.path[p].stage[0].assigned;
     wait_until(strobe_cycle(3) + 400);
     check(model.tdd.commits_applied == 2,
           $sformatf("model applied %0d commits", model.tdd.commits_applied));
+    if (stages != 0)
+      for (int p = 0; p < env.paths; p++)
+        check(model.path[p].stage[0].assigned > assigned[p],
+              $sformatf("path %0d: no peak in stage 1 after the retune", p));
   endtask
 
 endclass
