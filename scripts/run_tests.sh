@@ -32,6 +32,45 @@ known_tests() {
   return $status
 }
 
+# Wall seconds since START and the CPU seconds (user and system) of every
+# child this shell has waited for, as "wall=W cpu=C" in the variable spent.
+# A test runs in a fresh shell, so the children are the test's own processes.
+# times runs in this shell and not in a command substitution, whose subshell
+# has no children of its own.
+elapsed() {
+  local now=$EPOCHREALTIME usage
+  usage=$(mktemp)
+  times >"$usage"
+  spent=$(awk -v start="$1" -v now="$now" '
+    function seconds(text,  parts) {
+      split(text, parts, /[ms]/)
+      return parts[1] * 60 + parts[2]
+    }
+    NR == 2 { cpu = seconds($1) + seconds($2) }
+    END { printf "wall=%.1f cpu=%.1f\n", now - start, cpu }' "$usage")
+  rm -f "$usage"
+}
+
+# The slowest tests by CPU time, and the sum over the run
+slowest() {
+  local results=$1 count=$2 name
+  shift 2
+  for name in "$@"; do
+    sed -n 's/^time wall=\([0-9.]*\) cpu=\([0-9.]*\)$/\2 \1/p' "$results/$name.result" \
+      2>/dev/null | awk -v name="$name" '{ print $1, $2, name }'
+  done | sort -rn | awk -v count="$count" '
+    { cpu += $1; wall += $2; tests++ }
+    NR <= count { rows[NR] = sprintf("  %8.1f %8.1f  %s", $1, $2, $3) }
+    END {
+      if (tests == 0) exit
+      print ""
+      printf "Slowest tests, %d of %d\n", (tests < count ? tests : count), tests
+      printf "  %8s %8s  %s\n", "CPU s", "wall s", "test"
+      for (i = 1; i <= count && i <= tests; i++) print rows[i]
+      printf "  %8.1f %8.1f  sum of %d tests\n", cpu, wall, tests
+    }'
+}
+
 case "$mode" in
   one)
     name=$1
@@ -39,8 +78,11 @@ case "$mode" in
     shift 2
     log="$results/$name.log"
     echo "running $name"
+    start=$EPOCHREALTIME
     timeout --kill-after=10 "$limit" "$@" >"$log" 2>&1
     rc=$?
+    elapsed "$start"
+    echo "time $spent" >>"$log"
     verdict=$(grep -E '^[[:space:]]*(PASS|FAIL)[[:space:]]*$' "$log" | tail -n 1 | tr -d '[:space:]')
     if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
       reason="timeout after ${limit} s"
@@ -54,9 +96,9 @@ case "$mode" in
       reason=""
     fi
     if [ -z "$reason" ]; then
-      echo "PASS" >"$results/$name.result"
+      printf 'PASS\ntime %s\n' "$spent" >"$results/$name.result"
     else
-      echo "FAIL $reason" >"$results/$name.result"
+      printf 'FAIL %s\ntime %s\n' "$reason" "$spent" >"$results/$name.result"
       if known_tests 2>/dev/null | grep -qxF "$name"; then
         echo "KNOWN FAIL $name ($reason), log $log"
       else
@@ -114,6 +156,8 @@ case "$mode" in
       fi
     done
 
+    slowest "$results" "${SLOWEST:-15}" "$@"
+    echo
     echo "known failures: $known"
     echo "$passed passed, $failed failed"
     if [ "$failed" -ne 0 ] || [ "$passed" -eq 0 ]; then
