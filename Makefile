@@ -25,9 +25,24 @@ ENGINE_TOPS := dr_solve dr_corr dr_loop dr_cap dr_align dr_adapt_regs dr_adapt
 export TMPDIR ?= /tmp
 
 # Never add -march=native here, gcc 12 miscompiles under it on some hosts.
+# Cold code (constructors, initial and settle blocks) is built at -O0,
+# because it runs once and takes a large share of the compile time.
 VL_TEST_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -x-assign unique -x-initial unique -j 2 $(VL_OPT_FLAGS) $(VL_COVER_FLAGS)
-VL_OPT_FLAGS = -CFLAGS -O1
+VL_OPT_FLAGS = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# Verilator's C++ goes through ccache when it is installed. The settings are
+# exported, so the fault trees of make mutants share the cache of this build
+# folder. The base folder makes the trees' paths relative, and the sloppiness
+# lets ccache reuse Verilator's precompiled headers.
+CCACHE ?= $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) $(VL_COVER_RUN_FLAGS)
 
 RESULTS := $(BUILD)/results
@@ -42,10 +57,6 @@ COVERAGE_BUILD ?= $(BUILD)/coverage
 COVERAGE_DATA = $(abspath $(BUILD))/coverage
 ifeq ($(COVERAGE),1)
 VL_COVER_FLAGS = --coverage-line --coverage-user dv/coverage/coverage.vlt
-# The constructor that registers the points holds one call per point and
-# instance, and gcc takes many minutes over it at -O1, so cold code is
-# built at -O0 here.
-VL_OPT_FLAGS = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VL_COVER_RUN_FLAGS = +verilator+coverage+file+$(COVERAGE_DATA)/$${DR_TEST_NAME}.dat
 DR_COVER_SOURCES = dv/coverage/dr_cover_points.sv dv/coverage/dr_cover_groups.sv
 endif

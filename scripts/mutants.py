@@ -339,6 +339,15 @@ def read_open():
     return {fields[0]: fields[1] for fields in rows}
 
 
+def share_compiler_cache(build):
+    """Point every tree at one ccache folder, the build folder's own when make set none.
+    Each tree's make would otherwise keep a cache of its own that no other tree reads."""
+    if not shutil.which("ccache"):
+        return
+    os.environ.setdefault("CCACHE_DIR", str(build.parent / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", os.path.commonpath([ROOT, build]))
+
+
 def run(arguments):
     if not TABLE.exists():
         print(f"mutants: no table {TABLE.relative_to(ROOT)}")
@@ -361,6 +370,7 @@ def run(arguments):
 
     build = pathlib.Path(arguments.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    share_compiler_cache(build)
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = {pool.submit(run_row, row, build, arguments.timeout,
