@@ -24,25 +24,48 @@ jobs=(
   "formal/cfr/cfr_clip.sby small6"
 )
 
-status=0
-for job in "${jobs[@]}"; do
-  read -r file task <<<"$job"
-  name=$(basename "$file" .sby)_$task
-  if [ ! -f "$file" ]; then
-    echo "formal $name: missing $file"
-    status=1
-    continue
-  fi
+# One proof per job slot, because each engine is single-threaded. The
+# verdicts are printed in the order of the list once every proof has ended.
+prove() {
+  local file=$1 task=$2 name=$3 rc verdict
   # file paths inside a .sby are relative to its own folder
   (cd "$(dirname "$file")" && sby -f -d "$out/$name" "$(basename "$file")" "$task") \
     >"$out/$name.log" 2>&1
   rc=$?
   verdict=$(cat "$out/$name/status" 2>/dev/null)
   if [ "$rc" -eq 0 ] && [[ "$verdict" == PASS* ]]; then
-    echo "formal $name: $verdict"
+    echo "formal $name: $verdict" >"$out/$name.verdict"
   else
-    echo "formal $name: FAILED (exit $rc, status '${verdict:-none}'), log $out/$name.log"
-    status=1
+    echo "formal $name: FAILED (exit $rc, status '${verdict:-none}'), log $out/$name.log" \
+      >"$out/$name.verdict"
   fi
+}
+
+slots=${JOBS:-1}
+names=()
+status=0
+for job in "${jobs[@]}"; do
+  read -r file task <<<"$job"
+  name=$(basename "$file" .sby)_$task
+  names+=("$name")
+  rm -f "$out/$name.verdict"
+  if [ ! -f "$file" ]; then
+    echo "formal $name: missing $file" >"$out/$name.verdict"
+    continue
+  fi
+  while [ "$(jobs -rp | wc -l)" -ge "$slots" ]; do
+    wait -n
+  done
+  prove "$file" "$task" "$name" &
+done
+wait
+
+for name in "${names[@]}"; do
+  if [ -f "$out/$name.verdict" ]; then
+    cat "$out/$name.verdict"
+  else
+    echo "formal $name: FAILED (no verdict)"
+  fi
+  grep -q "^formal $name: PASS" "$out/$name.verdict" 2>/dev/null || status=1
 done
 exit $status
