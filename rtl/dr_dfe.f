@@ -63,6 +63,7 @@ rtl/adapt/dr_corr_basis.sv
 rtl/adapt/dr_corr.sv
 rtl/adapt/dr_loop_ratio.sv
 rtl/adapt/dr_loop_paths.sv
+rtl/adapt/dr_loop_writer.sv
 rtl/adapt/dr_loop_regen.sv
 rtl/adapt/dr_loop_sets.sv
 rtl/adapt/dr_loop_judge.sv

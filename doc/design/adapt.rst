@@ -822,7 +822,7 @@ cycle budget.
 dr_loop
 -------
 
-The loop is seven modules, and ``dr_loop`` only connects them and builds the
+The loop is eight modules, and ``dr_loop`` only connects them and builds the
 status. ``dr_loop_visit`` is the sequencer: it visits paths, talks to
 ``dr_cap``, ``dr_align``, ``dr_corr`` and ``dr_solve``, and raises the
 events. ``dr_loop_judge`` keeps the NMSE records, convergence runs and
@@ -832,9 +832,12 @@ protection trip, gain rescale), the visit timers and the round-robin pick.
 ``dr_loop_sets`` keeps the slot pointers, structure and committed bank of
 every path, and turns a request (housekeeping, accept, rollback, identity,
 update) into builds and a load. ``dr_loop_regen`` holds the coefficient RAM
-and does all the vector work, and it is the only block that talks to the
-actuators. ``dr_loop_ratio``, inside ``dr_loop_judge``, computes the NMSE
-and the ``G_ref`` rescale.
+and does all the vector work on its MAC, from set builds to Horner
+evaluation. ``dr_loop_writer``, inside ``dr_loop_regen``, rounds the final
+Horner sums to LUT codes, queues them and sends the LUT, structure and
+commit requests, so it is the only block that talks to the actuators. It
+also ends every job. ``dr_loop_ratio``, inside ``dr_loop_judge``, computes
+the NMSE and the ``G_ref`` rescale.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -861,11 +864,11 @@ and the ``G_ref`` rescale.
      - One ``dr_fp_from_int`` lane in ``dr_loop_ratio``, 49 bits wide with
        a zero on top, because the energies are unsigned
    * - LUT converter
-     - Two stages: shift to Q2.14 with a rounding bit, then round,
-       negate and saturate
+     - Two stages in ``dr_loop_writer``: shift to Q2.14 with a rounding
+       bit, then round, negate and saturate
    * - Entry FIFO
-     - ``dr_fifo``, 32 entries of branch, bin and LUT code, ahead of the
-       actuator writer
+     - ``dr_fifo`` in ``dr_loop_writer``, 32 entries of branch, bin and
+       LUT code, ahead of the actuator requests
 
 Slots
 ~~~~~
@@ -974,7 +977,7 @@ Timing
 Most of the loop's logic is wide words picked by path, and three changes
 keep those selects and enables off single nets of several hundred loads.
 
-``dr_loop_regen`` ends every job with ``job_done`` and, in the same cycle,
+``dr_loop_writer`` ends every job with ``job_done`` and, in the same cycle,
 with a copy of it for the job's path in ``job_done_path``. The pointers,
 flags, structure and bank of a path in ``dr_loop_sets`` are enabled by that
 path's copy. With ``job_done`` alone the enable reached about 840 flops on
@@ -1015,7 +1018,8 @@ The endpoints that still fail are in two units that failed by about as
 much before: 54 in ``dr_loop_regen`` at -94 ps (47 at -74 ps before) and one
 in ``dr_loop_ratio`` at -60 ps (the same before). The estimate does not
 buffer, so the flow's own synthesis of ``dr_loop`` still has to give the
-figure that counts.
+figure that counts. The run was made before ``dr_loop_writer`` was split
+out of ``dr_loop_regen`` and has not been repeated since.
 
 Verification
 ~~~~~~~~~~~~
@@ -1047,9 +1051,10 @@ assertions in the loop modules check the handshakes, that only the idle bank
 is written and that at most one actuator request is outstanding.
 
 ``formal/loop/dr_loop.sby`` proves the idle-bank rule on ``dr_loop_regen``
-with two paths, by bounded model checking to depth 24. The harness models
-the actuator banks as specified and lets software commit a bank, or make
-one pending, on any path whose lock is low, in any cycle. The MAC and RAM
+and its ``dr_loop_writer`` with two paths, by bounded model checking to
+depth 24. The harness models the actuator banks as specified and lets
+software commit a bank, or make one pending, on any path whose lock is low,
+in any cycle. The MAC and RAM
 outputs are cut free, because they do not decide which bank is written.
 With the idle bank replaced by the active one in a copy of the RTL, the
 proof fails at step 6.

@@ -9,7 +9,7 @@ bank: depth 24
 smtbmc yices
 
 [script]
-bank: read_slang -DFORMAL -DSYNTHESIS --keep-hierarchy dr_pkg.sv dr_ram_pkg.sv dr_delay.sv dr_onehot_mux.sv dr_fifo.sv dr_sim_macro_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv dr_ram_1r1w_macro.sv dr_ram_tiles.sv dr_ram_1r1w_mask.sv dr_ram_1r1w.sv dr_fp_round.sv dr_fp_mul.sv dr_fp_add.sv dr_fp_cmac.sv dr_loop_regen.sv dr_loop_regen_formal.sv --top dr_loop_regen_formal
+bank: read_slang -DFORMAL -DSYNTHESIS --keep-hierarchy dr_pkg.sv dr_ram_pkg.sv dr_delay.sv dr_onehot_mux.sv dr_fifo.sv dr_sim_macro_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv dr_ram_1r1w_macro.sv dr_ram_tiles.sv dr_ram_1r1w_mask.sv dr_ram_1r1w.sv dr_fp_round.sv dr_fp_mul.sv dr_fp_add.sv dr_fp_cmac.sv dr_loop_writer.sv dr_loop_regen.sv dr_loop_regen_formal.sv --top dr_loop_regen_formal
 # The MAC and the RAM contents do not decide which bank is written, so their
 # outputs are cut free
 bank: hierarchy -top dr_loop_regen_formal
@@ -34,5 +34,6 @@ async2sync
 ../../rtl/adapt/dr_fp_mul.sv
 ../../rtl/adapt/dr_fp_add.sv
 ../../rtl/adapt/dr_fp_cmac.sv
+../../rtl/adapt/dr_loop_writer.sv
 ../../rtl/adapt/dr_loop_regen.sv
 dr_loop_regen_formal.sv

@@ -3,8 +3,7 @@
 // new set (c + mu * dc, a copy, a remap or the identity) into one slot of the
 // coefficient RAM. A load job evaluates every enabled branch of a slot at the
 // 128 bin centres by Horner's rule, sixteen bins interleaved through one float
-// MAC, and writes the LUTs, the structure and an immediate commit to the idle
-// bank of the path, one actuator request at a time.
+// MAC, and dr_loop_writer turns the sums into LUT writes to the idle bank.
 module dr_loop_regen
   import dr_pkg::*;
 #(
@@ -76,12 +75,6 @@ module dr_loop_regen
     logic [DR_BIN_W-1:0]    bin;
     logic [DR_COEFF_W-1:0]  index;
   } tag_t;
-
-  typedef struct packed {
-    logic [DR_BRANCH_W-1:0] branch;
-    logic [DR_BIN_W-1:0]    bin;
-    dr_iq_t                 value;
-  } entry_t;
 
   function automatic ram_addr_t coeff_addr(
       logic [DR_PATH_W-1:0] path, logic [DR_LOOP_SLOT_W-1:0] slot, logic [DR_COEFF_W-1:0] index);
@@ -204,6 +197,9 @@ module dr_loop_regen
   logic build_read_source;
   logic build_read_one;
   logic [DR_COEFF_W-1:0] build_read_index;
+  logic build_end;
+
+  assign build_end = building && !walk_active && !build_read_valid && !mac_valid && inflight == '0;
 
   always_comb begin
     ram_rd_en = 1'b0;
@@ -315,7 +311,7 @@ module dr_loop_regen
           && (walk_power == '0);
       build_read_index <= walk_index[DR_COEFF_W-1:0];
 
-      if (building && !walk_active && !build_read_valid && !mac_valid && inflight == '0) begin
+      if (build_end) begin
         building <= 1'b0;
       end
       if (loading && job_done) begin
@@ -486,289 +482,48 @@ module dr_loop_regen
   assign scalar_done   = result_valid && result_tag.scalar;
   assign scalar_result = result;
 
-  // LUT code: Q2.14, magnitude rounded half away from zero, then saturated
-  // to the 16-bit range
-  typedef struct packed {
-    logic sign;
-    logic zero;
-    logic saturate;
-    logic [16:0] shifted;
-  } code_part_t;
+  // LUT codes and actuator requests
+  logic lut_valid;
+  logic horner_drained;
 
-  function automatic code_part_t code_shift(dr_float_t value);
-    logic [23:0] significand;
-    logic [ 4:0] shift;
-    significand = {1'b1, value.fraction};
-    code_shift.sign = value.sign;
-    code_shift.saturate = value.exponent >= 8'd128;
-    code_shift.zero = value.exponent < 8'd112;
-    shift = 5'(8'd135 - value.exponent);
-    code_shift.shifted = 17'(significand >> shift);
-  endfunction
+  assign lut_valid = result_valid && !result_tag.scalar && !result_tag.build && result_tag.last;
+  assign horner_drained = (horner_state == H_DRAIN) && (inflight == '0) && !mac_valid;
 
-  function automatic dr_real_t code_round(code_part_t part);
-    logic [15:0] magnitude;
-    logic [16:0] rounded;
-    rounded   = (part.shifted + 17'd1) >> 1;
-    magnitude = rounded[15:0];
-    if (part.zero) begin
-      code_round = '0;
-    end else if (part.saturate || rounded[16] || rounded[15]) begin
-      if (part.sign) begin
-        code_round = (part.saturate || rounded > 17'd32768) ? 16'sh8000 : -$signed(magnitude);
-      end else begin
-        code_round = 16'sd32767;
-      end
-    end else begin
-      code_round = part.sign ? -$signed(magnitude) : $signed(magnitude);
-    end
-  endfunction
-
-  logic convert_valid;
-  code_part_t convert_re;
-  code_part_t convert_im;
-  logic [DR_BRANCH_W-1:0] convert_branch;
-  logic [DR_BIN_W-1:0] convert_bin;
-  logic entry_valid;
-  entry_t entry;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      convert_valid <= 1'b0;
-      entry_valid   <= 1'b0;
-    end else begin
-      convert_valid <= result_valid && !result_tag.scalar && !result_tag.build && result_tag.last;
-      entry_valid   <= convert_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    convert_re <= code_shift(result.re);
-    convert_im <= code_shift(result.im);
-    convert_branch <= result_tag.branch;
-    convert_bin <= result_tag.bin;
-    entry.value.i <= code_round(convert_re);
-    entry.value.q <= code_round(convert_im);
-    entry.branch <= convert_branch;
-    entry.bin <= convert_bin;
-  end
-
-  logic   fifo_in_ready;
-  logic   fifo_valid;
-  entry_t fifo_entry;
-
-  dr_fifo #(
-      .T    (entry_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_entry_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (entry_valid),
-      .in_ready (fifo_in_ready),
-      .in_data  (entry),
-      .out_valid(fifo_valid),
-      .out_ready(fifo_pop),
-      .out_data (fifo_entry)
+  dr_loop_writer #(
+      .CFG      (CFG),
+      .dpd_req_t(dpd_req_t),
+      .dpd_rsp_t(dpd_rsp_t),
+      .DEPTH    (FIFO_DEPTH)
+  ) u_writer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (job_valid && job_ready),
+      .start_load    (job.load),
+      .start_path    (job.path),
+      .path          (job_q.path),
+      .structure     (job_q.basis.structure),
+      .loading       (loading),
+      .build_end     (build_end),
+      .horner_drained(horner_drained),
+      .lut_valid     (lut_valid),
+      .lut_value     (result),
+      .lut_branch    (result_tag.branch),
+      .lut_bin       (result_tag.bin),
+      .entry_pop     (fifo_pop),
+      .job_done      (job_done),
+      .job_done_path (job_done_path),
+      .job_refused   (job_refused),
+      .job_bank      (job_bank),
+      .dpd_status    (dpd_status),
+      .dpd_req_valid (dpd_req_valid),
+      .dpd_req_ready (dpd_req_ready),
+      .dpd_req       (dpd_req),
+      .dpd_rsp_valid (dpd_rsp_valid),
+      .dpd_rsp       (dpd_rsp),
+      .dpd_lock      (dpd_lock)
   );
 
-  // Actuator writer
-  typedef enum logic [1:0] {
-    W_IDLE,
-    W_REQUEST,
-    W_RESPONSE,
-    W_SETTLE
-  } writer_e;
-
-  localparam int unsigned STATUS_SETTLE = 4;
-  localparam int unsigned SETTLE_W = 3;
-
-  writer_e writer_state;
-  logic [SETTLE_W-1:0] settle_count;
-  logic aborted;
-  logic horner_empty;
-  logic [P-1:0] path_onehot;
-  logic request_valid;
-  logic request_ready;
-  logic response_valid;
-  logic response_refused;
-  logic bank;
-  logic bank_known;
-  logic idle_bank;
-  logic bank_busy;
-
-  // The bank is chosen at the first request, once the raised lock has kept
-  // software requests away for a cycle, so a software commit that raced the
-  // start of the load cannot make the chosen bank active.
-  assign idle_bank = !dpd_status[job_q.path].active_bank;
-  assign bank_busy = |dpd_status[job_q.path].bank_pending;
-  assign job_bank = bank;
-
-  assign horner_empty = (horner_state == H_DRAIN) && (inflight == '0) && !mac_valid
-      && !convert_valid && !entry_valid && !fifo_valid;
-  assign fifo_pop = fifo_valid && (writer_state == W_IDLE);
-
-  always_comb begin
-    path_onehot = '0;
-    path_onehot[job_q.path] = 1'b1;
-  end
-
-  assign dpd_req_valid    = request_valid ? path_onehot : '0;
-  assign request_ready    = |(dpd_req_ready & path_onehot);
-  assign response_valid   = |(dpd_rsp_valid & path_onehot);
-  assign response_refused = dpd_rsp[job_q.path].refused;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      writer_state <= W_IDLE;
-      settle_count <= '0;
-      request_valid <= 1'b0;
-      dpd_req <= '0;
-      aborted <= 1'b0;
-      bank <= 1'b0;
-      bank_known <= 1'b0;
-      dpd_lock <= '0;
-      job_done <= 1'b0;
-      job_done_path <= '0;
-      job_refused <= 1'b0;
-    end else begin
-      // job_done_path copies job_done for each path, so that the set
-      // registers of a path in dr_loop_sets see an enable of their own
-      job_done <= 1'b0;
-      job_done_path <= '0;
-      if (job_valid && job_ready) begin
-        aborted <= 1'b0;
-        bank_known <= 1'b0;
-        if (job.load) begin
-          dpd_lock[job.path] <= 1'b1;
-        end
-      end
-      if (building && !walk_active && !build_read_valid && !mac_valid && inflight == '0) begin
-        job_done <= 1'b1;
-        job_done_path <= path_onehot;
-        job_refused <= 1'b0;
-      end
-      unique case (writer_state)
-        W_IDLE: begin
-          if (loading && !job_done) begin
-            if (fifo_valid && !aborted) begin
-              dpd_req <= '0;
-              dpd_req.op <= DR_DPD_OP_LUT;
-              dpd_req.bank <= bank_known ? bank : idle_bank;
-              dpd_req.branch <= fifo_entry.branch;
-              dpd_req.bin <= fifo_entry.bin;
-              dpd_req.value <= fifo_entry.value;
-              bank <= bank_known ? bank : idle_bank;
-              bank_known <= 1'b1;
-              if (!bank_known && bank_busy) begin
-                aborted <= 1'b1;
-              end else begin
-                request_valid <= 1'b1;
-                writer_state  <= W_REQUEST;
-              end
-            end else if (horner_empty) begin
-              if (aborted || (!bank_known && bank_busy)) begin
-                job_done <= 1'b1;
-                job_done_path <= path_onehot;
-                job_refused <= 1'b1;
-                dpd_lock <= '0;
-              end else begin
-                dpd_req <= '0;
-                dpd_req.op <= DR_DPD_OP_STRUCT;
-                dpd_req.bank <= bank_known ? bank : idle_bank;
-                dpd_req.structure <= job_q.basis.structure;
-                bank <= bank_known ? bank : idle_bank;
-                bank_known <= 1'b1;
-                request_valid <= 1'b1;
-                writer_state <= W_REQUEST;
-              end
-            end
-          end
-        end
-        W_REQUEST: begin
-          if (request_ready) begin
-            request_valid <= 1'b0;
-            writer_state  <= W_RESPONSE;
-          end
-        end
-        W_RESPONSE: begin
-          if (response_valid) begin
-            if (response_refused) begin
-              aborted <= 1'b1;
-            end
-            if (dpd_req.op == DR_DPD_OP_COMMIT || (response_refused
-                && dpd_req.op == DR_DPD_OP_STRUCT)) begin
-              dpd_lock <= '0;
-            end
-            if (dpd_req.op == DR_DPD_OP_STRUCT && !response_refused) begin
-              dpd_req.op <= DR_DPD_OP_COMMIT;
-              dpd_req.at_strobe <= 1'b0;
-              request_valid <= 1'b1;
-              writer_state <= W_REQUEST;
-            end else if (dpd_req.op == DR_DPD_OP_LUT) begin
-              writer_state <= W_IDLE;
-            end else if (dpd_req.op == DR_DPD_OP_COMMIT && !response_refused) begin
-              settle_count <= SETTLE_W'(STATUS_SETTLE);
-              writer_state <= W_SETTLE;
-            end else begin
-              job_done <= 1'b1;
-              job_done_path <= path_onehot;
-              job_refused <= response_refused;
-              writer_state <= W_IDLE;
-            end
-          end
-        end
-        // The bank status reaches us through registers, so the job ends only
-        // once it can show this commit, to avoid reading a stale bank as lost
-        W_SETTLE: begin
-          settle_count <= settle_count - SETTLE_W'(1);
-          if (settle_count == '0) begin
-            job_done <= 1'b1;
-            job_done_path <= path_onehot;
-            job_refused <= 1'b0;
-            writer_state <= W_IDLE;
-          end
-        end
-        default: writer_state <= W_IDLE;
-      endcase
-    end
-  end
-
 `ifndef SYNTHESIS
-  logic [1:0] outstanding;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-    end else begin
-      outstanding <= outstanding + 2'(|(dpd_req_valid & dpd_req_ready)) - 2'(|dpd_rsp_valid);
-    end
-  end
-
-  a_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      outstanding <= 2'd1 && !(outstanding == 2'd1 && |dpd_req_valid));
-
-  a_idle_bank_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      request_valid && dpd_req.op != DR_DPD_OP_COMMIT |->
-      dpd_req.bank != dpd_status[job_q.path].active_bank);
-
-  a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      request_valid && !request_ready |=> request_valid && $stable(
-      dpd_req
-  ));
-
-  a_one_path :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dpd_req_valid));
-
-  a_done_path_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_done_path == (job_done ? path_onehot : '0));
-
-  a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_valid |-> fifo_in_ready);
-
   a_scalar_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       scalar_valid |-> job_ready && !build_read_valid && horner_state != H_ISSUE);
@@ -776,10 +531,6 @@ module dr_loop_regen
   a_write_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       coeff_write |-> !(result_valid && result_tag.build));
-
-  a_lock_covers_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      |dpd_req_valid |-> |(dpd_lock & dpd_req_valid));
 
   a_inflight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) inflight <= INFLIGHT_W'(20));
