@@ -126,24 +126,13 @@ module dr_loop_visit
     S_GAIN
   } state_e;
 
-  // Settings taken at the first arm of a visit
-  typedef struct packed {
-    dr_float_t                  step;
-    dr_float_t                  rho;
-    dr_float_t                  pivot_floor;
-    dr_float_t                  nmse_margin;
-    dr_float_t                  nmse_ceiling;
-    dr_float_t                  nmse_target;
-    logic [DR_CAP_LEN_W-1:0]    cap_length_log2;
-    logic [DR_TIME_W-1:0]       cap_trigger;
-    logic [DR_LOOP_DELAY_W-1:0] cap_loop_delay;
-    logic [DR_POWER_W-1:0]      cap_power_floor;
-    logic [3:0]                 cap_retries;
-    logic [7:0]                 converge_count;
-  } snapshot_t;
+  // Settings taken at the first arm of a visit. Only the solve, capture and
+  // judgement fields are read, and synthesis drops the flops of the others.
+  /* verilator lint_off UNUSEDSIGNAL */
+  dr_adapt_cfg_t snap;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   state_e state;
-  snapshot_t snap;
   dr_corr_rsp_t corr_result;
 
   assign idle = (state == S_IDLE);
@@ -257,18 +246,7 @@ module dr_loop_visit
               obs_select <= current;
               obs_select_valid <= 1'b1;
               attempts <= '0;
-              snap.step <= cfg.step;
-              snap.rho <= cfg.rho;
-              snap.pivot_floor <= cfg.pivot_floor;
-              snap.nmse_margin <= cfg.nmse_margin;
-              snap.nmse_ceiling <= cfg.nmse_ceiling;
-              snap.nmse_target <= cfg.nmse_target;
-              snap.cap_length_log2 <= cfg.cap_length_log2;
-              snap.cap_trigger <= cfg.cap_trigger;
-              snap.cap_loop_delay <= cfg.cap_loop_delay;
-              snap.cap_power_floor <= cfg.cap_power_floor;
-              snap.cap_retries <= cfg.cap_retries;
-              snap.converge_count <= cfg.converge_count;
+              snap <= cfg;
               state <= S_SETTLE;
             end
           end
