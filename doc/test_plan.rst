@@ -260,6 +260,24 @@ to ``n``.
        timer must leave sync at that boundary and stay out of sync at the
        next strobes, with the DAC at zero, and lock again after a commit of
        the right length
+   * - ``tx_corner_tables``
+     - Sixteen frames, each with a new window table and new settings on
+       both paths. The first twelve tables take ramp codes 7, 8 and one of 9
+       to 15 (drawn as 8 and written as the code), each with one to four
+       windows. The last four have eight periods with one or two windows of
+       64 to 320 cycles. Path 0 runs two 122.88 MS/s carriers, three
+       30.72 MS/s carriers or 61.44 MS/s carriers alone, with both CFR
+       thresholds at ``0x4000`` or above and a first half window of 32.
+       Path 1 runs four loud 122.88 MS/s carriers with low thresholds, so
+       that both stages fill their generators and drop peaks inside short
+       windows
+   * - ``tx_corner_swaps``
+     - Both banks of both paths hold eight-branch sets with bin delays of
+       0, 15 and 8 to 14. A swap at the frame strobe serves first the
+       on-edge pair of a window, and at the next strobe a pair one to seven
+       pairs into it. Then seven immediate commits, each accepted in the
+       cycle that makes pair one to seven of a later window the first from
+       the new bank. Every DAC sample is compared around each swap
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 
