@@ -270,7 +270,8 @@ to ``n``.
        thresholds at ``0x4000`` or above and a first half window of 32.
        Path 1 runs four loud 122.88 MS/s carriers with low thresholds, so
        that both stages fill their generators and drop peaks inside short
-       windows
+       windows. Its windows with all twelve generators busy hold 24 peaks
+       or more, so the bin of 12 to 23 peaks with all busy is not reached
    * - ``tx_corner_swaps``
      - Both banks of both paths hold eight-branch sets with bin delays of
        0, 15 and 8 to 14. A swap at the frame strobe serves first the
