@@ -93,9 +93,22 @@ Targets
      - A fault that no test catches
 
 CI runs ``.ci/run``, which checks that the tools are on the path, installs
-NumPy and SciPy into ``build/ci-venv`` and then runs
-``make lint elab mults formal test mutants`` with one test job per core.
-``synth``, ``synth-units``, ``area``, ``pnr`` and ``gls`` are run by hand.
+z3 and ccache if they are missing, installs NumPy and SciPy into
+``build/ci-venv`` and then runs ``make lint elab mults formal test mutants``
+with one test job per core. ``synth``, ``synth-units``, ``area``, ``pnr``,
+``gls``, ``coverage`` and ``regress`` are run by hand.
+
+CI has to fit in 150 CPU-minutes, so that it ends in about 80 minutes on a
+machine of two cores. Most of that time is C++ compilation of the Verilator
+models. Three measures keep it down. Every Verilator build goes through
+ccache with its cache in ``build/ccache`` (``HOME`` may be empty in CI), so
+the fault runs, which rebuild a model with one line changed, compile only the
+files that line touches. Verilator's cold code (``OPT_SLOW``, the
+constructors and the initial blocks) is compiled at ``-O0``, and the
+evaluation code at ``-O1``. The proofs run ``JOBS`` at a time. The test
+runner records the wall and CPU seconds of each test in its result file
+(a line ``time wall=W cpu=C``) and prints the slowest tests and the sum
+at the end of a run, and ``.ci/run`` prints the cache statistics.
 
 Tests
 =====
