@@ -43,6 +43,8 @@ rtl/txout/dr_txout.sv
 rtl/regs/dr_regs_pkg.sv
 rtl/regs/dr_regs_counter.sv
 rtl/regs/dr_regs_forward.sv
+rtl/regs/dr_regs_actuator.sv
+rtl/regs/dr_regs_irq.sv
 rtl/regs/dr_regs.sv
 rtl/tdd/dr_tdd.sv
 rtl/top/dr_path.sv
@@ -60,6 +62,7 @@ rtl/adapt/dr_solve_seq.sv
 rtl/adapt/dr_solve_datapath.sv
 rtl/adapt/dr_solve.sv
 rtl/adapt/dr_corr_basis.sv
+rtl/adapt/dr_corr_mac.sv
 rtl/adapt/dr_corr.sv
 rtl/adapt/dr_loop_ratio.sv
 rtl/adapt/dr_loop_paths.sv

@@ -720,6 +720,24 @@ dr_corr
 complex MACs, with a small sequencer that plans the passes and an entry RAM
 that keeps every sum at full width until the block exponents are known.
 
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Block
+     - Contents
+   * - ``dr_corr``
+     - Request intake and slot map, the sequencer, both pass configuration
+       banks and their fill, the entry RAM, the block exponents and the
+       read-out with its FIFO and credit count
+   * - ``dr_corr_basis``
+     - Bin search, power chain, sample and power histories and the 32 slot
+       products
+   * - ``dr_corr_mac``
+     - Operand selection, the sixteen ``dr_cmul3`` MACs and their
+       accumulators, the two energy sums, and the hold register that writes
+       the sums of a pass into the entry RAM
+
 Basis generator
 ~~~~~~~~~~~~~~~
 

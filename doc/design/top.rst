@@ -179,6 +179,28 @@ any ``wstrb`` bit low as unmapped when it enters the slot, so it answers
 Counters are ``dr_regs_counter`` instances, ten per path. The counted events
 come out of registers in ``dr_path``.
 
+.. list-table:: Blocks of ``dr_regs``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Block
+     - Contents
+   * - ``dr_regs``
+     - Write slot and response, read pipeline and data mux, shadow and
+       active sets, commit sequencing, pulse-build starts, path commands and
+       the counter bank
+   * - ``dr_regs_actuator``
+     - Request and response of an actuator write in the slot, the per-path
+       LUT address, structure delays and sticky refusal bits
+   * - ``dr_regs_irq``
+     - ``IRQ_STATUS`` and ``EVENT_STATUS`` with their set and
+       write-one-to-clear logic, ``IRQ_ENABLE`` and the registered ``irq``
+       output
+   * - ``dr_regs_forward``
+     - Forwarding of the engine and capture-buffer window to ``dr_adapt``
+   * - ``dr_regs_counter``
+     - One saturating counter with clear on read
+
 TDD timer
 ---------
 
@@ -263,9 +285,13 @@ by reading the RTL and by a Yosys query on each elaborated, flattened unit,
 which traces every output bit back to a register, a macro or an input port.
 A read of a flop array at a fixed index counts as a register. The
 engine units were checked again after ``dr_solve`` and ``dr_loop`` were
-split into their sequencers and datapaths, with the same result. Every output
-not listed below leaves from a register, which covers all outputs of
-``dr_dpd_act`` and ``dr_txout``.
+split into their sequencers and datapaths, with the same result. When
+``dr_regs`` and ``dr_corr`` were split into submodules, only their RTL was
+read again. Every output kept its driver, because ``dpd_req`` and
+``dpd_req_valid`` come from the same decode in ``dr_regs_actuator``, ``irq``
+from its register in ``dr_regs_irq``, and ``dr_corr_mac`` drives no output
+of ``dr_corr``. Every output not listed below leaves from a register,
+which covers all outputs of ``dr_dpd_act`` and ``dr_txout``.
 
 .. list-table:: Outputs with logic after the register
    :header-rows: 1

@@ -1,2 +1,3 @@
 rtl/adapt/dr_corr_basis.sv
+rtl/adapt/dr_corr_mac.sv
 rtl/adapt/dr_corr.sv

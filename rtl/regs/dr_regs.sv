@@ -98,26 +98,10 @@ module dr_regs
   localparam int unsigned COUNT_DPD_SAT = 7;
   localparam int unsigned COUNT_TX_SAT = 8;
   localparam int unsigned COUNT_PROTECT = 9;
-  localparam int unsigned IRQ_COMMIT_APPLIED = 8;
-  localparam int unsigned IRQ_COMMIT_DEFERRED = 9;
-  localparam int unsigned IRQ_TABLE_LATE = 10;
-  localparam int unsigned IRQ_STROBE_MISMATCH = 11;
-  localparam int unsigned IRQ_STROBE_MISSING = 12;
-  localparam int unsigned IRQ_ADAPT = 16;
-  localparam int unsigned IRQ_W = IRQ_ADAPT + DR_ADAPT_EVENTS;
-  localparam logic [IRQ_W-1:0] IRQ_MASK =
-      {{DR_ADAPT_EVENTS{1'b1}}, {IRQ_ADAPT{1'b0}}} | IRQ_W'({(IRQ_STROBE_MISSING + 1) {1'b1}});
-  localparam int unsigned EVENT_W = 4;
   localparam int unsigned BUILD_START_DELAY = 3;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-
-  typedef enum logic [1:0] {
-    ACT_ISSUE,
-    ACT_WAIT,
-    ACT_DONE
-  } act_state_e;
 
   // Port enable after reset
   logic port_live;
@@ -138,15 +122,6 @@ module dr_regs
   logic arm_q;
   logic taken_q;
   logic epoch_q;
-  logic [IRQ_W-1:0] irq_status_q;
-  logic [IRQ_W-1:0] irq_enable_q;
-  logic [EVENT_W-1:0] event_status_q;
-  logic [CFG.paths-1:0][DR_BIN_W-1:0] lut_bin_q;
-  logic [CFG.paths-1:0][DR_BRANCH_W-1:0] lut_branch_q;
-  logic [CFG.paths-1:0] lut_bank_q;
-  logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] sample_delay_q;
-  logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] bin_delay_q;
-  logic [CFG.paths-1:0][2:0] refused_q;
   logic [CFG.paths-1:0][COUNTERS-1:0][31:0] counts;
 
   logic hold;
@@ -158,7 +133,7 @@ module dr_regs
   logic slot_valid;
   reg_sel_t slot_sel;
   logic [AXIL_DATA_W-1:0] slot_data;
-  act_state_e act_state;
+  logic act_done;
   logic act_refused;
   logic slot_ready;
   logic slot_fire;
@@ -181,7 +156,7 @@ module dr_regs
       slot_ready = engine_write_done;
       slot_resp  = engine_write_error ? RESP_SLVERR : RESP_OKAY;
     end else if (is_actuator(slot_sel.id)) begin
-      slot_ready = act_state == ACT_DONE;
+      slot_ready = act_done;
       slot_resp  = act_refused ? RESP_SLVERR : RESP_OKAY;
     end else if (is_shadow(slot_sel.id)) begin
       slot_ready = !hold;
@@ -224,59 +199,39 @@ module dr_regs
     end
   end
 
-  // Actuator request of the slot
-  logic act_slot;
-  logic act_handshake;
-  logic act_response;
+  // Actuator requests and LUT access registers
+  logic [CFG.paths-1:0][DR_BIN_W-1:0] lut_bin_q;
+  logic [CFG.paths-1:0][DR_BRANCH_W-1:0] lut_branch_q;
+  logic [CFG.paths-1:0] lut_bank_q;
+  logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] sample_delay_q;
+  logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] bin_delay_q;
+  logic [CFG.paths-1:0][2:0] refused_q;
 
-  assign act_slot = slot_valid && is_actuator(slot_sel.id);
-  assign act_handshake = act_state == ACT_ISSUE && act_slot && dpd_req_ready[slot_sel.path];
-  assign act_response = act_slot && act_state != ACT_DONE && dpd_rsp_valid[slot_sel.path];
-
-  always_comb begin
-    dpd_req_valid = '0;
-    if (act_slot && act_state == ACT_ISSUE) begin
-      dpd_req_valid[slot_sel.path] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    dpd_req = '0;
-    dpd_req.bank = lut_bank_q[slot_sel.path];
-    dpd_req.branch = lut_branch_q[slot_sel.path];
-    dpd_req.bin = lut_bin_q[slot_sel.path];
-    dpd_req.value = slot_data;
-    unique case (slot_sel.id)
-      REG_STRUCT_WRITE: begin
-        dpd_req.op = DR_DPD_OP_STRUCT;
-        dpd_req.bank = slot_data[8];
-        dpd_req.structure.enable = slot_data[DR_MAX_BRANCHES-1:0];
-        dpd_req.structure.sample_delay = sample_delay_q[slot_sel.path];
-        dpd_req.structure.bin_delay = bin_delay_q[slot_sel.path];
-      end
-      REG_DPD_COMMIT: begin
-        dpd_req.op = DR_DPD_OP_COMMIT;
-        dpd_req.bank = slot_data[0];
-        dpd_req.at_strobe = slot_data[1];
-      end
-      default: dpd_req.op = DR_DPD_OP_LUT;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_state   <= ACT_ISSUE;
-      act_refused <= 1'b0;
-    end else if (slot_fire) begin
-      act_state   <= ACT_ISSUE;
-      act_refused <= 1'b0;
-    end else if (act_response && (act_state == ACT_WAIT || act_handshake)) begin
-      act_state   <= ACT_DONE;
-      act_refused <= dpd_rsp[slot_sel.path].refused;
-    end else if (act_handshake) begin
-      act_state <= ACT_WAIT;
-    end
-  end
+  dr_regs_actuator #(
+      .CFG  (CFG),
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_actuator (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_valid   (slot_valid),
+      .slot_sel     (slot_sel),
+      .slot_data    (slot_data),
+      .slot_fire    (slot_fire),
+      .slot_done    (act_done),
+      .slot_refused (act_refused),
+      .dpd_req_valid(dpd_req_valid),
+      .dpd_req_ready(dpd_req_ready),
+      .dpd_req      (dpd_req),
+      .dpd_rsp_valid(dpd_rsp_valid),
+      .dpd_rsp      (dpd_rsp),
+      .lut_bin      (lut_bin_q),
+      .lut_branch   (lut_branch_q),
+      .lut_bank     (lut_bank_q),
+      .sample_delay (sample_delay_q),
+      .bin_delay    (bin_delay_q),
+      .refused      (refused_q)
+  );
 
   // Commit sequencing
   logic arm_write;
@@ -419,81 +374,39 @@ module dr_regs
   assign builds_busy = |busy_paths;
 
   // Interrupt and event status
-  logic [  IRQ_W-1:0] irq_set;
-  logic [  IRQ_W-1:0] irq_clear;
-  logic [EVENT_W-1:0] event_set;
-  logic [EVENT_W-1:0] event_clear;
+  logic [AXIL_DATA_W-1:0] irq_status;
+  logic [AXIL_DATA_W-1:0] irq_enable;
+  logic [AXIL_DATA_W-1:0] event_status;
 
-  always_comb begin
-    irq_set = '0;
-    irq_set[CFG.paths-1:0] = protect_event;
-    irq_set[IRQ_COMMIT_APPLIED] = commit;
-    irq_set[IRQ_COMMIT_DEFERRED] = commit_deferred;
-    irq_set[IRQ_TABLE_LATE] = table_late;
-    irq_set[IRQ_STROBE_MISMATCH] = strobe_mismatch;
-    irq_set[IRQ_STROBE_MISSING] = strobe_missing;
-    irq_set[IRQ_ADAPT+:DR_ADAPT_EVENTS] = event_pulse;
-    event_set = {strobe_missing, strobe_mismatch, table_late, commit_deferred};
-    irq_clear = '0;
-    event_clear = '0;
-    if (slot_fire && slot_sel.id == REG_IRQ_STATUS) begin
-      irq_clear = slot_data[IRQ_W-1:0];
-    end
-    if (slot_fire && slot_sel.id == REG_EVENT_STATUS) begin
-      event_clear = slot_data[EVENT_W-1:0];
-    end
-  end
+  dr_regs_irq #(
+      .CFG(CFG)
+  ) u_irq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_fire      (slot_fire),
+      .slot_sel       (slot_sel),
+      .slot_data      (slot_data),
+      .protect_event  (protect_event),
+      .commit         (commit),
+      .commit_deferred(commit_deferred),
+      .table_late     (table_late),
+      .strobe_mismatch(strobe_mismatch),
+      .strobe_missing (strobe_missing),
+      .event_pulse    (event_pulse),
+      .irq            (irq),
+      .irq_status     (irq_status),
+      .irq_enable     (irq_enable),
+      .event_status   (event_status)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-      event_status_q <= '0;
-      irq <= 1'b0;
-    end else begin
-      irq_status_q   <= (irq_status_q & ~irq_clear) | irq_set;
-      event_status_q <= (event_status_q & ~event_clear) | event_set;
-      if (slot_fire && slot_sel.id == REG_IRQ_ENABLE) begin
-        irq_enable_q <= slot_data[IRQ_W-1:0] & IRQ_MASK;
-      end
-      irq <= |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  // Path command and actuator registers
+  // Path commands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       protect_clear <= '0;
-      lut_bin_q <= '0;
-      lut_branch_q <= '0;
-      lut_bank_q <= '0;
-      sample_delay_q <= '0;
-      bin_delay_q <= '0;
-      refused_q <= '0;
     end else begin
       protect_clear <= '0;
-      if (slot_fire) begin
-        unique case (slot_sel.id)
-          REG_PATH_CMD: protect_clear[slot_sel.path] <= slot_data[0];
-          REG_LUT_ADDR: begin
-            lut_bin_q[slot_sel.path] <= slot_data[DR_BIN_W-1:0];
-            lut_branch_q[slot_sel.path] <= slot_data[10:8];
-            lut_bank_q[slot_sel.path] <= slot_data[12];
-          end
-          REG_LUT_DATA: lut_bin_q[slot_sel.path] <= lut_bin_q[slot_sel.path] + 1'b1;
-          REG_STRUCT_SAMPLE_DELAY: sample_delay_q[slot_sel.path] <= slot_data;
-          REG_STRUCT_BIN_DELAY: bin_delay_q[slot_sel.path] <= slot_data;
-          REG_DPD_REFUSED: refused_q[slot_sel.path] <= refused_q[slot_sel.path] & ~slot_data[2:0];
-          default: ;
-        endcase
-      end
-      // A refusal sets its bit after the clear of the same cycle
-      if (act_response && dpd_rsp[slot_sel.path].refused) begin
-        unique case (slot_sel.id)
-          REG_LUT_DATA: refused_q[slot_sel.path][0] <= 1'b1;
-          REG_STRUCT_WRITE: refused_q[slot_sel.path][1] <= 1'b1;
-          default: refused_q[slot_sel.path][2] <= 1'b1;
-        endcase
+      if (slot_fire && slot_sel.id == REG_PATH_CMD) begin
+        protect_clear[slot_sel.path] <= slot_data[0];
       end
     end
   end
@@ -559,9 +472,9 @@ module dr_regs
         read_data[3] = epoch_q;
         read_data[4+:CFG.paths] = busy_paths;
       end
-      REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
-      REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
-      REG_EVENT_STATUS: read_data[EVENT_W-1:0] = event_status_q;
+      REG_IRQ_STATUS: read_data = irq_status;
+      REG_IRQ_ENABLE: read_data = irq_enable;
+      REG_EVENT_STATUS: read_data = event_status;
       REG_PATH_ENABLE: read_data[CFG.paths-1:0] = enable_q;
       REG_FRAME_LENGTH: read_data[DR_TIME_W-1:0] = table_q.frame_length;
       REG_PERIOD: read_data[DR_TIME_W-1:0] = table_q.period;
@@ -735,21 +648,6 @@ module dr_regs
 
   a_read_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) read_move |-> read_valid);
-
-  a_one_actuator_request :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dpd_req_valid));
-
-  a_actuator_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      |dpd_rsp_valid |-> act_slot && act_state != ACT_DONE);
-
-  a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      |(dpd_req_valid & ~dpd_req_ready) |=> $stable(
-      dpd_req
-  ) && $stable(
-      dpd_req_valid
-  ));
 
   a_hold_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !write_shadow);
