@@ -146,7 +146,10 @@ build unless named otherwise.
 
 The random tests (``tx_random``, ``tx_random_p8``, ``tx_dpd_random``) draw
 their window tables, paths, carriers and actuator structures from the
-constrained-random classes described in the verification guide. The retune
+constrained-random classes described in the verification guide. The carrier
+tests draw their carriers from the same classes with the rates held by the
+mix, and ``tx_branch`` and ``tx_dpd_edges`` draw their structures and window
+tables there too. The retune
 and commit tests (``tx_retune``, ``tx_cfr_retune``, ``tx_window_change``,
 ``tx_late_arm``, and ``regs_commit`` and ``regs_shadow`` above) draw from the
 same classes and hold their directed values with inline constraints, so
@@ -175,12 +178,15 @@ to ``n``.
      - An arm after the boundary waits one frame and sets ``TABLE_LATE``
    * - ``tx_window_change``
      - A new window table across a frame, with a window at frame position
-       0 and one spanning the boundary
+       0 and one spanning the boundary. All three tables must be applied,
+       with no deferred or late commit
    * - ``tx_lut``
      - Software LUT loads with immediate and strobe swaps and refused
        writes to the active and pending banks
    * - ``tx_branch``
-     - Branch enables and delays changed through the idle bank
+     - Branch enables and delays, drawn by the structure class, changed
+       through the idle bank at three strobes, after which the bank of the
+       last load must be active
    * - ``tx_close_windows``
      - Two windows 64 samples apart with peaks and actuator memory at the
        edges
@@ -203,9 +209,13 @@ to ``n``.
        counts only when the model's protection falls while the pair that
        takes the restored gain is inside a window and not zero
    * - ``tx_reset``
-     - Reset in mid-traffic, then a second run from scratch
+     - Reset in mid-traffic, then a second run from scratch, which must
+       itself be scored on at least as many values as a whole test
    * - ``tx_strobe_move``
-     - A frame strobe that comes early, resynchronizing the timer
+     - A frame strobe left out, the next one 37 cycles late, which
+       resynchronizes the timer, and one more left out. The model must see
+       one mismatch and three missing strobes, and ``EVENT_STATUS`` and
+       ``IRQ_STATUS`` must hold the events it saw
    * - ``tx_bin_edges``
      - Actuator inputs exactly on magnitude-bin edges and one code below,
        with LUT entries that differ from bin to bin

@@ -161,15 +161,22 @@ class dr_tx_dpd_edges_test extends dr_tx_actuator_base;
   endfunction
 
   virtual task run();
-    longint start;
-    set_tdd(frame_length, frame_length / 2, 0);
-    start = 100;
-    for (int w = 0; w < 4; w++) begin
-      longint length;
-      length = 20 + $urandom_range(40, 0);
-      set_window(w, 1, start, start + length);
-      start += length + 1;
-    end
+    dr_rand_tdd tdd;
+    longint frame_cycles;
+    frame_cycles = frame_length;
+    tdd = new();
+    tdd.require(tdd.randomize() with {
+      frame_length == frame_cycles;
+      repeats == 2;
+      ramp_log2 == 0;
+      foreach (window_enable[w]) window_enable[w] == 1;
+      foreach (window_start[w]) window_stop[w] - window_start[w] inside {[20 : 60]};
+      window_start[0] == 100;
+      window_start[1] == window_stop[0] + 1;
+      window_start[2] == window_stop[1] + 1;
+      window_start[3] == window_stop[2] + 1;
+    });
+    apply_tdd(tdd);
     reg_write("PATH_ENABLE", 32'((1 << env.paths) - 1));
     for (int p = 0; p < env.paths; p++) begin
       set_tx_gain(p, 16'h4000);

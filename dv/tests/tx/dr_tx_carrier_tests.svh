@@ -11,29 +11,32 @@ class dr_tx_carrier_test extends dr_tx_test_base;
   dr_mix_e     mix = DR_MIX_RANDOM;
   int unsigned frames = 3;
   int unsigned source_samples = 2048;
-  dr_rate_e    rates[DR_MAX_PATHS][DR_MAX_CARRIERS];
 
   function new();
     cycle_limit = 200_000;
   endfunction
 
-  function dr_rate_e pick_rate();
-    case (mix)
-      DR_MIX_FAST: return DR_RATE_122M88;
-      DR_MIX_SLOW: return DR_RATE_30M72;
-      default: return random_rate();
-    endcase
-  endfunction
-
+  // Rates held by the mix, gains, steps and placement drawn by the path class
   task configure_carriers();
+    dr_rand_path cfg;
     for (int p = 0; p < env.paths; p++) begin
-      set_path_ctrl(p, 0, 0);
-      for (int c = 0; c < env.carriers; c++) begin
-        rates[p][c] = pick_rate();
-        set_carrier(p, c, 1, rates[p][c], 16'($urandom_range(16'h4000, 16'h1800)),
-                    random_step());
-        fill_source(p, c, rates[p][c], source_samples, amplitude);
-      end
+      cfg = new_path_cfg(p);
+      cfg.carrier_gain_low  = 16'h1800;
+      cfg.carrier_gain_high = 16'h4000;
+      cfg.require(cfg.randomize() with {
+        enable == 1;
+        carrier_enable == 4'hF;
+        foreach (rate[c]) mix == DR_MIX_FAST -> rate[c] == DR_RATE_122M88;
+        foreach (rate[c]) mix == DR_MIX_SLOW -> rate[c] == DR_RATE_30M72;
+        cfr_stages == 0;
+        clip == 0;
+        dpd_enable == 0;
+        sync_enable == 0;
+        tx_gain == 16'h4000;
+        backoff_gain == 16'h1000;
+      });
+      apply_path(p, cfg);
+      fill_sources(p, cfg, source_samples);
     end
   endtask
 

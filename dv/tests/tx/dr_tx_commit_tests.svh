@@ -213,6 +213,11 @@ class dr_tx_window_change_test extends dr_tx_test_base;
     apply_tdd(tdd);
     arm_commit();
     wait_until(strobe_cycle(4) + 400);
+
+    // Both later tables must have been taken, or the run checked only the first
+    check(model.tdd.commits_applied == 3,
+          $sformatf("model applied %0d commits", model.tdd.commits_applied));
+    check_events(0, 0, "after the third table");
   endtask
 
 endclass
@@ -243,6 +248,28 @@ class dr_tx_strobe_move_test extends dr_tx_test_base;
     wait_until(strobe_cycle(3) + 37 + 100);
     env.strobe.skip_next();
     wait_until(strobe_cycle(5) + 37 + 400);
+
+    // Predicted strobes 2, 3 and 4 are missing, and the late strobe 3 is the
+    // one mismatch, after which the timer follows the moved strobes
+    check(model.tdd.mismatches == 1 && model.tdd.missing_strobes == 3,
+          $sformatf("model saw %0d mismatches and %0d missing strobes", model.tdd.mismatches,
+                    model.tdd.missing_strobes));
+    check_strobe_events();
+  endtask
+
+  // Nothing clears the event bits in this test, so both registers hold every
+  // event the model has seen since reset
+  task check_strobe_events();
+    bit [31:0] value;
+    bit [ 3:0] expected;
+    expected = model.tdd.events;
+    reg_read("EVENT_STATUS", value);
+    check(value[3:0] == expected, $sformatf("EVENT_STATUS reads 0x%0h, model expects 0x%0h",
+                                            value[3:0], expected));
+    reg_read("IRQ_STATUS", value);
+    check(value[dr_reg_map::IRQ_COMMIT_DEFERRED+:4] == expected, $sformatf(
+          "IRQ_STATUS bits 12 to 9 read 0x%0h, model expects 0x%0h",
+          value[dr_reg_map::IRQ_COMMIT_DEFERRED+:4], expected));
   endtask
 
 endclass

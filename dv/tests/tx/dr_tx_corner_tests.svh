@@ -182,7 +182,7 @@ class dr_tx_corner_swaps_test extends dr_tx_actuator_base;
 
   // Pairs from the actuator input to the DAC, and from a swap decision to
   // the actuator input of the first pair that it serves
-  localparam longint ACTUATOR_TO_DAC = 32;
+  localparam longint ACTUATOR_TO_DAC = DR_LAT_DPD + DR_LAT_TXOUT;
   localparam longint SWAP_REACH = 4;
   localparam longint PERIOD_CYCLES = 1024;
 

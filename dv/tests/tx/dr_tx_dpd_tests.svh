@@ -67,6 +67,7 @@ class dr_tx_branch_test extends dr_tx_test_base;
 
   virtual task run();
     bit active;
+    dr_rand_dpd dpd;
     basic_table(frame_length, 128, frame_length - 128, 5);
     for (int p = 0; p < env.paths; p++) begin
       set_path_ctrl(p, 1, 0);
@@ -81,12 +82,24 @@ class dr_tx_branch_test extends dr_tx_test_base;
     active = 1;
     for (int k = 1; k <= 3; k++) begin
       wait_until(strobe_cycle(k) + 100);
-      for (int p = 0; p < env.paths; p++)
-        load_random_set(p, !active, 8'($urandom_range(255, 1)) | 8'h01, $urandom, $urandom);
+      for (int p = 0; p < env.paths; p++) begin
+        dpd = new($sformatf("path %0d bank %0d structure", p, !active));
+        dpd.require(dpd.randomize() with {branches[0] == 1;});
+        dpd.print();
+        load_random_set(p, !active, dpd.branches, dpd.sample_delays, dpd.bin_delays);
+      end
       for (int p = 0; p < env.paths; p++) dpd_commit(p, !active, 1);
       active = !active;
     end
     wait_until(strobe_cycle(4) + 400);
+
+    // Every strobe commit swapped, so the bank of the last load is active
+    for (int p = 0; p < env.paths; p++) begin
+      check(model.path[p].dpd.active_bank == active,
+            $sformatf("path %0d: bank %0d active after three strobe swaps", p,
+                      model.path[p].dpd.active_bank));
+      check_path_status(p);
+    end
   endtask
 
 endclass

@@ -307,6 +307,9 @@ endclass
 // Reset asserted in mid-traffic, then a second run from scratch
 class dr_tx_reset_test extends dr_tx_test_base;
 
+  longint unsigned compared_before;
+  longint unsigned nonzero_before;
+
   function new();
     cycle_limit = 200_000;
   endfunction
@@ -331,8 +334,18 @@ class dr_tx_reset_test extends dr_tx_test_base;
     // Reset with sources and strobes running
     env.reset(5);
     env.wait_out_of_reset();
+    compared_before = scoreboard.compared;
+    nonzero_before  = scoreboard.nonzero;
     configure();
     wait_until(strobe_cycle(4) + 400);
+
+    // The second run must be scored with signal of its own, not only the first
+    check(scoreboard.compared - compared_before >= minimum_compared,
+          $sformatf("only %0d DAC values compared after the reset",
+                    scoreboard.compared - compared_before));
+    check(scoreboard.nonzero - nonzero_before >= minimum_nonzero,
+          $sformatf("only %0d nonzero DAC values expected after the reset",
+                    scoreboard.nonzero - nonzero_before));
   endtask
 
 endclass
