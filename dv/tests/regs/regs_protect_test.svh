@@ -79,6 +79,9 @@ class regs_protect_test extends dr_regs_test_base;
     env.dac_monitor.keep[path] = 1;
     env.wait_cycles(cycles);
     env.dac_monitor.keep[path] = 0;
+    check(env.dac_monitor.record[path].size() >= cycles, $sformatf(
+          "only %0d DAC cycles of path %0d recorded while protected",
+          env.dac_monitor.record[path].size(), path));
     foreach (env.dac_monitor.record[path][i])
       if (env.dac_monitor.record[path][i].data != 0) begin
         dr_report::error($sformatf(
