@@ -25,8 +25,7 @@ class dr_adapt_port_loads_test extends dr_adapt_test_base;
       for (int p = 0; p < env.paths; p++) begin
         bit bank;
         bank = !model.path[p].dpd.active_bank;
-        load_random_set(p, bank, 8'(round == 0 ? 8'h01 : $urandom_range(255, 1)), $urandom(),
-                        $urandom());
+        load_drawn_set(p, bank, round == 0);
         run_cycles($urandom_range(300, 1));
         dpd_commit(p, bank, 0);
       end
@@ -107,8 +106,7 @@ class dr_tx_dpd_immediate_swap_test extends dr_adapt_test_base;
       for (int p = 0; p < env.paths; p++) begin
         bit bank;
         bank = !model.path[p].dpd.active_bank;
-        load_random_set(p, bank, 8'(round == 0 ? 8'h01 : $urandom_range(255, 1)), $urandom(),
-                        $urandom());
+        load_drawn_set(p, bank, round == 0);
         wait_window_middle();
         dpd_commit(p, bank, 0);
         run_cycles(64);

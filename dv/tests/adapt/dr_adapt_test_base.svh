@@ -281,6 +281,18 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     return count;
   endfunction
 
+  // A random set with a drawn structure, branch 0 alone when single is set
+  task load_drawn_set(int p, bit bank, bit single);
+    dr_rand_dpd dpd;
+    dpd = new($sformatf("path %0d bank %0d structure", p, bank));
+    dpd.require(dpd.randomize() with {
+      branches != 0;
+      single -> branches == 8'h01;
+    });
+    dpd.print();
+    load_random_set(p, bank, dpd.branches, dpd.sample_delays, dpd.bin_delays);
+  endtask
+
   task start_loop(bit [7:0] paths_mask);
     adapt_write(dr_adapt_map::ADAPT_CTRL, {16'd0, paths_mask, 8'd1});
   endtask
