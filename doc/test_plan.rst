@@ -148,8 +148,10 @@ The random tests (``tx_random``, ``tx_random_p8``, ``tx_dpd_random``) draw
 their window tables, paths, carriers and actuator structures from the
 constrained-random classes described in the verification guide. The carrier
 tests draw their carriers from the same classes with the rates held by the
-mix, and ``tx_branch`` and ``tx_dpd_edges`` draw their structures and window
-tables there too. The retune
+mix, and ``tx_branch``, ``tx_dpd_edges`` and ``tx_ramps`` draw their
+structures and window tables there too. ``tx_ramps`` turns off the window
+and ramp constraints of the table class, because its windows may be shorter
+than their ramps and its ramp code may exceed 8. The retune
 and commit tests (``tx_retune``, ``tx_cfr_retune``, ``tx_window_change``,
 ``tx_late_arm``, and ``regs_commit`` and ``regs_shadow`` above) draw from the
 same classes and hold their directed values with inline constraints, so

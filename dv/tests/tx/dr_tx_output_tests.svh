@@ -8,17 +8,28 @@ class dr_tx_ramps_test extends dr_tx_test_base;
     cycle_limit = 300_000;
   endfunction
 
-  // Four windows from cycle 64 on, some shorter than their two ramps
-  task random_table(int unsigned ramp_log2);
-    longint start;
-    set_tdd(frame_length, frame_length, ramp_log2);
-    start = 64;
-    for (int w = 0; w < 4; w++) begin
-      longint length;
-      length = $urandom_range(600, 1);
-      set_window(w, 1, start, start + length);
-      start += length + $urandom_range(30, 1);
-    end
+  // Four windows from cycle 64 on, some shorter than their two ramps. The
+  // class keeps every window longer than its ramps and the ramp code at 8 or
+  // below, so those two constraints are off here.
+  task random_table(int unsigned ramp);
+    dr_rand_tdd tdd;
+    longint frame_cycles;
+    frame_cycles = frame_length;
+    tdd = new();
+    tdd.c_windows.constraint_mode(0);
+    tdd.c_ramp.constraint_mode(0);
+    tdd.require(tdd.randomize() with {
+      frame_length == frame_cycles;
+      repeats == 1;
+      ramp_log2 == ramp;
+      foreach (window_enable[w]) window_enable[w] == 1;
+      foreach (window_start[w]) window_stop[w] - window_start[w] inside {[1 : 600]};
+      window_start[0] == 64;
+      window_start[1] - window_stop[0] inside {[1 : 30]};
+      window_start[2] - window_stop[1] inside {[1 : 30]};
+      window_start[3] - window_stop[2] inside {[1 : 30]};
+    });
+    apply_tdd(tdd);
   endtask
 
   virtual task run();
