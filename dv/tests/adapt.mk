@@ -151,6 +151,14 @@ $(foreach name,$(DR_RULES_TESTS),$(eval $(call dr_adapt_test,$(name))))
 TESTS += adapt_capture_read
 $(eval $(call dr_adapt_test,adapt_capture_read))
 
+# Capture rejects and identity reloads on every path of eight, and
+# protection trips against the loop phases on two paths
+DR_PATH8_TESTS := adapt_path_rejects adapt_path_reload
+TESTS += $(DR_PATH8_TESTS) adapt_protect_phases
+$(foreach name,$(DR_PATH8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
+$(eval $(call dr_adapt_test,adapt_protect_phases))
+$(DR_PATH8_TESTS:%=$(RESULTS)/%.result): TEST_TIMEOUT = 1800
+
 # Eight-path runs take 10 to 50 minutes each, so make test starts them first
-DR_LONG_TESTS += adapt_eight $(DR_PROTECT8_TESTS) $(DR_ADAPT8_TESTS) adapt_closed_loop adapt_targets \
+DR_LONG_TESTS += adapt_eight $(DR_PROTECT8_TESTS) $(DR_ADAPT8_TESTS) $(DR_PATH8_TESTS) adapt_closed_loop adapt_targets \
   adapt_lstsq adapt_long adapt_drift

@@ -17,6 +17,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_gain_tests.svh"
   `include "dr_adapt_rules_tests.svh"
   `include "dr_adapt_capread_tests.svh"
+  `include "dr_adapt_path_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -48,6 +49,9 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_identity_rollback", dr_adapt_identity_rollback_test)
     `DR_ADAPT_TEST("adapt_rescale_capture", dr_adapt_rescale_capture_test)
     `DR_ADAPT_TEST("adapt_capture_read", dr_adapt_capture_read_test)
+    `DR_ADAPT_TEST("adapt_path_rejects", dr_adapt_path_rejects_test)
+    `DR_ADAPT_TEST("adapt_path_reload", dr_adapt_path_reload_test)
+    `DR_ADAPT_TEST("adapt_protect_phases", dr_adapt_protect_phases_test)
   endfunction
 
   `undef DR_ADAPT_TEST
