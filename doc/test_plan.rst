@@ -698,6 +698,81 @@ visit (checked in ``adapt_events``). The capture-reject and
 retries-exhausted events with an observation receiver that is off are
 covered by ``regs_engine``.
 
+Outcomes of one path on every path
+----------------------------------
+
+Most capture rejects and loop events depend on the state of the path that
+the loop visits: its protection, its TX window, its bank state, its gain,
+its reference power, and its sets and flags. These tests reach them on
+every path of the eight-path build. The crosses of ``cg_loop_event`` and
+``cg_capture`` whose cause is shared by all paths (the observation port and
+the solver) are reached on one or two paths and the rest is excluded in
+``dv/coverage/bin_exclusions.tsv`` with the reason.
+
+They use eight coefficients (branches 0 to 2 with orders 4, 2 and 2),
+1,024-sample captures, 4,096-cycle frames with one window from position 0 to
+3,584, and engine settings drawn from ``dr_rand_engine`` under inline
+constraints. The phase of ``dr_loop`` comes from the probe bound into
+``dr_adapt``, so a test can act in a given phase without polling, and every
+trip is checked against the phase of its cycle. Protection is tripped as in
+the tests above, or by a commit of ``PROTECT_THRESHOLD`` 1 while the path
+transmits, which trips it in the first window after the strobe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_path_rejects``
+     - ``CAP_RETRIES`` 0 and four stages of one visit per path, each visit
+       ending on one reject: a trigger offset that runs the capture into the
+       ramp-down (``DR_CAP_WINDOW_END``), a power floor above 2^31
+       (``DR_CAP_LOW_POWER``), immediate software swaps every 150 cycles
+       while the loop captures the path, between two banks that hold the
+       identity set (``DR_CAP_BANK_CHANGE``), and a threshold commit in a
+       settle step that spans a frame (``DR_CAP_PROTECT``, the trip in the
+       path's own settle step). After every visit ``ADAPT_LAST_REJECT``
+       names the path and cause. After every stage each path has counted
+       exactly one more reject, ``CNT_EVENT`` shows one reject and one
+       exhausted retry per path and no other event, and no path has
+       committed after the settle step of a rejected visit. The identity
+       load of the first visit and the reload of the active set after a
+       software swap are compared entry by entry with the identity set. In
+       the end every path shows its trip in ``PATH_STATUS``, ``CNT_PROTECT``
+       and ``IRQ_STATUS``
+   * - ``adapt_path_reload``
+     - A software set (``c(0,0)`` = 0.9375) applied on every path before
+       the loop starts. Each first visit commits the identity set, the
+       software set (``0x3C00`` in every bin of branch 0) and one update,
+       and leaves the path newer. With the loop paused, one threshold
+       commit trips all eight paths. Enabled again, the loop commits the
+       software set back on every path while protected, counts one
+       divergence per path and raises eight divergences and eight
+       rollbacks. After a clear, with an ``NMSE_CEILING`` of 1e-12, the
+       next capture of every path reloads the identity set (checked entry
+       by entry) and raises ``identity_reload``, with ``PATH_NMSE`` above
+       the ceiling and ``PATH_ADAPT_STATUS`` showing a valid last good set
+       that is not newer
+   * - ``adapt_protect_phases``
+     - Two paths with 2,048-sample captures and a settle step of 3,000 to
+       3,500 cycles. Path 0 adapts and path 1 transmits without adapting.
+       Path 1 trips in the settle step, the alignment and the middle of the
+       update of path 0, each visit of which still completes one iteration.
+       The update is placed from the spans of the first visit. Path 0 then
+       trips in its own settle step after an update (the capture is rejected
+       for protection and the set rolls back to the last good set, entry by
+       entry), in its own alignment (the update is dropped and nothing is
+       committed) and in the middle of its own update (the update commits
+       after the trip, with no rollback). A last visit after the clear
+       iterates again. ``CNT_PROTECT`` reads 3 on both paths, and
+       ``CNT_EVENT`` shows six iterations, one divergence and one rollback
+
+A ``TX_GAIN`` commit under the capture of each path
+(``DR_CAP_GAIN_CHANGE``) needs a window across the strobe, as in
+``adapt_gain_step``, and has no test on paths other than 0 and 5 yet.
+The crosses of ``converged`` are left to ``adapt_eight``.
+
 Loop rules on two paths
 -----------------------
 
@@ -1122,7 +1197,8 @@ are reached when any instance reaches them.
    * - ``capture_protect``, ``capture_low_power``, ``capture_gain_change``
      - A capture rejected on protection, on the power floor and on a gain
        commit
-     - ``adapt_protect_captured``, ``adapt_floor_p8``, ``adapt_gain_step``
+     - ``adapt_protect_captured``, ``adapt_path_rejects``, ``adapt_floor_p8``,
+       ``adapt_gain_step``
    * - ``solve_failed_seen``
      - A solve that fails on the pivot floor
      - ``adapt_low_drive``
@@ -1130,7 +1206,7 @@ are reached when any instance reaches them.
        ``event_retries_exhausted``, ``event_converged``, ``event_iter_done``,
        ``event_cap_rejected``, ``event_rolled_back``
      - The eight engine events
-     - ``adapt_events``
+     - ``adapt_events``, and ``adapt_path_reload`` for the identity reload
 
 Planned tests
 =============
