@@ -704,10 +704,11 @@ Outcomes of one path on every path
 Most capture rejects and loop events depend on the state of the path that
 the loop visits: its protection, its TX window, its bank state, its gain,
 its reference power, and its sets and flags. These tests reach them on
-every path of the eight-path build. The crosses of ``cg_loop_event`` and
-``cg_capture`` whose cause is shared by all paths (the observation port and
-the solver) are reached on one or two paths and the rest is excluded in
-``dv/coverage/bin_exclusions.tsv`` with the reason.
+every path of the eight-path build. The causes that all paths share (the
+observation port and the solver) can be reached on every path as well,
+because the switch connects the receiver to any path, so they are run on
+every path too and not excluded from the crosses of ``cg_capture`` and
+``cg_loop_event``.
 
 They use eight coefficients (branches 0 to 2 with orders 4, 2 and 2),
 1,024-sample captures, 4,096-cycle frames with one window from position 0 to
@@ -725,10 +726,12 @@ transmits, which trips it in the first window after the strobe.
    * - Test
      - What it checks
    * - ``adapt_path_rejects``
-     - ``CAP_RETRIES`` 0 and four stages of one visit per path, each visit
+     - ``CAP_RETRIES`` 0 and six stages of one visit per path, each visit
        ending on one reject: a trigger offset that runs the capture into the
        ramp-down (``DR_CAP_WINDOW_END``), a power floor above 2^31
-       (``DR_CAP_LOW_POWER``), immediate software swaps every 150 cycles
+       (``DR_CAP_LOW_POWER``), a receiver model with an overrange level of
+       zero (``DR_CAP_OVERRANGE``), a receiver model that is off
+       (``DR_CAP_OBS_INVALID``), immediate software swaps every 150 cycles
        while the loop captures the path, between two banks that hold the
        identity set (``DR_CAP_BANK_CHANGE``), and a threshold commit in a
        settle step that spans a frame (``DR_CAP_PROTECT``, the trip in the
@@ -736,9 +739,10 @@ transmits, which trips it in the first window after the strobe.
        names the path and cause. After every stage each path has counted
        exactly one more reject, ``CNT_EVENT`` shows one reject and one
        exhausted retry per path and no other event, and no path has
-       committed after the settle step of a rejected visit. The identity
-       load of the first visit and the reload of the active set after a
-       software swap are compared entry by entry with the identity set. In
+       committed after the settle step of a rejected visit other than the
+       software swaps themselves. The identity load of the first visit and
+       the reload of the active set after a software swap are compared
+       entry by entry with the identity set. In
        the end every path shows its trip in ``PATH_STATUS``, ``CNT_PROTECT``
        and ``IRQ_STATUS``
    * - ``adapt_path_reload``
@@ -753,7 +757,9 @@ transmits, which trips it in the first window after the strobe.
        next capture of every path reloads the identity set (checked entry
        by entry) and raises ``identity_reload``, with ``PATH_NMSE`` above
        the ceiling and ``PATH_ADAPT_STATUS`` showing a valid last good set
-       that is not newer
+       that is not newer. Because the identity set is never reloaded over
+       itself, the capture after that is accepted, and a ``SOLVE_FLOOR`` of
+       1,000 fails its solve on every path with no commit
    * - ``adapt_protect_phases``
      - Two paths with 2,048-sample captures and a settle step of 3,000 to
        3,500 cycles. Path 0 adapts and path 1 transmits without adapting.
@@ -772,6 +778,37 @@ A ``TX_GAIN`` commit under the capture of each path
 (``DR_CAP_GAIN_CHANGE``) needs a window across the strobe, as in
 ``adapt_gain_step``, and has no test on paths other than 0 and 5 yet.
 The crosses of ``converged`` are left to ``adapt_eight``.
+
+With ``SEED`` 1 the three tests took these CPU times in ``make
+build/results/<name>.result``, as recorded by ``scripts/run_tests.sh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Test
+     - CPU s
+     - Simulated cycles
+   * - ``adapt_path_rejects``
+     - 191
+     - about 281,000 on eight paths
+   * - ``adapt_path_reload``
+     - 512
+     - about 550,000 on eight paths
+   * - ``adapt_protect_phases``
+     - 69
+     - about 310,000 on two paths
+
+``adapt_path_reload`` was timed while two builds shared its two cores, and
+its first two rounds alone took 281 seconds on a quieter run, so the figure
+is high. Together the tests add about 13 CPU minutes to ``make test``, which
+is more than the 6 we aimed at. Nearly all of it is the model of eight
+paths, which runs about 1,500 cycles per CPU second, against about 5,000 on
+two paths. The captures are already at the 1,024-sample minimum, and each
+visit mostly waits for its window and runs the alignment and correlation,
+so shorter settings save little. Running the two eight-path tests on two
+paths would cut them to about a third but leave paths 2 to 7 of the crosses
+unreached.
 
 Loop rules on two paths
 -----------------------
@@ -1193,7 +1230,8 @@ are reached when any instance reaches them.
    * - ``capture_accepted``, ``capture_overrange``, ``capture_obs_invalid``
      - A capture accepted, rejected on overrange and rejected on a dropped
        ``obs_valid``
-     - ``adapt_closed_loop``, ``adapt_overrange``, ``regs_engine``
+     - ``adapt_closed_loop``, ``adapt_overrange``, ``regs_engine``,
+       ``adapt_path_rejects``
    * - ``capture_protect``, ``capture_low_power``, ``capture_gain_change``
      - A capture rejected on protection, on the power floor and on a gain
        commit
@@ -1201,7 +1239,7 @@ are reached when any instance reaches them.
        ``adapt_gain_step``
    * - ``solve_failed_seen``
      - A solve that fails on the pivot floor
-     - ``adapt_low_drive``
+     - ``adapt_low_drive``, ``adapt_path_reload``
    * - ``event_diverged``, ``event_identity_reload``, ``event_solve_failed``,
        ``event_retries_exhausted``, ``event_converged``, ``event_iter_done``,
        ``event_cap_rejected``, ``event_rolled_back``

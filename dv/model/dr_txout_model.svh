@@ -20,7 +20,7 @@ class dr_txout_model;
   dr_pair_t gained[$];
   longint unsigned recent_power[$];
   bit protect;
-  bit trip_delayed;
+  longint unsigned window_sum_before;
   bit protect_event;
   longint saturations;
   longint protect_events;
@@ -51,7 +51,7 @@ class dr_txout_model;
     repeat (LATENCY - 1) gained.push_back('0);
     repeat (PROTECT_CYCLES) recent_power.push_back(0);
     protect = 0;
-    trip_delayed = 0;
+    window_sum_before = 0;
     protect_event = 0;
     saturations = 0;
     protect_events = 0;
@@ -171,13 +171,15 @@ class dr_txout_model;
     window_sum = 0;
     foreach (recent_power[i]) window_sum += recent_power[i];
     if (window_sum > window_sum_max) window_sum_max = window_sum;
-    trip = cfg.protect_threshold != 0 && window_sum > 16 * longint'(cfg.protect_threshold);
 
-    // Latch one cycle after the trip
-    protect_event = trip_delayed && (!protect || protect_clear);
+    // The sum of the previous cycle is compared with this cycle's threshold,
+    // which matters when a commit sets the threshold under a high sum
+    trip = cfg.protect_threshold != 0 &&
+        window_sum_before > 16 * longint'(cfg.protect_threshold);
+    protect_event = trip && (!protect || protect_clear);
     if (protect_event) protect_events++;
-    protect = trip_delayed || (protect && !protect_clear);
-    trip_delayed = trip;
+    protect = trip || (protect && !protect_clear);
+    window_sum_before = window_sum;
     meters(out, cfg);
     return out;
   endfunction

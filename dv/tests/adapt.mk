@@ -151,8 +151,8 @@ $(foreach name,$(DR_RULES_TESTS),$(eval $(call dr_adapt_test,$(name))))
 TESTS += adapt_capture_read
 $(eval $(call dr_adapt_test,adapt_capture_read))
 
-# Capture rejects and identity reloads on every path of eight, and
-# protection trips against the loop phases on two paths
+# Capture rejects, rollbacks, identity reloads and failed solves on every
+# path of eight, and protection trips against the loop phases on two paths
 DR_PATH8_TESTS := adapt_path_rejects adapt_path_reload
 TESTS += $(DR_PATH8_TESTS) adapt_protect_phases
 $(foreach name,$(DR_PATH8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))

@@ -156,9 +156,10 @@ virtual class dr_adapt_path_base extends dr_adapt_protect_base;
 
 endclass
 
-// Every path has one visit in each of four stages, and each visit ends on
+// Every path has one visit in each of six stages, and each visit ends on
 // one rejected capture with CAP_RETRIES 0: a trigger offset that runs the
-// capture into the ramp-down, a power floor above any capture, an immediate
+// capture into the ramp-down, a power floor above any capture, a receiver
+// that flags every sample overrange, a receiver that is off, an immediate
 // bank swap by software during the capture, and PA protection tripped
 // during the settle step. After each visit ADAPT_LAST_REJECT names the
 // path and cause. After each stage the counters show one reject and one
@@ -168,14 +169,19 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
   typedef enum {
     STAGE_WINDOW,
     STAGE_POWER,
+    STAGE_OVERRANGE,
+    STAGE_OBS_OFF,
     STAGE_BANK,
     STAGE_PROTECT
   } stage_e;
 
   localparam int unsigned TOGGLE_CYCLES = 150;
 
-  // Loop commits of each path when its visit of the stage started
+  // Commits of each path when its visit of the stage started, and the bank
+  // of the last commit that the loop made. Software commits pass the same
+  // actuator port, so the listener records them too.
   int commits_before[DR_MAX_PATHS];
+  bit loop_bank[DR_MAX_PATHS];
   int stages_done;
   int toggles[DR_MAX_PATHS];
 
@@ -190,6 +196,8 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
     case (stage)
       STAGE_WINDOW: return DR_CAP_WINDOW_END;
       STAGE_POWER: return DR_CAP_LOW_POWER;
+      STAGE_OVERRANGE: return DR_CAP_OVERRANGE;
+      STAGE_OBS_OFF: return DR_CAP_OBS_INVALID;
       STAGE_BANK: return DR_CAP_BANK_CHANGE;
       default: return DR_CAP_PROTECT;
     endcase
@@ -296,11 +304,12 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
     int seen;
     int previous;
     cause = cause_of(stage);
-    for (int p = 0; p < env.paths; p++) begin
-      reload[p] = 0;
-      if (adapt.commit_count(p) > 0)
-        reload[p] = model.path[p].dpd.active_bank != adapt.commits[p][adapt.commit_count(p)-1].bank;
-    end
+    for (int p = 0; p < env.paths; p++)
+      reload[p] = stages_done > 0 && model.path[p].dpd.active_bank != loop_bank[p];
+
+    // An overrange level of zero flags every sample the receiver returns
+    if (stage == STAGE_OVERRANGE) env.obs.overrange_level = 0.0;
+    if (stage == STAGE_OBS_OFF) env.obs.enabled = 0;
 
     start_loop(8'hFF);
     seen = visit_path.size();
@@ -341,13 +350,28 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
               ));
         if (reload[p]) check_identity(p, adapt.commit_count(p) - 1, what);
       end
+      if (adapt.commit_count(p) > 0 && (stages_done == 0 || reload[p]))
+        loop_bank[p] = adapt.commits[p][adapt.commit_count(p)-1].bank;
       commits_before[p] = adapt.commit_count(p);
 
-      if (stage == STAGE_BANK) toggle_banks(p);
+      // The loop commits nothing while it captures, so every commit of the
+      // path in the capture is a software swap
+      if (stage == STAGE_BANK) begin
+        int swaps;
+        swaps = toggles[p];
+        toggle_banks(p);
+        swaps = toggles[p] - swaps;
+        check(adapt.commit_count(p) == commits_before[p] + swaps, $sformatf(
+              "%s: %0d commits in the capture, expected the %0d software swaps",
+              what, adapt.commit_count(p) - commits_before[p], swaps));
+        commits_before[p] = adapt.commit_count(p);
+      end
       if (stage == STAGE_PROTECT) trip_in_settle(p);
       previous = p;
     end
     wait_idle_loop(12 * frame);
+    env.obs.overrange_level = 1.0;
+    env.obs.enabled = 1;
     check_last_reject(previous, cause, $sformatf("after the %s visit of path %0d", stage.name(), previous));
     stages_done++;
 
@@ -393,6 +417,10 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
     run_stage(STAGE_WINDOW);
     draw_stage(STAGE_POWER);
     run_stage(STAGE_POWER);
+    draw_stage(STAGE_OVERRANGE);
+    run_stage(STAGE_OVERRANGE);
+    draw_stage(STAGE_OBS_OFF);
+    run_stage(STAGE_OBS_OFF);
 
     // The loop is idle, so its bank state cannot move under the loads
     load_idle_banks();
@@ -422,7 +450,8 @@ endclass
 // paths at once. The loop, enabled again, rolls every path back to its
 // software set at its idle point, although the paths are protected. Once
 // they are cleared, an NMSE_CEILING below any NMSE makes the next capture of
-// each path reload the identity set.
+// each path reload the identity set, and a pivot floor of 1,000 then fails
+// the solve of the capture after that.
 class dr_adapt_path_reload_test extends dr_adapt_path_base;
 
   // Branch 0 of the software set is c(0,0) alone, 0.9375 or 0x3C00 in every bin
@@ -651,6 +680,29 @@ class dr_adapt_path_reload_test extends dr_adapt_path_base;
           "%0d iterations in all, expected %0d", events[dr_adapt_map::EVENT_ITER_DONE], env.paths));
     check(irq_event(dr_adapt_map::EVENT_IDENTITY) && irq_event(dr_adapt_map::EVENT_ROLLED_BACK),
           "identity-reload or rollback interrupt missing");
+
+    // The identity set is never reloaded over itself, so the next capture
+    // is accepted, and a pivot floor of 1,000 fails its solve
+    adapt_write(dr_adapt_map::SOLVE_FLOOR, dr_adapt_map::to_float(1000.0));
+    start_loop(8'hFF);
+    visit_all(0, "third");
+    read_all_counters();
+    for (int p = 0; p < env.paths; p++) begin
+      string what;
+      what = $sformatf("third visit of path %0d", p);
+      check(solve_fails[p] == 1, $sformatf("%s: %0d solve failures", what, solve_fails[p]));
+      check(adapt.commit_count(p) == RELOAD + 1, $sformatf(
+            "%s: %0d commits after the identity reload", what, adapt.commit_count(p) - RELOAD - 1));
+      check(iterations[p] == 1, $sformatf("%s: %0d iterations", what, iterations[p]));
+      check(divergences[p] == 1, $sformatf("%s: %0d divergences", what, divergences[p]));
+    end
+    check(events[dr_adapt_map::EVENT_SOLVE_FAILED] == env.paths, $sformatf(
+          "%0d solve failures in all, expected %0d", events[dr_adapt_map::EVENT_SOLVE_FAILED],
+          env.paths));
+    check(events[dr_adapt_map::EVENT_IDENTITY] == env.paths, $sformatf(
+          "%0d identity reloads after the third visits, expected %0d",
+          events[dr_adapt_map::EVENT_IDENTITY], env.paths));
+    check(irq_event(dr_adapt_map::EVENT_SOLVE_FAILED), "solve-failed interrupt missing");
   endtask
 endclass
 
