@@ -271,7 +271,8 @@ to ``n``.
        Path 1 runs four loud 122.88 MS/s carriers with low thresholds, so
        that both stages fill their generators and drop peaks inside short
        windows. Its windows with all twelve generators busy hold 24 peaks
-       or more, so the bin of 12 to 23 peaks with all busy is not reached
+       or more, so the bin of 12 to 23 peaks with all busy is left to
+       ``tx_cfr_burst``
    * - ``tx_corner_swaps``
      - Both banks of both paths hold eight-branch sets with bin delays of
        0, 15 and 8 to 14. A swap at the frame strobe serves first the
@@ -279,6 +280,22 @@ to ``n``.
        pairs into it. Then seven immediate commits, each accepted in the
        cycle that makes pair one to seven of a later window the first from
        the new bank. Every DAC sample is compared around each swap
+   * - ``tx_cfr_burst``
+     - Each path runs one quiet 122.88 MS/s carrier with a burst of twelve
+       impulses in the middle of its one window per frame, and the second
+       threshold at 40 to 60 percent of the first. Six impulses at 72 to 85
+       percent of the first threshold are peaks in stage 1 only. Six at 125
+       to 150 percent follow 36 to 42 carrier samples later, and stage 0
+       takes them while stage 1 still holds the first six, so all twelve
+       generators are busy at once. Stage 1 sees the loud six again at
+       about the first threshold and drops those that come before its
+       generators are free, which makes 18 peaks in the window. After every
+       burst the test compares the peaks that the model assigned and
+       dropped per stage, ``CNT_CFR_DROPPED`` and the number of cycles in
+       which the model had every generator busy with the counts that
+       lowest-free allocation with the 129-cycle hold gives for the impulse
+       positions. The DAC samples are compared throughout, so the RTL must
+       have made the same assignments and drops as the model
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 

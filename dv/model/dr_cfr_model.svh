@@ -156,6 +156,7 @@ class dr_cfr_stage_model;
   longint      next_pair;
   generator_t  active[$];
   longint      free_from[GENERATORS];
+  longint      taken_at[GENERATORS];
   longint      dropped;
   longint      assigned;
   longint      corrected;
@@ -191,6 +192,7 @@ class dr_cfr_stage_model;
     next_pair = 0;
     active.delete();
     foreach (free_from[g]) free_from[g] = -1000;
+    foreach (taken_at[g]) taken_at[g] = -1000;
     dropped = 0;
     assigned = 0;
     corrected = 0;
@@ -232,6 +234,17 @@ class dr_cfr_stage_model;
   function bit dropped_in(longint cycle);
     while (drop_cycles.size() > 0 && drop_cycles[0] < cycle) void'(drop_cycles.pop_front());
     return drop_cycles.size() > 0 && drop_cycles[0] == cycle;
+  endfunction
+
+  // True when every generator holds the peak of an earlier pair and none is
+  // free for the pair decided last, so a peak there would be dropped
+  function bit all_busy();
+    longint pair_number;
+    pair_number = next_pair - 1 - DECIDE_LAG;
+    if (generators == 0) return 0;
+    for (int g = 0; g < generators; g++)
+      if (taken_at[g] >= pair_number || free_from[g] <= pair_number) return 0;
+    return 1;
   endfunction
 
   local function longint power_at(longint sample);
@@ -296,6 +309,7 @@ class dr_cfr_stage_model;
            ring[(pair_number + 16) % RING].pair.side.window != e.pair.side.window))
         edge_peaks++;
       free_from[chosen] = pair_number + BUSY_PAIRS;
+      taken_at[chosen] = pair_number;
       active.push_back('{sample: n, weight: weight(e.pair.lane[lane], e.threshold),
                          window_seq: e.pair.side.window_seq, pulse: e.pulse});
     end

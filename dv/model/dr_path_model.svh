@@ -11,6 +11,11 @@ class dr_path_model;
   // Actuator input of the last step, the capture reference
   dr_pair_t      actuator_input;
 
+  // Cycles in which every generator of every stage was busy. Both stages
+  // decide the pair that entered them 17 cycles earlier, so one cycle
+  // compares the two stages at the same point of their own timelines.
+  longint        all_busy_cycles;
+
   function new(int unsigned path_index, dr_cfg_t cfg);
     index = path_index;
     duc = new(cfg.carriers);
@@ -26,6 +31,7 @@ class dr_path_model;
     clipper.reset();
     dpd.reset();
     txout.reset();
+    all_busy_cycles = 0;
   endfunction
 
   function void build_done(dr_cfr_pulse pulse);
@@ -38,8 +44,12 @@ class dr_path_model;
                           logic [31:0] sync_phase[DR_MAX_CARRIERS], dr_side_t side,
                           bit protect_clear);
     dr_pair_t pair;
+    bit busy;
     pair = duc.step(t, cfg.duc, commit, frame_strobe, beat_valid, beat_data, sync_phase, side);
     foreach (stage[s]) pair = stage[s].step(pair, cfg.cfr);
+    busy = 1;
+    foreach (stage[s]) busy &= stage[s].all_busy();
+    if (busy) all_busy_cycles++;
     pair = clipper.step(pair, cfg.cfr);
     actuator_input = pair;
     pair = dpd.step(pair, !cfg.dpd_enable);

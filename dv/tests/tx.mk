@@ -13,7 +13,7 @@ DR_TX_TESTS_P2 := tx_fast_carriers tx_slow_carriers tx_mixed_carriers tx_retune 
   tx_late_enable tx_nco_sync tx_peak_burst tx_protect tx_protect_clear tx_reset tx_random \
   tx_strobe_move tx_bin_edges tx_dpd_first_load tx_dpd_saturation tx_dpd_edges \
   tx_dpd_strobe_commit tx_dpd_random tx_dpd_reset tx_ramps tx_protect_edge tx_meters tx_clamp \
-  tx_frame_min tx_corner_tables tx_corner_swaps
+  tx_frame_min tx_corner_tables tx_corner_swaps tx_cfr_burst
 TESTS += $(DR_TX_TESTS_P2) tx_mixed_carriers_p8 tx_random_p8 tx_nco_sync_p8
 $(foreach name,$(DR_TX_TESTS_P2),$(eval $(call dr_tb_test,$(name),$(name),tx_p2,$(DR_TX_PLUSARGS))))
 $(eval $(call dr_tb_test,tx_mixed_carriers_p8,tx_mixed_carriers,tx_p8,$(DR_TX_PLUSARGS)))
