@@ -125,11 +125,11 @@ class dr_tx_cfr_burst_test extends dr_tx_test_base;
   endfunction
 
   // Group B follows group A by 36 to 42 carrier samples (108 to 126 pairs).
-  // Earlier it would lie within a half window of group A, and from 43 on its
-  // first peak would reach stage 1 after the first generator there is free
-  // again, so that stage 1 drops nothing. At 37 a group B peak reaches stage 1
-  // in exactly the pair in which a generator frees, which leaves no margin
-  // for a residue that peaks one sample off, so it is left out.
+  // Earlier it would lie within a half window of group A. From 43 on its
+  // first peak reaches stage 1 no sooner than the first generator there is
+  // free again, and stage 1 drops nothing. At 37 a group B peak reaches
+  // stage 1 in exactly the pair in which a generator frees, which leaves no
+  // margin for a residue that peaks one sample off, so it is left out.
   function void draw_burst(int p);
     burst[p] = new($sformatf("path %0d burst", p));
     burst[p].require(burst[p].randomize() with {
