@@ -273,6 +273,8 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
   bit [31:0] ref_gain_before[DR_MAX_PATHS];
   longint step_iterations[DR_MAX_PATHS];
   longint step_divergences[DR_MAX_PATHS];
+  longint step_identity;
+  longint step_rolled_back;
   int recovered_after[DR_MAX_PATHS];
   longint step_strobe;
 
@@ -506,6 +508,8 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
       step_iterations[p]  = iterations[p];
       step_divergences[p] = divergences[p];
     end
+    step_identity = events[dr_adapt_map::EVENT_IDENTITY];
+    step_rolled_back = events[dr_adapt_map::EVENT_ROLLED_BACK];
     check(rejects[LARGE] > rejected, "the capture of path 5 across the gain step was accepted");
     adapt_read(dr_adapt_map::ADAPT_LAST_REJECT, value);
     check_equal(value[2:0], DR_CAP_GAIN_CHANGE, "ADAPT_LAST_REJECT status after the gain step");
@@ -637,12 +641,37 @@ class dr_adapt_gain_step_test extends dr_adapt_eight_base;
     end
 
     check_first_judgements();
+    check_no_divergence();
+  endtask
+
+  // With G_ref rescaled the step looks to the loop like a new drive level.
+  // The first judgement after it is never a rollback, and every later one
+  // judges an update solved at the new gain, so a divergence or rollback
+  // after the step means the loop misjudged the gain change. An identity
+  // reload needs an NMSE at NMSE_CEILING (-10 dB), which a set that
+  // measured below NMSE_TARGET a step of at most 6 dB earlier cannot reach
+  // with the right G_ref.
+  task check_no_divergence();
+    longint identity;
+    longint rolled_back;
+    poll_events();
+    identity = events[dr_adapt_map::EVENT_IDENTITY] - step_identity;
+    rolled_back = events[dr_adapt_map::EVENT_ROLLED_BACK] - step_rolled_back;
     info($sformatf(
-         "divergences after the step: path 2 %0d, path 5 %0d, identity reloads %0d",
+         "after the step: divergences path 2 %0d, path 5 %0d, rollbacks %0d, identity reloads %0d",
          divergences[SMALL] - step_divergences[SMALL],
          divergences[LARGE] - step_divergences[LARGE],
-         events[dr_adapt_map::EVENT_IDENTITY]
+         rolled_back,
+         identity
          ));
+    for (int p = 0; p < env.paths; p++)
+      if (adapting[p])
+        check(
+            divergences[p] == step_divergences[p], $sformatf(
+            "path %0d: %0d divergences after the gain step", p, divergences[p] - step_divergences[p]
+            ));
+    check(rolled_back == 0, $sformatf("%0d rollbacks after the gain step", rolled_back));
+    check(identity == 0, $sformatf("%0d identity reloads after the gain step", identity));
   endtask
 endclass
 
