@@ -70,12 +70,12 @@ First review
      - The branch structure is stored per bank and swaps with the LUTs.
      - ``adapt_structure`` (top level) enables a branch and moves delays
        while the loop runs, checks the structure of every later commit and
-       scores every DAC sample. ``tx_branch`` and ``tx_dpd_random`` change
-       the structure through software loads. ``loop_unit`` changes the
-       structure from 6 to 32 terms and checks the remapped set in the new
-       LUTs. Not covered: no test compares the first solve after a
-       structure change with ``numpy.linalg.lstsq`` (a planned test in the
-       test plan).
+       scores every DAC sample. It also compares the first update with the
+       new structure against ``numpy.linalg.lstsq`` on that update's own
+       capture, within 0.5 dB of residual NMSE as ``adapt_lstsq`` does.
+       ``tx_branch`` and ``tx_dpd_random`` change the structure through
+       software loads. ``loop_unit`` changes the structure from 6 to 32
+       terms and checks the remapped set in the new LUTs.
    * - R5
      - A drifting PA makes the last good set measure worse than its record,
        so the loop rolls back to it at every visit and never updates.
@@ -85,11 +85,12 @@ First review
      - ``loop_unit`` rolls back once, then judges the restored set worse
        than its record and checks that it is refreshed and updated with no
        second rollback. ``adapt_drift`` (top level) drifts the amplifier
-       after four iterations and allows at most one divergence and one
-       rollback in the next six, no identity reload, and an NMSE below
-       -35 dB at the end. It does not check that the drift pushed the last
-       good set past the margin, so with a small drift it would pass on the
-       unfixed rule as well.
+       after four iterations. It follows every judgement through
+       ``PATH_NMSE`` and the event counters and requires one after the
+       drift in which the last good set itself measured worse than its
+       recorded NMSE by more than the margin. That judgement must be
+       accepted and followed by an update, with at most one rollback after
+       the drift, no identity reload, and an NMSE below -35 dB at the end.
    * - R6
      - A gain re-estimated at every capture lets the predistorter gain creep
        up by about mu times NMSE per iteration.
@@ -246,5 +247,6 @@ Second review
        capture and a settle step). ``adapt_rescale_capture`` (top level)
        commits a gain change under a capture and in a settle step and
        checks that the visit is not judged and that the next visit is
-       judged with the new ``G_ref``. ``adapt_gain_step`` counts the
-       divergences after its step but does not check them.
+       judged with the new ``G_ref``. ``adapt_gain_step`` steps the gain
+       of two converged paths by +1 dB and -6 dB and allows no divergence,
+       rollback or identity reload after the step.

@@ -374,9 +374,18 @@ windows are scored from the port itself.
        and only the identity set is ever committed
    * - ``adapt_drift``
      - After four iterations the amplifier gets more compression, more
-       phase shift and another input filter. Within six more iterations
-       there is at most one divergence and one rollback, no identity
-       reload, and the NMSE of a dumped window is below -35 dB again
+       phase shift and another input filter. Every 1,000 cycles the test
+       reads ``PATH_NMSE`` and the counters, takes each change of
+       ``PATH_NMSE`` as one judgement, and follows the judgement table
+       through them to know the recorded NMSE of the last good set and
+       whether the active set is newer. After the drift one judgement of
+       the last good set itself must measure worse than its record by more
+       than ``NMSE_MARGIN``. It must be accepted, with an update after it
+       and no rollback. Within six more iterations there is at most one
+       rollback, every divergence comes with a rollback,
+       ``PATH_ADAPT_STATUS`` shows no newer set after it, no identity
+       reload occurs, the last judged NMSE is below ``NMSE_TARGET``, and
+       the NMSE of a dumped window is below -35 dB again
    * - ``adapt_long``
      - 24 iterations, the last 20 after convergence. After each one the
        gain from the actuator input to the amplifier output over a window
@@ -392,8 +401,16 @@ windows are scored from the port itself.
        it would measure itself (about 1.4)
    * - ``adapt_structure``
      - After two iterations branch 3 is enabled and branch 1 gets another
-       bin delay. Every later commit carries either the old structure or,
-       from some commit on, exactly the new one, and no divergence occurs
+       bin delay. The first commit with the new structure loads the
+       remapped set, and the loop enable is cleared while the update of
+       that visit loads. Both capture buffers are then read and checked as
+       in ``adapt_lstsq``, the capture must lie between the two commits,
+       and ``dv/py/adapt.py lstsq`` compares the update with
+       ``numpy.linalg.lstsq`` on that capture, using the ``G_ref`` read
+       from ``PATH_REF_GAIN``, within 0.5 dB of residual NMSE. The loop is
+       then enabled again for two more iterations. Every commit after the
+       change carries either the old structure or, from some commit on,
+       exactly the new one, and no divergence occurs
    * - ``adapt_pending``
      - A software ``LUT_DATA`` write while the loop loads the path answers
        ``SLVERR`` and sets ``DPD_REFUSED``. After the next loop commit a
@@ -561,7 +578,10 @@ and up to about 22 minutes with other eight-path runs beside it.
        NMSE can move each of the two measurements by that much.
        ``PATH_NMSE`` must fall below ``NMSE_TARGET`` within four iterations
        of the step. The visits are read off ``obs_select``, and the loop
-       events off the per-path counters and ``CNT_EVENT``, which are polled
+       events off the per-path counters and ``CNT_EVENT``, which are polled.
+       The first judgement of each path after its rescale must not roll
+       back, and from the step to the end no divergence, rollback or
+       identity reload may be counted on either path
        every 2,000 cycles and credited to the visit that had settled when
        the polled span began. The first visit of each path after the step
        that shows a judgement (an iteration, a solve failure, a divergence
@@ -1144,9 +1164,6 @@ specification, section "Adaptation engine".
 
    * - Planned test
      - What it will check
-   * - Solve after a structure change
-     - The first update with the new structure matches ``numpy.linalg.lstsq``
-       on its capture, as in ``adapt_lstsq``
    * - Capture trigger and alignment
      - The first sample follows the ramp-up by the trigger offset, and both
        buffers hold the samples that the specification names, for even and

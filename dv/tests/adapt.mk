@@ -45,7 +45,7 @@ test-$(1):
 	$$(call dr_adapt_run,$(BUILD)/$(1),$(1),$(2))
 endef
 
-DR_ADAPT_TESTS := adapt_port_loads adapt_overrange adapt_low_drive adapt_long adapt_structure \
+DR_ADAPT_TESTS := adapt_port_loads adapt_overrange adapt_low_drive adapt_long \
   adapt_pending adapt_empty_symbol adapt_ref_gain tx_dpd_immediate_swap
 TESTS += $(DR_ADAPT_TESTS)
 $(foreach name,$(DR_ADAPT_TESTS),$(eval $(call dr_adapt_test,$(name))))
@@ -154,3 +154,14 @@ $(eval $(call dr_adapt_test,adapt_capture_read))
 # Eight-path runs take 10 to 50 minutes each, so make test starts them first
 DR_LONG_TESTS += adapt_eight $(DR_PROTECT8_TESTS) $(DR_ADAPT8_TESTS) adapt_closed_loop adapt_targets \
   adapt_lstsq adapt_long adapt_drift
+
+# A structure change while the loop runs, and the first update with the new
+# structure against numpy.linalg.lstsq on its capture
+.PHONY: test-adapt_structure
+test-adapt_structure:
+	rm -f $(BUILD)/adapt_structure/lstsq.txt
+	$(call dr_adapt_run,$(BUILD)/adapt_structure,adapt_structure)
+	$(PYTHON) dv/py/adapt.py lstsq $(BUILD)/adapt_structure
+TESTS += adapt_structure
+DR_LONG_TESTS += adapt_structure
+$(RESULTS)/adapt_structure.result: TEST_TIMEOUT = 1800

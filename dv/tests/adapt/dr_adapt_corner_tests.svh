@@ -101,45 +101,205 @@ class dr_adapt_low_drive_test extends dr_adapt_test_base;
   endtask
 endclass
 
-// The amplifier drifts after convergence and the loop follows it
+// The amplifier drifts after convergence and the loop follows it. The drift
+// must make the last good set measure worse than its own record by more
+// than the margin, so that the rule for judging the last good set is used.
 class dr_adapt_drift_test extends dr_adapt_test_base;
   localparam int unsigned SETTLE_ITERATIONS = 4;
   localparam int unsigned DRIFT_ITERATIONS = 6;
+  localparam longint POLL_CYCLES = 1000;
+
+  // One judgement per change of PATH_NMSE, with what the polls counted
+  // until the next one
+  typedef struct {
+    longint cycle;
+    real    nmse;
+    longint updates;
+    longint divergences;
+    longint rollbacks;
+    longint reloads;
+  } judgement_t;
+
+  judgement_t judgements  [$];
+  bit         watching;
+  bit         watch_done;
+  longint     drift_cycle;
 
   function new();
     super.new();
     small_basis();
   endfunction
 
+  // The only task that reads registers while it runs. A rollback commit
+  // leaves the active set no newer than the last good one until the next
+  // visit has solved, which is many polls later.
+  local task watch_judgements();
+    bit [31:0] nmse_bits;
+    bit [31:0] last_bits;
+    bit [31:0] status;
+    longint    updates;
+    longint    diverged;
+    longint    rolled;
+    longint    reloaded;
+    path_read(dr_adapt_map::PATH_NMSE, path, last_bits);
+    while (watching) begin
+      run_cycles(POLL_CYCLES);
+      updates  = iterations[path];
+      diverged = divergences[path];
+      rolled   = events[dr_adapt_map::EVENT_ROLLED_BACK];
+      reloaded = events[dr_adapt_map::EVENT_IDENTITY];
+      poll_counters(path);
+      path_read(dr_adapt_map::PATH_NMSE, path, nmse_bits);
+      if (nmse_bits != last_bits) begin
+        judgement_t judged;
+        judged = '{longint'(env.sys.cycle), dr_adapt_map::from_float(nmse_bits), 0, 0, 0, 0};
+        judgements.push_back(judged);
+        last_bits = nmse_bits;
+      end
+      updates  = iterations[path] - updates;
+      diverged = divergences[path] - diverged;
+      rolled   = events[dr_adapt_map::EVENT_ROLLED_BACK] - rolled;
+      reloaded = events[dr_adapt_map::EVENT_IDENTITY] - reloaded;
+      if (updates + diverged + rolled + reloaded == 0) continue;
+      if (judgements.size() == 0) begin
+        dr_report::error("loop events counted before PATH_NMSE showed a judgement");
+        continue;
+      end
+      judgements[$].updates += updates;
+      judgements[$].divergences += diverged;
+      judgements[$].rollbacks += rolled;
+      judgements[$].reloads += reloaded;
+      if (rolled > 0) begin
+        path_read(dr_adapt_map::PATH_ADAPT_STATUS, path, status);
+        check(!status[2], $sformatf(
+              "PATH_ADAPT_STATUS 0x%08h shows a newer set right after a rollback", status));
+      end
+    end
+    watch_done = 1;
+  endtask
+
+  task wait_updates(longint count, longint max_cycles);
+    longint deadline;
+    deadline = env.sys.cycle + max_cycles;
+    while (iterations[path] < count) begin
+      if (longint'(env.sys.cycle) > deadline) begin
+        dr_report::error($sformatf(
+                         "path %0d: %0d of %0d iterations within %0d cycles",
+                         path,
+                         iterations[path],
+                         count,
+                         max_cycles
+                         ));
+        return;
+      end
+      run_cycles(POLL_CYCLES);
+    end
+  endtask
+
+  // Follows the judgement table through the judgements seen, keeping the
+  // recorded NMSE of the last good set and whether the active set is newer,
+  // and finds the first judgement after the drift of the last good set
+  // itself that measured worse than its record by more than the margin
+  function void check_judgements();
+    real record;
+    bit newer;
+    int fault;
+    longint rollbacks;
+    record = 3.4e38;
+    newer = 0;
+    fault = -1;
+    rollbacks = 0;
+    foreach (judgements[j]) begin
+      judgement_t judged;
+      bit after_drift;
+      judged = judgements[j];
+      after_drift = judged.cycle > drift_cycle;
+      info($sformatf(
+           "judgement in cycle %0d%s: NMSE %.2f dB, %s set, record %.2f dB, %0d updates, %0d rollbacks, %0d identity reloads",
+           judged.cycle,
+           after_drift ? " after the drift" : "",
+           dr_adapt_map::to_db(
+               judged.nmse
+           ),
+           newer ? "newer" : "last good",
+           dr_adapt_map::to_db(
+               record
+           ),
+           judged.updates,
+           judged.rollbacks,
+           judged.reloads
+           ));
+      check(judged.divergences == judged.rollbacks, $sformatf(
+            "judgement in cycle %0d: %0d divergences against %0d rollbacks",
+            judged.cycle,
+            judged.divergences,
+            judged.rollbacks
+            ));
+      if (after_drift) rollbacks += judged.rollbacks;
+      if (after_drift && fault < 0 && !newer && judged.nmse > nmse_margin * record) fault = j;
+      if (judged.rollbacks > 0) begin
+        newer = 0;
+      end else begin
+        record = judged.nmse;
+        newer  = judged.reloads == 0 && judged.updates > 0;
+      end
+    end
+
+    check(fault >= 0, $sformatf(
+          "after the drift the last good set never measured worse than %.1f times its record",
+          nmse_margin
+          ));
+    check(rollbacks <= 1, $sformatf("%0d rollbacks after the drift", rollbacks));
+    if (fault < 0) return;
+    info($sformatf(
+         "last good set judged worse than its record in cycle %0d", judgements[fault].cycle));
+    check(judgements[fault].rollbacks == 0 && judgements[fault].reloads == 0, $sformatf(
+          "the last good set was rolled back or replaced by the identity set in cycle %0d",
+          judgements[fault].cycle
+          ));
+    check(judgements[fault].updates > 0, $sformatf(
+          "no update followed the judgement of the last good set in cycle %0d",
+          judgements[fault].cycle
+          ));
+    check(judgements[$].nmse < nmse_target, $sformatf(
+          "the last judgement measured %.2f dB, NMSE_TARGET is %.2f dB",
+          dr_adapt_map::to_db(
+              judgements[$].nmse
+          ),
+          dr_adapt_map::to_db(
+              nmse_target
+          )
+          ));
+  endfunction
+
   virtual task run();
-    longint diverged;
-    longint rolled;
     dr_pa_model amplifier;
 
     configure_transmit(path);
     configure_engine(path);
     start_transmit();
+    watching   = 1;
+    watch_done = 0;
+    fork
+      watch_judgements();
+    join_none
     start_loop(8'(1 << path));
-    wait_iterations(path, SETTLE_ITERATIONS, 1_000_000 * SETTLE_ITERATIONS);
+    wait_updates(SETTLE_ITERATIONS, 1_000_000 * SETTLE_ITERATIONS);
     dump_window("before");
-    poll_counters(path);
-    diverged = divergences[path];
-    rolled = events[dr_adapt_map::EVENT_ROLLED_BACK];
 
     // More compression and phase shift, and a different input filter
     amplifier = env.obs.amplifiers[path];
     amplifier.am_am_beta += 0.2;
     amplifier.am_pm_alpha += 0.1;
     amplifier.input_taps[1] = dr_complex(0.14, -0.02);
+    drift_cycle = env.sys.cycle;
     info("amplifier drifted");
 
-    wait_iterations(path, iterations[path] + DRIFT_ITERATIONS, 1_000_000 * DRIFT_ITERATIONS);
+    wait_updates(iterations[path] + DRIFT_ITERATIONS, 1_000_000 * DRIFT_ITERATIONS);
     dump_window("after");
-    poll_counters(path);
-    check(divergences[path] - diverged <= 1, $sformatf(
-          "%0d divergences after the drift", divergences[path] - diverged));
-    check(events[dr_adapt_map::EVENT_ROLLED_BACK] - rolled <= 1, $sformatf(
-          "%0d rollbacks after the drift", events[dr_adapt_map::EVENT_ROLLED_BACK] - rolled));
+    watching = 0;
+    while (!watch_done) run_cycles(100);
+    check_judgements();
     check(!irq_event(dr_adapt_map::EVENT_IDENTITY), "the identity set was reloaded");
   endtask
 endclass
@@ -256,22 +416,112 @@ class dr_adapt_long_test extends dr_adapt_test_base;
   endtask
 endclass
 
-// A structure change while the loop runs
+// A structure change while the loop runs. The first update with the new
+// structure is written out with its capture for dv/py/adapt.py lstsq.
 class dr_adapt_structure_test extends dr_adapt_test_base;
   function new();
     super.new();
     small_basis();
+    cycle_limit = 4_000_000;
   endfunction
+
+  // Waits for the first commit from commits_before on with the branch
+  // enables of wanted, which is the remapped set, and returns its index
+  task wait_remap(int commits_before, dr_dpd_struct_t wanted, longint max_cycles,
+                  output int remapped);
+    longint deadline;
+    deadline = env.sys.cycle + max_cycles;
+    remapped = -1;
+    while (remapped < 0 && longint'(env.sys.cycle) <= deadline) begin
+      run_cycles(8);
+      for (int i = commits_before; i < adapt.commit_count(path); i++)
+      if (adapt.commits[path][i].structure.enable == wanted.enable) begin
+        remapped = i;
+        break;
+      end
+    end
+    check(remapped >= 0, $sformatf("no commit with the new structure within %0d cycles", max_cycles
+          ));
+  endtask
+
+  // The capture of the update that followed the remapped set, both sets
+  // and the settings of the solve, in the format of adapt_lstsq
+  task dump_solve(int remapped);
+    bit [31:0] reference_words[$];
+    bit [31:0] observation_words[$];
+    bit [31:0] gain_bits;
+    longint reference_at;
+    int file;
+    dr_adapt_listener::set_t previous_set;
+    dr_adapt_listener::set_t updated_set;
+
+    check_buffers(1 << length_log2, reference_words, observation_words, reference_at);
+    check(adapt.commit_count(path) == remapped + 2, $sformatf(
+          "a commit on path %0d during the buffer reads", path));
+    if (reference_at < 0) return;
+    previous_set = adapt.commits[path][remapped];
+    updated_set  = adapt.commits[path][remapped+1];
+    check(reference_at / 2 > previous_set.cycle && reference_at / 2 < updated_set.cycle, $sformatf(
+          "capture at cycle %0d is not between the remapped set at %0d and the update at %0d",
+          reference_at / 2,
+          previous_set.cycle,
+          updated_set.cycle
+          ));
+    check(previous_set.structure == updated_set.structure,
+          "the update has another structure than the remapped set");
+    path_read(dr_adapt_map::PATH_REF_GAIN, path, gain_bits);
+
+    file = $fopen({folder, "/lstsq.txt"}, "w");
+    if (file == 0) $fatal(1, "cannot write %s/lstsq.txt", folder);
+    $fdisplay(file, "step %.17g", dr_adapt_map::from_float(dr_adapt_map::to_float(step_size)));
+    $fdisplay(file, "reference_gain %.17g", dr_adapt_map::from_float(gain_bits));
+    $fdisplay(file, "rho %.17g", rho);
+    $fdisplay(file, "structure %0d %0d %0d %0d", branch_enable, sample_delays, bin_delays, orders);
+    $fdisplay(file, "loop_delay %0d", loop_delay);
+    for (int k = 0; k < DR_MAX_BRANCHES; k++)
+      for (int b = 0; b < 128; b++)
+        $fdisplay(
+            file,
+            "lut %0d %0d %0d %0d %0d %0d",
+            k,
+            b,
+            int'(previous_set.lut[k][b].i),
+            int'(previous_set.lut[k][b].q),
+            int'(updated_set.lut[k][b].i),
+            int'(updated_set.lut[k][b].q)
+        );
+    foreach (reference_words[n])
+      $fdisplay(
+          file,
+          "pair %0d %0d %0d %0d",
+          int'($signed(
+              reference_words[n][15:0]
+          )),
+          int'($signed(
+              reference_words[n][31:16]
+          )),
+          int'($signed(
+              observation_words[n][15:0]
+          )),
+          int'($signed(
+              observation_words[n][31:16]
+          ))
+      );
+    $fclose(file);
+    info($sformatf("wrote the first solve after the structure change to %s/lstsq.txt", folder));
+  endtask
 
   virtual task run();
     int commits_before;
-    longint changed_at;
+    int remapped;
     dr_dpd_struct_t wanted;
     bit seen_new;
+    bit updating;
 
     configure_transmit(path);
     configure_engine(path);
     start_transmit();
+    adapt.reference_path = path;
     start_loop(8'(1 << path));
     wait_iterations(path, 2, 2_000_000);
 
@@ -281,7 +531,6 @@ class dr_adapt_structure_test extends dr_adapt_test_base;
     bin_delays = 32'h0000_2210;
     orders = 32'h0000_4448;
     commits_before = adapt.commit_count(path);
-    changed_at = env.sys.cycle;
     write_basis(path);
     wanted = '0;
     wanted.enable = branch_enable;
@@ -290,7 +539,30 @@ class dr_adapt_structure_test extends dr_adapt_test_base;
       wanted.bin_delay[k] = bin_delays[4*k+:4];
     end
 
-    wait_iterations(path, iterations[path] + 3, 3_000_000);
+    // The visit that loads the remapped set goes on to its solve. The loop
+    // enable is cleared in its update, so the update still commits and the
+    // buffers keep its capture.
+    wait_remap(commits_before, wanted, 1_200_000, remapped);
+    if (remapped < 0) return;
+    wait_phase_past_capture(1_200_000);
+    wait_update_phase(600_000, updating);
+    if (!updating) return;
+    stop_loop();
+    wait_commit(path, remapped + 2, 100_000);
+    wait_idle_loop(100_000);
+    check(adapt.commit_count(path) == remapped + 2, $sformatf(
+          "%0d commits on path %0d after the remapped set, one update was expected",
+          adapt.commit_count(
+              path
+          ) - remapped - 1,
+          path
+          ));
+    if (adapt.commit_count(path) != remapped + 2) return;
+    dump_solve(remapped);
+    start_loop(8'(1 << path));
+
+    poll_counters(path);
+    wait_iterations(path, iterations[path] + 2, 2_000_000);
     seen_new = 0;
     for (int i = commits_before; i < adapt.commit_count(path); i++) begin
       dr_dpd_struct_t seen;
