@@ -68,11 +68,13 @@ First review
        never written, so unwritten entries reach the DAC.
      - high
      - The branch structure is stored per bank and swaps with the LUTs.
-     - ``adapt_structure`` (top level) enables a branch and moves delays
-       while the loop runs, checks the structure of every later commit and
-       scores every DAC sample. It also compares the first update with the
-       new structure against ``numpy.linalg.lstsq`` on that update's own
-       capture, within 0.5 dB of residual NMSE as ``adapt_lstsq`` does.
+     - ``adapt_structure`` (top level) enables a branch and moves a bin
+       delay while the loop runs, checks the structure of every later
+       commit and scores every DAC sample. It also fits the new basis to
+       the capture of the first update after the change with
+       ``numpy.linalg.lstsq``. The residual NMSE that the hardware's update
+       (the LUT difference over the step) leaves on that capture must be
+       within 0.5 dB of the fit's.
        ``tx_branch`` and ``tx_dpd_random`` change the structure through
        software loads. ``loop_unit`` changes the structure from 6 to 32
        terms and checks the remapped set in the new LUTs.
@@ -184,7 +186,10 @@ Second review
        ``dr_align`` applies the ``G_ref`` it is given (``align_numpy``).
        ``adapt_rescale_capture`` (top level) puts a gain commit under a
        capture and checks the ``DR_CAP_GAIN_CHANGE`` reject and the
-       rescale by 2 and by 0.5.
+       rescale by 2 and by 0.5. ``adapt_gain_step`` checks the rescale of
+       two paths in one commit against old over new gain within a relative
+       1e-6, and that the amplifier output moves by the commanded step
+       within 0.31 dB once the loop has run four more iterations.
    * - S4
      - A diverged set that trips PA protection is never judged, because the
        loop skips protected paths, so the bad set stays active.
@@ -221,9 +226,9 @@ Second review
        is worse than the margin allows and also at or above ``NMSE_TARGET``.
      - ``loop_unit`` keeps a newer set that is worse than the margin
        allows but below ``NMSE_TARGET``. ``adapt_long`` allows no
-       divergence in 20 iterations after convergence. ``adapt_drift`` and
-       ``adapt_empty_symbol`` (top level) limit the divergences after a
-       drift and after an empty symbol.
+       divergence in 20 iterations after convergence. ``adapt_drift`` (top
+       level) allows at most one rollback after its drift, and
+       ``adapt_empty_symbol`` limits the divergences after an empty symbol.
    * - S8
      - ``TX_GAIN`` resets to zero, so the first gain commit after reset
        rescales ``G_ref`` by zero over the new gain and clears a reference
@@ -247,6 +252,9 @@ Second review
        capture and a settle step). ``adapt_rescale_capture`` (top level)
        commits a gain change under a capture and in a settle step and
        checks that the visit is not judged and that the next visit is
-       judged with the new ``G_ref``. ``adapt_gain_step`` steps the gain
-       of two converged paths by +1 dB and -6 dB and allows no divergence,
-       rollback or identity reload after the step.
+       judged with the new ``G_ref``. ``adapt_gain_step`` (eight paths)
+       steps the gain of two converged paths by +1 dB and -6 dB in one
+       commit under a capture of one of them. The capture must be rejected,
+       the first judgement of each path after its rescale must not roll
+       back, and no divergence, rollback or identity reload may be counted
+       from the step to the end of the test.

@@ -385,7 +385,10 @@ windows are scored from the port itself.
        rollback, every divergence comes with a rollback,
        ``PATH_ADAPT_STATUS`` shows no newer set after it, no identity
        reload occurs, the last judged NMSE is below ``NMSE_TARGET``, and
-       the NMSE of a dumped window is below -35 dB again
+       the NMSE of a dumped window is below -35 dB again. On seed 1, for
+       example, the first update judged after the drift measures -32 dB
+       against a record of -56 dB and is rolled back, and the restored set
+       then measures -32 dB against the same record and is accepted
    * - ``adapt_long``
      - 24 iterations, the last 20 after convergence. After each one the
        gain from the actuator input to the amplifier output over a window
@@ -400,17 +403,24 @@ windows are scored from the port itself.
        shows that the loop aligned to the written gain and not to the one
        it would measure itself (about 1.4)
    * - ``adapt_structure``
-     - After two iterations branch 3 is enabled and branch 1 gets another
-       bin delay. The first commit with the new structure loads the
-       remapped set, and the loop enable is cleared while the update of
-       that visit loads. Both capture buffers are then read and checked as
-       in ``adapt_lstsq``, the capture must lie between the two commits,
-       and ``dv/py/adapt.py lstsq`` compares the update with
-       ``numpy.linalg.lstsq`` on that capture, using the ``G_ref`` read
-       from ``PATH_REF_GAIN``, within 0.5 dB of residual NMSE. The loop is
-       then enabled again for two more iterations. Every commit after the
-       change carries either the old structure or, from some commit on,
-       exactly the new one, and no divergence occurs
+     - After two iterations branch 3 is enabled on ``u(n - 2)`` and
+       ``r(n - 2)``, and branch 2 moves from ``r(n - 1)`` to ``r(n - 2)``,
+       which takes the basis from 16 to 20 coefficients. The first commit
+       with the new branch enables is taken as the remapped set. The loop
+       enable is cleared while the update of that visit loads, so the
+       update commits and no later capture is taken. Both capture buffers
+       are then read and checked as in ``adapt_lstsq``. The capture must
+       lie between the remapped set and the update, and both must carry
+       the new structure. ``dv/py/adapt.py lstsq`` aligns the capture,
+       forms the error with the ``G_ref`` read from ``PATH_REF_GAIN`` and
+       fits the new basis with ``numpy.linalg.lstsq``. The hardware's
+       update is the difference of the two LUT sets divided by the step,
+       and its residual NMSE over the capture must be within 0.5 dB of
+       that of ``lstsq``. On seed 1 a fit with the old basis leaves 2.6 dB
+       more residual than one with the new basis, so the comparison tells
+       the two apart. The loop then runs two more iterations. Every commit
+       after the change carries either the old structure or, from some
+       commit on, exactly the new one, and no divergence occurs
    * - ``adapt_pending``
      - A software ``LUT_DATA`` write while the loop loads the path answers
        ``SLVERR`` and sets ``DPD_REFUSED``. After the next loop commit a
@@ -578,18 +588,22 @@ and up to about 22 minutes with other eight-path runs beside it.
        NMSE can move each of the two measurements by that much.
        ``PATH_NMSE`` must fall below ``NMSE_TARGET`` within four iterations
        of the step. The visits are read off ``obs_select``, and the loop
-       events off the per-path counters and ``CNT_EVENT``, which are polled.
-       The first judgement of each path after its rescale must not roll
-       back, and from the step to the end no divergence, rollback or
-       identity reload may be counted on either path
+       events off the per-path counters and ``CNT_EVENT``, which are polled
        every 2,000 cycles and credited to the visit that had settled when
        the polled span began. The first visit of each path after the step
        that shows a judgement (an iteration, a solve failure, a divergence
        or an identity reload) must show no divergence and no rollback, and
-       no visit may show two judgements
+       no visit may show two judgements. From the poll that sees the
+       rejected capture to the end of the test, ``CNT_DIVERGE`` of paths 2
+       and 5 and the rolled-back and identity-reload counts of
+       ``CNT_EVENT`` must not grow at all. Only the first judgement after
+       a rescale sees a set solved at the old gain, and it is never rolled
+       back, so a divergence after the step points to a wrong rescale or
+       judgement
      - Capture over a gain commit (checked), gain up and gain down in one
        commit (checked), rescale read back (checked), recovery (checked),
-       first judgement after a rescale without a rollback (checked)
+       first judgement after a rescale without a rollback (checked), no
+       divergence, rollback or identity reload after a gain step (checked)
    * - ``adapt_tdd_commit``
      - Paths 3 and 6 adapt with branch 1 on ``u(n - 7)``, branch 2 on
        ``r(n - 9)`` and branch 3 on ``u(n - 15)`` and ``r(n - 15)``, orders
