@@ -525,7 +525,7 @@ class dr_adapt_structure_test extends dr_adapt_test_base;
     start_loop(8'(1 << path));
     wait_iterations(path, 2, 2_000_000);
 
-    // Branch 3 on with u(n - 2) and r(n - 2), branch 1 moved to r(n - 2)
+    // Branch 3 on with u(n - 2) and r(n - 2), branch 2 moved to r(n - 2)
     branch_enable = 8'h0F;
     sample_delays = 32'h0000_2010;
     bin_delays = 32'h0000_2210;
