@@ -212,16 +212,25 @@ class dr_adapt_drift_test extends dr_adapt_test_base;
     foreach (judgements[j]) begin
       judgement_t judged;
       bit after_drift;
+      string drift_note;
+      string set_name;
       judged = judgements[j];
       after_drift = judged.cycle > drift_cycle;
+
+      // Strings and not a conditional of literals, which Verilator pads
+      // to the longer literal
+      drift_note = "";
+      if (after_drift) drift_note = " after the drift";
+      set_name = "last good";
+      if (newer) set_name = "newer";
       info($sformatf(
            "judgement in cycle %0d%s: NMSE %.2f dB, %s set, record %.2f dB, %0d updates, %0d rollbacks, %0d identity reloads",
            judged.cycle,
-           after_drift ? " after the drift" : "",
+           drift_note,
            dr_adapt_map::to_db(
                judged.nmse
            ),
-           newer ? "newer" : "last good",
+           set_name,
            dr_adapt_map::to_db(
                record
            ),
