@@ -68,14 +68,16 @@ First review
        never written, so unwritten entries reach the DAC.
      - high
      - The branch structure is stored per bank and swaps with the LUTs.
-     - ``adapt_structure`` (top level) enables a branch and moves delays
-       while the loop runs, checks the structure of every later commit and
-       scores every DAC sample. ``tx_branch`` and ``tx_dpd_random`` change
-       the structure through software loads. ``loop_unit`` changes the
-       structure from 6 to 32 terms and checks the remapped set in the new
-       LUTs. Not covered: no test compares the first solve after a
-       structure change with ``numpy.linalg.lstsq`` (a planned test in the
-       test plan).
+     - ``adapt_structure`` (top level) enables a branch and moves a bin
+       delay while the loop runs, checks the structure of every later
+       commit and scores every DAC sample. It also fits the new basis to
+       the capture of the first update after the change with
+       ``numpy.linalg.lstsq``. The residual NMSE that the hardware's update
+       (the LUT difference over the step) leaves on that capture must be
+       within 0.5 dB of the fit's.
+       ``tx_branch`` and ``tx_dpd_random`` change the structure through
+       software loads. ``loop_unit`` changes the structure from 6 to 32
+       terms and checks the remapped set in the new LUTs.
    * - R5
      - A drifting PA makes the last good set measure worse than its record,
        so the loop rolls back to it at every visit and never updates.
@@ -85,11 +87,12 @@ First review
      - ``loop_unit`` rolls back once, then judges the restored set worse
        than its record and checks that it is refreshed and updated with no
        second rollback. ``adapt_drift`` (top level) drifts the amplifier
-       after four iterations and allows at most one divergence and one
-       rollback in the next six, no identity reload, and an NMSE below
-       -35 dB at the end. It does not check that the drift pushed the last
-       good set past the margin, so with a small drift it would pass on the
-       unfixed rule as well.
+       after four iterations. It follows every judgement through
+       ``PATH_NMSE`` and the event counters and requires one after the
+       drift in which the last good set itself measured worse than its
+       recorded NMSE by more than the margin. That judgement must be
+       accepted and followed by an update, with at most one rollback after
+       the drift, no identity reload, and an NMSE below -35 dB at the end.
    * - R6
      - A gain re-estimated at every capture lets the predistorter gain creep
        up by about mu times NMSE per iteration.
@@ -183,7 +186,10 @@ Second review
        ``dr_align`` applies the ``G_ref`` it is given (``align_numpy``).
        ``adapt_rescale_capture`` (top level) puts a gain commit under a
        capture and checks the ``DR_CAP_GAIN_CHANGE`` reject and the
-       rescale by 2 and by 0.5.
+       rescale by 2 and by 0.5. ``adapt_gain_step`` checks the rescale of
+       two paths in one commit against old over new gain within a relative
+       1e-6, and that the amplifier output moves by the commanded step
+       within 0.31 dB once the loop has run four more iterations.
    * - S4
      - A diverged set that trips PA protection is never judged, because the
        loop skips protected paths, so the bad set stays active.
@@ -220,9 +226,9 @@ Second review
        is worse than the margin allows and also at or above ``NMSE_TARGET``.
      - ``loop_unit`` keeps a newer set that is worse than the margin
        allows but below ``NMSE_TARGET``. ``adapt_long`` allows no
-       divergence in 20 iterations after convergence. ``adapt_drift`` and
-       ``adapt_empty_symbol`` (top level) limit the divergences after a
-       drift and after an empty symbol.
+       divergence in 20 iterations after convergence. ``adapt_drift`` (top
+       level) allows at most one rollback after its drift, and
+       ``adapt_empty_symbol`` limits the divergences after an empty symbol.
    * - S8
      - ``TX_GAIN`` resets to zero, so the first gain commit after reset
        rescales ``G_ref`` by zero over the new gain and clears a reference
@@ -246,5 +252,9 @@ Second review
        capture and a settle step). ``adapt_rescale_capture`` (top level)
        commits a gain change under a capture and in a settle step and
        checks that the visit is not judged and that the next visit is
-       judged with the new ``G_ref``. ``adapt_gain_step`` counts the
-       divergences after its step but does not check them.
+       judged with the new ``G_ref``. ``adapt_gain_step`` (eight paths)
+       steps the gain of two converged paths by +1 dB and -6 dB in one
+       commit under a capture of one of them. The capture must be rejected,
+       the first judgement of each path after its rescale must not roll
+       back, and no divergence, rollback or identity reload may be counted
+       from the step to the end of the test.
