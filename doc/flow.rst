@@ -410,13 +410,13 @@ and the engine units on the RTL of ``86bcc27``.
      - 15
      - ``17d83b0``
    * - ``dr_txout``
-     - 28,124
-     - 3,661
-     - +354
+     - 29,157
+     - 3,723
+     - +463
      - 0 of 2,235
-     - 278
-     - 6
-     - ``e28ffa1``
+     - 256
+     - 5
+     - ``df5de7f``
    * - ``dr_regs``
      - 54,391
      - 7,494
@@ -473,25 +473,47 @@ and the engine units on the RTL of ``86bcc27``.
      - 345
      - 8
      - ``f83bdef``
+   * - ``dr_loop``
+     - 69,720
+     - 11,919
+     - +797
+     - 0 of 11,258
+     - 821
+     - 5
+     - ``df5de7f``
+   * - ``dr_corr``
+     - 554,278
+     - 64,264
+     - +388
+     - 0 of 23,242
+     - 272
+     - 64
+     - ``df5de7f``
 
 Every unit meets 2,713 ps before placement. The DUC units, which fail by
 up to 63,985 ps under ``make area`` (section "Quick area and timing"), meet
 once the flow buffers their fanout, and ``dr_duc`` as a whole keeps
 +835 ps. ``dr_cfr`` itself was not run. Its parts add up to 415,655 cells
-and 56,693 um2 (``dr_cfr_pulse``, two ``dr_cfr_stage``, ``dr_cfr_table``
+and 56,692 um2 (``dr_cfr_pulse``, two ``dr_cfr_stage``, ``dr_cfr_table``
 and ``dr_clip``), without the shared reciprocal square root. One path is
-then, as a sum of the unit runs above, 935,212 cells and 128,723 um2
+then, as a sum of the unit runs above, 936,245 cells and 128,784 um2
 (``dr_duc``, the ``dr_cfr`` parts, ``dr_dpd_act`` and ``dr_txout``), and
-the eight paths are 7,481,696 cells and 1,029,780 um2. With the shared
-blocks the whole product comes to about 8,506,600 cells and 1,188,600 um2,
-also as a sum. The shared part adds ``dr_regs``, ``dr_tdd``, eight
-``dr_dpd_arb``, ``dr_cap``, ``dr_align``, ``dr_adapt_regs`` and
-``dr_solve`` from the table, and for the other engine units the latest
-figures of other runs: ``dr_loop`` (55,018 cells, 10,645 um2) from
-``make area`` and the flat ``dr_corr`` run (602,531, 70,487) from an earlier
-``make synth``. The ``dr_loop`` run of this list was stopped in ``abc``
-mapping at the end of the session, and ``dr_corr`` and ``dr_path`` were not
-started.
+the eight paths are 7,489,960 cells and 1,030,272 um2. The shared blocks
+(``dr_regs``, ``dr_tdd``, eight ``dr_dpd_arb``, ``dr_cap``, ``dr_align``,
+``dr_adapt_regs``, ``dr_solve``, ``dr_loop`` and ``dr_corr``) add 991,388
+cells and 153,896 um2, so the whole product comes to 8,481,348 cells and
+1,184,168 um2, also as a sum.
+
+The ``dr_txout``, ``dr_loop`` and ``dr_corr`` rows were run on commit
+``df5de7f``. Since then ``dr_corr`` was split into ``dr_corr`` and
+``dr_corr_mac`` by moving its lines unchanged, and that split was not run
+through the flow again. ``dr_corr`` spent 60 of its 64 minutes in Yosys
+and ``abc``. It ran into the hour's limit of ``make synth-units`` just after
+the netlist was written, and the last two steps (the database and
+``syn/synth_timing.tcl``) were finished by ``make synth SYNTH_TOP=dr_corr``
+on the same work folder. Its worst path lies in the basis generator
+(``u_basis``, 328,890 cells and 35,227 um2 of the unit), and the sixteen
+``dr_cmul3`` MACs keep +1,325 ps.
 
 Earlier runs
 ------------
@@ -539,6 +561,12 @@ Each row below is one earlier ``make synth`` run (the command is given, with
      - 14,942
      - +908
      - 0
+   * - ``dr_txout``
+     - commit ``e28ffa1``, before the shared one-hot multiplexer in the meter
+     - 28,124
+     - 3,661
+     - +354
+     - 0
    * - ``dr_corr``
      - entry RAM of 1,024 words, full power select in every slot, flat run
      - 602,531
@@ -551,9 +579,8 @@ sixteen MACs about 1,240 um2 each and the entry RAM 6,251 um2. The worst
 path runs from the ``pair`` input port into the basis squares, and the
 block-exponent rounding after the entry RAM keeps +824 ps. The run took two
 hours on the shared machine as a flat run, 90 minutes of it in the flow's
-ABC step (``abc_speed.script``), so the entry RAM and power-select cuts described
-for ``dr_corr`` in the design description have not been run again.
-``dr_align``, ``dr_loop`` and ``dr_cap`` have no ``make synth`` row yet.
+ABC step (``abc_speed.script``). The hierarchical run of the unit table
+replaces it.
 
 Quick area and timing
 =====================

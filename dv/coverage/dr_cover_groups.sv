@@ -1,6 +1,11 @@
 // Covergroups on events that show only inside the design, bound into the
 // top-level coverage builds
 
+// The groups bound into every path take their values as sample() arguments,
+// because a bound covergroup that samples its own module variables reads
+// them from one instance only in this Verilator release (5.052), and would
+// count path 1's values for every path.
+
 // Peaks of both stages per TX window. A window is closed when its last pair
 // leaves dr_cfr. Stage 1 assigns or drops the peak of a pair 167 cycles after
 // the pair entered, well inside the 264-cycle latency, so every peak of a
@@ -10,48 +15,49 @@ module dr_group_cfr
 #(
     parameter int unsigned GENERATORS = 6
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input dr_side_t              out_side,
-    input logic [           1:0] dropped,
-    input logic [GENERATORS-1:0] free_first,
-    input logic [GENERATORS-1:0] free_second
+    input logic                      clk,
+    input logic                      rst_n,
+    input dr_side_t                  out_side,
+    input logic     [           1:0] dropped,
+    input logic     [GENERATORS-1:0] free_first,
+    input logic     [GENERATORS-1:0] free_second
 );
-  logic [GENERATORS-1:0] free_first_before;
-  logic [GENERATORS-1:0] free_second_before;
-  logic        window_before;
-  logic        sequence_before;
-  logic        window_end;
-  logic        assigned_first;
-  logic        assigned_second;
-  int unsigned peak_count;
-  int unsigned dropped_first;
-  int unsigned dropped_second;
-  logic        all_busy;
-  int unsigned peaks;
-  logic        twelve_busy;
-  int unsigned drops_first;
-  int unsigned drops_second;
+  logic        [GENERATORS-1:0] free_first_before;
+  logic        [GENERATORS-1:0] free_second_before;
+  logic                         window_before;
+  logic                         sequence_before;
+  logic                         window_end;
+  logic                         assigned_first;
+  logic                         assigned_second;
+  int unsigned                  peak_count;
+  int unsigned                  dropped_first;
+  int unsigned                  dropped_second;
+  logic                         all_busy;
 
-  covergroup cg_cfr_window;
-    cp_peaks: coverpoint peaks {
+  covergroup cg_cfr_window with function sample (
+      int unsigned window_peaks,
+      logic window_busy,
+      int unsigned window_drops_first,
+      int unsigned window_drops_second
+  );
+    cp_peaks: coverpoint window_peaks {
       bins none = {0};
       bins few = {[1 : 5]};
       bins several = {[6 : 11]};
       bins burst = {[12 : 23]};
       bins storm = {[24 : $]};
     }
-    cp_peaks_all_busy: coverpoint peaks iff (twelve_busy) {
+    cp_peaks_all_busy: coverpoint window_peaks iff (window_busy) {
       bins burst = {[12 : 23]};
       bins storm = {[24 : $]};
     }
-    cp_dropped_first: coverpoint drops_first {
+    cp_dropped_first: coverpoint window_drops_first {
       bins none = {0};
       bins one = {1};
       bins few = {[2 : 7]};
       bins many = {[8 : $]};
     }
-    cp_dropped_second: coverpoint drops_second {
+    cp_dropped_second: coverpoint window_drops_second {
       bins none = {0};
       bins one = {1};
       bins few = {[2 : 7]};
@@ -81,13 +87,7 @@ module dr_group_cfr
       free_second_before <= free_second;
       window_before <= out_side.window;
       sequence_before <= out_side.window_seq;
-      if (window_end) begin
-        peaks = peak_count;
-        twelve_busy = all_busy;
-        drops_first = dropped_first;
-        drops_second = dropped_second;
-        window_group.sample();
-      end
+      if (window_end) window_group.sample(peak_count, all_busy, dropped_first, dropped_second);
       peak_count <= (window_end ? 0 : peak_count) + assigned_first + assigned_second +
           dropped[0] + dropped[1];
       dropped_first <= (window_end ? 0 : dropped_first) + dropped[0];
@@ -119,10 +119,8 @@ module dr_group_dpd
   logic                      started;
   logic [               7:0] position;
   logic [SWAP_DELAY-1:0][7:0] position_history;
-  int unsigned               swap_position;
-  logic                      swap_at_strobe;
 
-  covergroup cg_bank_swap;
+  covergroup cg_bank_swap with function sample (int unsigned swap_position, logic swap_at_strobe);
     cp_position: coverpoint swap_position {
       bins gap = {GAP};
       bins on_edge = {0};
@@ -159,9 +157,7 @@ module dr_group_dpd
       strobe_swap <= frame_strobe && status.bank_pending != '0;
       started <= 1;
       if (started && status.active_bank != bank_before) begin
-        swap_position = position_history[SWAP_DELAY-1];
-        swap_at_strobe = strobe_swap;
-        swap_group.sample();
+        swap_group.sample(position_history[SWAP_DELAY-1], strobe_swap);
       end
     end
   end
@@ -189,13 +185,13 @@ module dr_group_loop
     RELATION_OTHER
   } relation_e;
 
-  logic      [DR_PATH_W-1:0] capture_path;
-  logic      [    PATHS-1:0] protect_before;
-  int unsigned               event_index;
-  int unsigned               path;
-  dr_cap_status_e            outcome;
-  relation_e                 relation;
-  dr_adapt_phase_e           phase;
+  logic            [DR_PATH_W-1:0] capture_path;
+  logic            [    PATHS-1:0] protect_before;
+  int unsigned                     event_index;
+  int unsigned                     path;
+  dr_cap_status_e                  outcome;
+  relation_e                       relation;
+  dr_adapt_phase_e                 phase;
 
   covergroup cg_loop_event;
     cp_event: coverpoint event_index {
@@ -244,7 +240,7 @@ module dr_group_loop
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      capture_path <= '0;
+      capture_path   <= '0;
       protect_before <= '0;
     end else begin
       protect_before <= protect;
