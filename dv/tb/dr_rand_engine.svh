@@ -41,8 +41,31 @@ class dr_rand_engine extends dr_rand_item;
     coefficients <= DR_COEFF_MAX;
   }
 
+  // Codes that the engine clamps, drawn only by tests that turn these on in
+  // place of c_capture or c_basis
+  constraint c_capture_clamped {capture_log2 inside {[0 : 9], [14 : 15]};}
+
+  constraint c_basis_clamped {
+    coefficients == (branch_enable[0] ? int'(orders[3:0]) : 0) +
+        (branch_enable[1] ? int'(orders[7:4]) : 0) + (branch_enable[2] ? int'(orders[11:8]) : 0) +
+        (branch_enable[3] ? int'(orders[15:12]) : 0) + (branch_enable[4] ? int'(orders[19:16]) : 0) +
+        (branch_enable[5] ? int'(orders[23:20]) : 0) + (branch_enable[6] ? int'(orders[27:24]) : 0) +
+        (branch_enable[7] ? int'(orders[31:28]) : 0);
+    coefficients > DR_COEFF_MAX;
+  }
+
   function new(string name = "engine");
     super.new(name);
+    c_capture_clamped.constraint_mode(0);
+    c_basis_clamped.constraint_mode(0);
+  endfunction
+
+  // Swaps the legal capture or basis constraint for its clamped one
+  function void draw_clamped(bit capture, bit basis);
+    c_capture.constraint_mode(!capture);
+    c_capture_clamped.constraint_mode(capture);
+    c_basis.constraint_mode(!basis);
+    c_basis_clamped.constraint_mode(basis);
   endfunction
 
   function real mu();
