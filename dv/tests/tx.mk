@@ -30,3 +30,7 @@ test-model_selftest:
 	  -Mdir $(BUILD)/model_selftest -o Vselftest >$(BUILD)/model_selftest/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/model_selftest/build.log; exit 1; }
 	cd $(BUILD)/model_selftest && ./Vselftest $(VL_RUN_FLAGS) $(DR_TX_PLUSARGS)
+
+# A commit taken at a first strobe with a short frame, and a strobe in the next cycle
+TESTS += tx_first_strobe_take
+$(eval $(call dr_tb_test,tx_first_strobe_take,tx_first_strobe_take,tx_p2,$(DR_TX_PLUSARGS)))

@@ -16,6 +16,7 @@ package dr_tx_tests_pkg;
   `include "dr_tx_output_tests.svh"
   `include "dr_tx_clamp_tests.svh"
   `include "dr_tx_corner_tests.svh"
+  `include "dr_tx_first_strobe_tests.svh"
 
   `define DR_TX_TEST(name, class_name) \
     begin \
@@ -58,6 +59,7 @@ package dr_tx_tests_pkg;
     `DR_TX_TEST("tx_frame_min", dr_tx_frame_min_test)
     `DR_TX_TEST("tx_corner_tables", dr_tx_corner_tables_test)
     `DR_TX_TEST("tx_corner_swaps", dr_tx_corner_swaps_test)
+    `DR_TX_TEST("tx_first_strobe_take", dr_tx_first_strobe_take_test)
   endfunction
 
   `undef DR_TX_TEST
