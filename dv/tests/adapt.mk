@@ -154,3 +154,9 @@ $(eval $(call dr_adapt_test,adapt_capture_read))
 # Eight-path runs take 10 to 50 minutes each, so make test starts them first
 DR_LONG_TESTS += adapt_eight $(DR_PROTECT8_TESTS) $(DR_ADAPT8_TESTS) adapt_closed_loop adapt_targets \
   adapt_lstsq adapt_long adapt_drift
+
+# Clamped capture length and orders past 32 coefficients. The solver probe
+# logs into the test package, so it is compiled after it.
+DR_ADAPT_FLAGS += dv/tests/adapt/dr_adapt_solve_probe.sv
+TESTS += adapt_engine_clamp
+$(eval $(call dr_adapt_test,adapt_engine_clamp))

@@ -17,6 +17,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_gain_tests.svh"
   `include "dr_adapt_rules_tests.svh"
   `include "dr_adapt_capread_tests.svh"
+  `include "dr_adapt_clamp_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -48,6 +49,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_identity_rollback", dr_adapt_identity_rollback_test)
     `DR_ADAPT_TEST("adapt_rescale_capture", dr_adapt_rescale_capture_test)
     `DR_ADAPT_TEST("adapt_capture_read", dr_adapt_capture_read_test)
+    `DR_ADAPT_TEST("adapt_engine_clamp", dr_adapt_engine_clamp_test)
   endfunction
 
   `undef DR_ADAPT_TEST
