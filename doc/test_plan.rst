@@ -279,6 +279,17 @@ to ``n``.
        pairs into it. Then seven immediate commits, each accepted in the
        cycle that makes pair one to seven of a later window the first from
        the new bank. Every DAC sample is compared around each swap
+   * - ``tx_first_strobe_take``
+     - A first commit with a ``TDD_FRAME_LENGTH`` of 1000 is taken at the
+       first strobe after reset, and a second strobe follows in the next
+       cycle while ``COMMIT_ARMED`` still reads 1. A new NCO step for
+       carrier 0 of path 0 is written from the decision cycle on. The
+       commit must be applied once: ``EPOCH`` reads 1, ``COMMIT_APPLIED``
+       is the only transmit interrupt, no event bit is set, the timer stays
+       out of sync with the DAC at zero, and the next strobe changes
+       nothing. A commit of the full frame length then locks the timer,
+       and the DAC must match the model, which applies the new step only
+       at that second commit
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 
@@ -780,6 +791,36 @@ from that phase and the rules of the capture-buffer window.
        and ``R - 2`` of the release, predicted from the settle and the
        correlation start of the visit before. The test runs up to eight
        visits and fails if one of the four cycles was never reached
+
+Engine clamps
+-------------
+
+``adapt_engine_clamp`` runs on the two-path build with path 0 adapting. Its
+settings come from ``dr_rand_engine`` with the clamped constraint blocks
+turned on, so the capture code and the orders change with the seed. A
+probe bound into ``dr_solve`` logs the entry beats, the ``DR_SOLVE_RUN``
+beat and the response beats of each solve.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_engine_clamp``
+     - Two visits, each stopped after its capture so the buffers keep it.
+       The first has a ``CAP_LENGTH`` code from 0 to 9 and a basis whose
+       orders add up to more than 32, the second a code of 14 or 15 and a
+       legal basis of up to four coefficients. Both registers read back as
+       written. The first 1,024 or 8,192 samples of both buffers must be
+       found in the records of the actuator input and the observation port,
+       and after a 1,024-sample capture the next 16 reference samples must
+       not continue it. The loop must leave the capture phase within 64
+       cycles after the last sample, and the two captures must take exactly
+       3,584 cycles apart. Each visit must run one solve of size 32 (or the
+       legal count), with one matrix beat per lower-triangle entry, one
+       vector beat per slot and, unless it failed, one response beat per
+       slot
 
 Measurements and model checks
 =============================
