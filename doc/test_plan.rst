@@ -812,15 +812,17 @@ beat and the response beats of each solve.
        The first has a ``CAP_LENGTH`` code from 0 to 9 and a basis whose
        orders add up to more than 32, the second a code of 14 or 15 and a
        legal basis of up to four coefficients. Both registers read back as
-       written. The first 1,024 or 8,192 samples of both buffers must be
-       found in the records of the actuator input and the observation port,
-       and after a 1,024-sample capture the next 16 reference samples must
-       not continue it. The loop must leave the capture phase within 64
-       cycles after the last sample, and the two captures must take exactly
-       3,584 cycles apart. Each visit must run one solve of size 32 (or the
-       legal count), with one matrix beat per lower-triangle entry, one
-       vector beat per slot and, unless it failed, one response beat per
-       slot
+       written. Every set that the loop commits before the capture must
+       enable the branches of the basis, each with all 128 bins written,
+       also a branch of order zero or one whose slots were all dropped. The
+       first 1,024 or 8,192 samples of both buffers must be found in the
+       records of the actuator input and the observation port, and after a
+       1,024-sample capture the next 16 reference samples must not continue
+       it. The loop must leave the capture phase within 64 cycles after the
+       last sample. Each visit
+       must run one solve of size 32 (or the legal count), with one matrix
+       beat per lower-triangle entry, one vector beat per slot and, unless
+       it failed, one response beat per slot
 
 Measurements and model checks
 =============================

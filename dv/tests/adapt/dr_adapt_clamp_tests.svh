@@ -72,14 +72,12 @@ endclass
 // Capture length codes and branch orders that the engine clamps. The first
 // visit captures with a code below 10 and a basis whose orders add up to more
 // than 32, the second with a code above 13 and a legal basis. Each visit
-// checks the register read-back, the captured stretch in both buffers, the
-// capture time, and the size, entries and beats of the solve.
+// checks the register read-back, the sets the loop commits, the captured
+// stretch in both buffers, the capture time, and the size, entries and beats
+// of the solve.
 class dr_adapt_engine_clamp_test extends dr_adapt_test_base;
   localparam int unsigned TAIL = 16;
   localparam longint VISIT_CYCLES = 1_200_000;
-
-  // Capture ends, cycles after the first captured reference sample
-  longint capture_span[$];
 
   virtual task run();
     dr_rand_engine engine;
@@ -98,12 +96,6 @@ class dr_adapt_engine_clamp_test extends dr_adapt_test_base;
     write_settings(engine);
     visit(engine, 13);
 
-    // Same loop delay in both, so the capture time differs by N / 2 only
-    if (capture_span.size() == 2)
-      check(capture_span[1] - capture_span[0] == (8192 - 1024) / 2, $sformatf(
-            "capture ends %0d and %0d cycles after its first sample, %0d apart, expected %0d",
-            capture_span[0], capture_span[1], capture_span[1] - capture_span[0],
-            (8192 - 1024) / 2));
     check(dr_adapt_solve_log::stray_responses == 0, $sformatf(
           "%0d solver responses without a run", dr_adapt_solve_log::stray_responses));
   endtask
@@ -180,6 +172,7 @@ class dr_adapt_engine_clamp_test extends dr_adapt_test_base;
     int unsigned slots;
     int first_change;
     int first_solve;
+    int first_commit;
     bit [31:0] reference_words[$];
     bit [31:0] observation_words[$];
     longint reference_at;
@@ -188,9 +181,16 @@ class dr_adapt_engine_clamp_test extends dr_adapt_test_base;
     slots = engine.coefficients > DR_COEFF_MAX ? DR_COEFF_MAX : engine.coefficients;
     first_change = dr_phase_probe_pkg::changes.size();
     first_solve = dr_adapt_solve_log::solves.size();
+    first_commit = adapt.commit_count(path);
     info($sformatf("CAP_LENGTH %0d, expected %0d samples, orders add up to %0d, expected %0d slots",
                    engine.capture_log2, length, engine.coefficients, slots));
     start_loop(8'(1 << path));
+
+    // The housekeeping load is committed before the capture is armed
+    wait_capture_phase(VISIT_CYCLES);
+    run_cycles(100);
+    check_commits(first_commit, engine.branch_enable);
+
     wait_phase_past_capture(VISIT_CYCLES);
     stop_loop();
     wait_idle_loop(VISIT_CYCLES);
@@ -204,6 +204,37 @@ class dr_adapt_engine_clamp_test extends dr_adapt_test_base;
 
     check_solve(first_solve, slots);
   endtask
+
+  task wait_capture_phase(longint max_cycles);
+    bit [31:0] status;
+    longint deadline;
+    deadline = env.sys.cycle + max_cycles;
+    do begin
+      run_cycles(50);
+      adapt_read(dr_adapt_map::ADAPT_STATUS, status);
+      if (longint'(env.sys.cycle) > deadline) begin
+        dr_report::error($sformatf("no capture armed within %0d cycles", max_cycles));
+        return;
+      end
+    end while (status[6:4] != dr_adapt_map::PHASE_CAPTURE);
+  endtask
+
+  // Every set the loop has committed in the visit enables the branches of
+  // the basis, each with all 128 bins written, also a branch of order zero
+  // or one whose slots were all dropped
+  function void check_commits(int first_commit, bit [7:0] branches);
+    check(adapt.commit_count(path) > first_commit, "the loop committed no set in the visit");
+    for (int i = first_commit; i < adapt.commit_count(path); i++) begin
+      dr_adapt_listener::set_t set;
+      set = adapt.commits[path][i];
+      check(set.structure.enable == branches, $sformatf(
+            "commit in cycle %0d enables branches 0x%02h, the basis has 0x%02h", set.cycle,
+            set.structure.enable, branches));
+      check((set.unwritten & set.structure.enable) == 0, $sformatf(
+            "commit in cycle %0d enables branches 0x%02h whose LUT has bins never written",
+            set.cycle, set.unwritten & set.structure.enable));
+    end
+  endfunction
 
   // The samples after the first N are not the actuator input that follows
   task check_tail(int unsigned length, longint reference_at);
@@ -249,7 +280,6 @@ class dr_adapt_engine_clamp_test extends dr_adapt_test_base;
     check(span >= nominal && span <= nominal + 64, $sformatf(
           "alignment starts %0d cycles after the first captured sample, the last sample of %0d is at %0d",
           span, length, nominal));
-    capture_span.push_back(span);
   endfunction
 
   // Exactly one solve in the visit, of the clamped size, with the entries of

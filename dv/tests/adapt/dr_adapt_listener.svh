@@ -8,6 +8,7 @@ class dr_adapt_listener extends dr_tx_listener;
     bit             at_strobe;
     dr_dpd_struct_t structure;
     dr_iq_t         lut[DR_MAX_BRANCHES][128];
+    bit [DR_MAX_BRANCHES-1:0] unwritten;
   } set_t;
 
   // Accepted commits per path, with the set that the committed bank held
@@ -16,6 +17,10 @@ class dr_adapt_listener extends dr_tx_listener;
   longint      port_refusals   [DR_MAX_PATHS];
   longint      lut_writes      [DR_MAX_PATHS];
   longint      port_errors;
+
+  // LUT entries written since the run started, per path, bank, branch and
+  // bin. A reset does not clear them, so only tests without a reset use them.
+  local bit    lut_written     [DR_MAX_PATHS][2][DR_MAX_BRANCHES][128];
 
   // Refusal predicted for the response due in a cycle
   local bit    expected_rsp    [DR_MAX_PATHS][longint];
@@ -61,7 +66,10 @@ class dr_adapt_listener extends dr_tx_listener;
     refused = dpd.request(item.req);
     port_requests[item.path]++;
     if (refused) port_refusals[item.path]++;
-    if (item.req.op == DR_DPD_OP_LUT && !refused) lut_writes[item.path]++;
+    if (item.req.op == DR_DPD_OP_LUT && !refused) begin
+      lut_writes[item.path]++;
+      lut_written[item.path][item.req.bank][item.req.branch][item.req.bin] = 1;
+    end
     if (expected_rsp[item.path].exists(item.cycle + 1)) begin
       port_errors++;
       dr_report::error(
@@ -76,6 +84,9 @@ class dr_adapt_listener extends dr_tx_listener;
       set.at_strobe = item.req.at_strobe;
       set.structure = dpd.structure[item.req.bank];
       foreach (set.lut[k, b]) set.lut[k][b] = dpd.lut[item.req.bank][k][b];
+      set.unwritten = 0;
+      foreach (set.lut[k, b])
+      if (!lut_written[item.path][item.req.bank][k][b]) set.unwritten[k] = 1;
       commits[item.path].push_back(set);
     end
   endfunction
