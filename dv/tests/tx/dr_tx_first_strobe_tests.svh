@@ -40,8 +40,8 @@ class dr_tx_first_strobe_take_test extends dr_tx_frame_min_test;
     // would retune the carrier a frame early and shift its phase against
     // the model.
     carrier = cfgs[0].carriers[0];
-    retuned_step = random_step();
-    while (retuned_step == carrier.step()) retuned_step = random_step();
+    retuned_step = carrier.retune_step();
+    check(retuned_step != carrier.step(), "the retuned step of carrier 0 equals its step");
     written = 0;
     wait_until(strobe0);
     fork
