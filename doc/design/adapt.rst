@@ -900,10 +900,13 @@ converter into the entry FIFO. A group only starts its final step when the
 FIFO has room for sixteen entries, so the MAC never has to stall.
 
 A branch of order ``P_k`` takes ``8 x 18 x P_k`` cycles, which is 4,608
-cycles for 32 terms. The actuator writer needs two cycles per request (the
-response comes one cycle after acceptance), so 1,024 LUT writes take about
-2,048 cycles and overlap with the evaluation. For small orders the writer
-is the limit.
+cycles for 32 terms. An enabled branch of order zero still takes one step
+with a zero coefficient (144 cycles). Its 128 bins are then written as
+zeros, because the committed structure enables the branch and the
+actuator's LUT entries are undefined until they are written. The actuator
+writer needs two cycles per request (the response comes one cycle after
+acceptance), so 1,024 LUT writes take about 2,048 cycles and overlap with
+the evaluation. For small orders the writer is the limit.
 
 .. list-table:: Measured by ``make test-loop_unit`` (seed 1), from the last solve beat to the commit response
    :header-rows: 1
@@ -1130,6 +1133,9 @@ input.
 
 The settings are flops that feed ``dr_loop`` directly as ``dr_adapt_cfg_t``.
 ``dr_loop`` snapshots them when it arms a capture, so they need no shadow.
+The snapshot also clamps the ``CAP_LENGTH`` code to 10 to 13, so
+``dr_cap``, ``dr_align`` and ``dr_corr`` all work on the same length. The
+register itself keeps the code as written.
 ``PATH_REF_GAIN`` is the one register that does not read back what was
 written. A write becomes a command, and a read returns the loop's ``G_ref``
 from the status.

@@ -1297,11 +1297,12 @@ request and no commit.
 first request, and falls in the cycle after the response to the commit.
 The load itself ends four cycles later, so that ``dpd_status``, which
 reaches the loop through registers, shows the committed bank before the
-loop looks at it again. An
-abandoned load lowers it after the evaluation of the set has drained (at
-most about 4,700 cycles). Because the lock is up before the bank is chosen,
-a software request that reached the actuator just before the load cannot
-make the chosen bank active.
+loop looks at it again. An abandoned load lowers it after the evaluation of
+the set has drained (about 144 cycles per power of every enabled branch,
+with a branch of order zero counted as one, so about 4,700 cycles for 32
+terms). Because the lock is up before the bank is chosen, a software
+request that reached the actuator just before the load cannot make the
+chosen bank active.
 
 Commands
 ~~~~~~~~
@@ -1476,7 +1477,9 @@ also counts in its ``CNT_EVENT`` counter.
    * - ``0x09014``
      - ``CAP_LENGTH``
      - RW
-     - 3:0 ``length_log2``, 10 to 13
+     - 3:0 ``length_log2``, 10 to 13. The loop clamps the code when it
+       takes its settings, so every engine unit works on the clamped
+       length and the register reads back the code as written
    * - ``0x09018``
      - ``CAP_TRIGGER``
      - RW

@@ -153,7 +153,9 @@ module dr_loop_regen
   logic [DR_BRANCH_W-1:0] horner_branch;
   logic branch_last;
   logic [T_W-1:0] horner_offset;
+  logic horner_enabled;
   logic [T_W-1:0] horner_order;
+  logic [T_W-1:0] horner_top;
   logic [DR_ORDER_W-1:0] horner_step;
   logic [GROUPS_W-1:0] horner_group;
   logic [GROUP_W-1:0] horner_lane;
@@ -164,11 +166,14 @@ module dr_loop_regen
   logic [CREDIT_W-1:0] credits;
   logic fifo_pop;
 
-  assign horner_order = job_q.basis.structure.enable[horner_branch] ?
-      T_W'(job_q.basis.order[horner_branch]) : '0;
+  // An enabled branch of order zero still takes one Horner step, with a zero
+  // coefficient, so that every bin of it is written and its LUT is defined
+  assign horner_enabled = job_q.basis.structure.enable[horner_branch];
+  assign horner_order = horner_enabled ? T_W'(job_q.basis.order[horner_branch]) : '0;
+  assign horner_top = (horner_order == '0) ? '0 : horner_order - T_W'(1);
   assign branch_last = (horner_branch == DR_BRANCH_W'(CFG.branches - 1));
-  assign fetch_index = horner_offset + horner_order - T_W'(1) - T_W'(horner_step);
-  assign step_last = (T_W'(horner_step) == horner_order - T_W'(1));
+  assign fetch_index = horner_offset + horner_top - T_W'(horner_step);
+  assign step_last = (T_W'(horner_step) == horner_top);
 
   // Coefficient RAM
   logic ram_wr_en;
@@ -215,7 +220,7 @@ module dr_loop_regen
     end
   end
 
-  assign fetch_zero = (fetch_index >= T_W'(CFG.coeffs));
+  assign fetch_zero = (fetch_index >= T_W'(CFG.coeffs)) || (horner_order == '0);
 
   dr_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
@@ -350,7 +355,7 @@ module dr_loop_regen
           horner_step  <= '0;
           horner_group <= '0;
           horner_lane  <= '0;
-          if (horner_order != '0) begin
+          if (horner_enabled) begin
             horner_state <= H_FETCH;
           end else if (branch_last) begin
             horner_state <= H_DRAIN;

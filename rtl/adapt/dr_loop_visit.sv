@@ -135,6 +135,22 @@ module dr_loop_visit
   state_e state;
   dr_corr_rsp_t corr_result;
 
+  // Capture length clamp, applied once here so that every engine unit sees
+  // the same length while CAP_LENGTH still reads back the code as written
+  localparam int unsigned CAP_LEN_MIN = 10;
+  localparam int unsigned CAP_LEN_MAX = $clog2(CFG.capture_depth);
+
+  dr_adapt_cfg_t cfg_clamped;
+
+  always_comb begin
+    cfg_clamped = cfg;
+    if (cfg.cap_length_log2 < DR_CAP_LEN_W'(CAP_LEN_MIN)) begin
+      cfg_clamped.cap_length_log2 = DR_CAP_LEN_W'(CAP_LEN_MIN);
+    end else if (cfg.cap_length_log2 > DR_CAP_LEN_W'(CAP_LEN_MAX)) begin
+      cfg_clamped.cap_length_log2 = DR_CAP_LEN_W'(CAP_LEN_MAX);
+    end
+  end
+
   assign idle = (state == S_IDLE);
   assign visit_end = (state == S_DONE);
   assign rescaling = (state == S_GAIN);
@@ -246,7 +262,7 @@ module dr_loop_visit
               obs_select <= current;
               obs_select_valid <= 1'b1;
               attempts <= '0;
-              snap <= cfg;
+              snap <= cfg_clamped;
               state <= S_SETTLE;
             end
           end
@@ -529,6 +545,11 @@ module dr_loop_visit
 
   a_current_select :
   assert property (@(posedge clk) disable iff (!rst_n) current_select == P'(1) << current);
+
+  a_snap_length_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_req_valid || align_req_valid |->
+      32'(snap.cap_length_log2) >= CAP_LEN_MIN && 32'(snap.cap_length_log2) <= CAP_LEN_MAX);
 
   a_events_one_path :
   assert property (@(posedge clk) disable iff (!rst_n)
