@@ -173,3 +173,8 @@ test-adapt_structure:
 TESTS += adapt_structure
 DR_LONG_TESTS += adapt_structure
 $(RESULTS)/adapt_structure.result: TEST_TIMEOUT = 1800
+# Clamped capture length and orders past 32 coefficients. The solver probe
+# logs into the test package, so it is compiled after it.
+DR_ADAPT_FLAGS += dv/tests/adapt/dr_adapt_solve_probe.sv
+TESTS += adapt_engine_clamp
+$(eval $(call dr_adapt_test,adapt_engine_clamp))

@@ -18,6 +18,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_rules_tests.svh"
   `include "dr_adapt_capread_tests.svh"
   `include "dr_adapt_path_tests.svh"
+  `include "dr_adapt_clamp_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -52,6 +53,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_path_rejects", dr_adapt_path_rejects_test)
     `DR_ADAPT_TEST("adapt_path_reload", dr_adapt_path_reload_test)
     `DR_ADAPT_TEST("adapt_protect_phases", dr_adapt_protect_phases_test)
+    `DR_ADAPT_TEST("adapt_engine_clamp", dr_adapt_engine_clamp_test)
   endfunction
 
   `undef DR_ADAPT_TEST

@@ -17,6 +17,7 @@ package dr_tx_tests_pkg;
   `include "dr_tx_clamp_tests.svh"
   `include "dr_tx_corner_tests.svh"
   `include "dr_tx_burst_tests.svh"
+  `include "dr_tx_first_strobe_tests.svh"
 
   `define DR_TX_TEST(name, class_name) \
     begin \
@@ -60,6 +61,7 @@ package dr_tx_tests_pkg;
     `DR_TX_TEST("tx_corner_tables", dr_tx_corner_tables_test)
     `DR_TX_TEST("tx_corner_swaps", dr_tx_corner_swaps_test)
     `DR_TX_TEST("tx_cfr_burst", dr_tx_cfr_burst_test)
+    `DR_TX_TEST("tx_first_strobe_take", dr_tx_first_strobe_take_test)
   endfunction
 
   `undef DR_TX_TEST
