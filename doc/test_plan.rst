@@ -373,19 +373,17 @@ windows are scored from the port itself.
        captures, four iterations, no divergence, the iteration interrupt,
        every DAC sample bit-exact. It dumps the amplifier input and output
        and the actuator input of one window before the loop starts and one
-       after each iteration, and ``dv/py/adapt.py`` prints the figures
-   * - ``adapt_targets``, ``make adapt-metrics``
-     - The same run, then ACLR of the amplifier output by Welch PSD (the
-       bands of the CFR measurement), NMSE between the actuator input and
-       the amplifier output after alignment to 1/64 sample and a
-       least-squares gain, and ``ITER_CYCLES``. The targets are an ACLR
-       gain of at least 15 dB and an NMSE below -35 dB after the fourth
-       iteration, and at most 600,000 cycles per iteration.
-       ``adapt_targets`` runs seed 1 and fails on a miss. ``make
-       adapt-metrics`` runs the seeds of ``ADAPT_SEEDS`` (1 to 5 by default),
-       each with its own carrier symbols, prints a line per seed and the
-       worst figure, and fails only when a figure cannot be computed or a
-       seed's own checks fail
+       after each iteration. ``dv/py/adapt.py`` then measures ACLR of the
+       amplifier output by Welch PSD (the bands of the CFR measurement),
+       NMSE between the actuator input and the amplifier output after
+       alignment to 1/64 sample and a least-squares gain, and
+       ``ITER_CYCLES``. The targets are an ACLR gain of at least 15 dB and
+       an NMSE below -35 dB after the fourth iteration, and at most 600,000
+       cycles per iteration. The test runs seed 1 and fails on a miss.
+       ``make adapt-metrics`` runs the same simulation over the seeds of
+       ``ADAPT_SEEDS`` (1 to 5 by default), each with its own carrier
+       symbols, prints a line per seed and the worst figure, and fails only
+       when a figure cannot be computed or a seed's own checks fail
    * - ``adapt_lstsq``
      - ``PATH_REF_GAIN`` is written after the first ``TX_GAIN`` commit.
        The loop enable is cleared while
@@ -478,7 +476,7 @@ windows are scored from the port itself.
 The corner cases keep simulation time down with 16 coefficients (branches
 0 to 2 with orders 8, 4 and 4) and 2,048-sample captures. ``adapt_long``
 uses eight coefficients, 1,024-sample captures and 8,192-cycle frames.
-Only ``adapt_closed_loop``, ``adapt_targets`` and ``adapt_lstsq`` use the
+Only ``adapt_closed_loop`` and ``adapt_lstsq`` use the
 full 32 coefficients and 8,192 samples. Every test above adapts path 0 of the
 two-path build, and path 1 is compared with the model throughout.
 
@@ -570,7 +568,7 @@ done the loop is stopped and a second window of every path is dumped.
   path fails,
 * per path, by ``dv/py/adapt.py eight``, an ACLR gain of at least 15 dB over
   the window without predistortion and an NMSE below -35 dB, measured as in
-  ``adapt_targets``.
+  ``adapt_closed_loop``.
 
 The eight-path build simulates 800 to 1,200 cycles per second on the shared
 machine, a few times slower than the two-path build. To keep the run near

@@ -50,17 +50,12 @@ DR_ADAPT_TESTS := adapt_port_loads adapt_overrange adapt_low_drive adapt_long \
 TESTS += $(DR_ADAPT_TESTS)
 $(foreach name,$(DR_ADAPT_TESTS),$(eval $(call dr_adapt_test,$(name))))
 
-# Closed loop on path 0. The test adapt_targets fails when a target is
-# missed.
-.PHONY: test-adapt_closed_loop test-adapt_targets
+# Closed loop on path 0, failing when a target is missed
+.PHONY: test-adapt_closed_loop
 test-adapt_closed_loop:
 	$(call dr_adapt_run,$(BUILD)/adapt_closed_loop,adapt_closed_loop)
-	$(PYTHON) dv/py/adapt.py measure $(BUILD)/adapt_closed_loop
-
-test-adapt_targets:
-	$(call dr_adapt_run,$(BUILD)/adapt_metrics,adapt_closed_loop)
-	$(PYTHON) dv/py/adapt.py measure $(BUILD)/adapt_metrics --strict
-TESTS += adapt_closed_loop adapt_targets
+	$(PYTHON) dv/py/adapt.py measure $(BUILD)/adapt_closed_loop --strict
+TESTS += adapt_closed_loop
 
 # The same closed loop on every seed of ADAPT_SEEDS, JOBS at a time.
 # adapt-metrics prints one line per seed and the worst of each figure
@@ -91,7 +86,7 @@ test-adapt_drift:
 TESTS += adapt_lstsq adapt_drift
 
 # The full-size loop runs take longer than the default limit
-$(RESULTS)/adapt_closed_loop.result $(RESULTS)/adapt_targets.result: TEST_TIMEOUT = 1800
+$(RESULTS)/adapt_closed_loop.result: TEST_TIMEOUT = 1800
 $(RESULTS)/adapt_lstsq.result $(RESULTS)/adapt_long.result $(RESULTS)/adapt_drift.result: \
   TEST_TIMEOUT = 1800
 
@@ -160,7 +155,7 @@ $(eval $(call dr_adapt_test,adapt_protect_phases))
 $(DR_PATH8_TESTS:%=$(RESULTS)/%.result): TEST_TIMEOUT = 1800
 
 # Eight-path runs take 10 to 50 minutes each, so make test starts them first
-DR_LONG_TESTS += adapt_eight $(DR_PROTECT8_TESTS) $(DR_ADAPT8_TESTS) $(DR_PATH8_TESTS) adapt_closed_loop adapt_targets \
+DR_LONG_TESTS += adapt_eight $(DR_PROTECT8_TESTS) $(DR_ADAPT8_TESTS) $(DR_PATH8_TESTS) adapt_closed_loop \
   adapt_lstsq adapt_long adapt_drift
 
 # A structure change while the loop runs, and the first update with the new
