@@ -65,10 +65,13 @@ endif
 .PHONY: all
 all: test
 
+# TESTS run in CI. SLOW_TESTS, the eight-path engine runs that would take
+# CI past its budget, run with make slow-tests and in make coverage.
 TESTS :=
+SLOW_TESTS :=
 -include $(wildcard dv/unit/*/unit.mk dv/tests/*.mk)
 
-.PHONY: test list-tests
+.PHONY: test list-tests slow-tests
 
 # The longest runs start first, so that they do not set the end of the suite
 DR_LONG_TESTS ?=
@@ -76,6 +79,9 @@ DR_ORDERED_TESTS = $(filter $(TESTS),$(DR_LONG_TESTS)) $(filter-out $(DR_LONG_TE
 
 list-tests:
 	@for name in $(TESTS); do echo $$name; done
+
+slow-tests:
+	@$(MAKE) --no-print-directory test TESTS="$(SLOW_TESTS)"
 
 # Each test runs in its own make with -k semantics. A result counts as a pass
 # only when the target exits 0 and the last PASS or FAIL line of its log is PASS.
@@ -216,7 +222,7 @@ area:
 # The tests run again in an instrumented build folder of their own, and the
 # target fails when that make test fails or the coverage falls short.
 
-COVERAGE_TESTS ?= $(TESTS)
+COVERAGE_TESTS ?= $(TESTS) $(SLOW_TESTS)
 
 .PHONY: coverage
 

@@ -105,7 +105,7 @@ adapt-metrics-8:
 	  $(BUILD)/adapt_metrics_8/ref_p*.txt
 	$(call dr_adapt_run,$(BUILD)/adapt_metrics_8,adapt_eight,8)
 	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_metrics_8
-TESTS += adapt_eight
+SLOW_TESTS += adapt_eight
 $(RESULTS)/adapt_eight.result: TEST_TIMEOUT = 5400
 
 # The same test at full size (+ADAPT_FULL), outside CI. It runs for several
@@ -125,14 +125,15 @@ adapt-metrics-8-full:
 	$(PYTHON) dv/py/adapt.py eight $(DR_ADAPT8_FULL_DIR)
 # Gain steps, TDD on-edges after a loop commit and the power floor, on eight paths
 DR_ADAPT8_TESTS := adapt_gain_step adapt_tdd_commit adapt_floor_p8
-TESTS += $(DR_ADAPT8_TESTS)
+SLOW_TESTS += $(DR_ADAPT8_TESTS)
 $(foreach name,$(DR_ADAPT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
 # The eight-path build runs a few hundred cycles a second, and fewer on a loaded machine
 $(DR_ADAPT8_TESTS:%=$(RESULTS)/%.result): TEST_TIMEOUT = 3600
 
 # PA protection and loop events on eight paths
 DR_PROTECT8_TESTS := adapt_protect_other adapt_protect_captured adapt_events
-TESTS += $(DR_PROTECT8_TESTS)
+TESTS += adapt_protect_captured adapt_events
+SLOW_TESTS += adapt_protect_other
 $(foreach name,$(DR_PROTECT8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
 $(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_PROTECT8_TESTS))): TEST_TIMEOUT = 3600
 
@@ -149,7 +150,8 @@ $(eval $(call dr_adapt_test,adapt_capture_read))
 # Capture rejects, rollbacks, identity reloads and failed solves on every
 # path of eight, and protection trips against the loop phases on two paths
 DR_PATH8_TESTS := adapt_path_rejects adapt_path_reload
-TESTS += $(DR_PATH8_TESTS) adapt_protect_phases
+SLOW_TESTS += $(DR_PATH8_TESTS)
+TESTS += adapt_protect_phases
 $(foreach name,$(DR_PATH8_TESTS),$(eval $(call dr_adapt_test,$(name),8)))
 $(eval $(call dr_adapt_test,adapt_protect_phases))
 $(DR_PATH8_TESTS:%=$(RESULTS)/%.result): TEST_TIMEOUT = 1800
