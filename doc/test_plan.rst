@@ -575,10 +575,18 @@ machine, a few times slower than the two-path build. To keep the run near
 30 minutes the test uses 16 coefficients and 2,048-sample captures, as the
 corner cases do. With the least-squares delay search of ``dr_align`` one
 visit takes about 65,000 cycles and the whole run 2.2 million cycles. The
-simulation took 33 minutes inside a full ``make test`` on eight cores, and
-51 minutes beside other eight-path runs on a busier machine. The NumPy
-measurement adds two to three minutes. The test's time limit is 90 minutes,
-and ``make test`` starts it first.
+simulation took 27 CPU-minutes in a CI run pinned to two cores. The NumPy
+measurement adds two to three minutes, and the test's time limit is 90
+minutes.
+
+CI has a budget of 150 CPU-minutes, which the eight-path engine tests would
+use up by themselves. ``adapt_eight``, ``adapt_protect_other``,
+``adapt_gain_step``, ``adapt_tdd_commit``, ``adapt_floor_p8``,
+``adapt_path_rejects`` and ``adapt_path_reload`` are therefore in
+``SLOW_TESTS``, which ``make slow-tests`` and ``make coverage`` run and
+``make test`` does not. ``adapt_events`` and ``adapt_protect_captured`` stay
+in CI, so that the round robin, every loop event and protection against the
+loop are run on eight paths in every landing.
 The iteration-cycle target is measured on 8,192 samples and 32 coefficients
 by ``adapt_closed_loop``. ``make adapt-metrics-8`` runs the same simulation
 and prints the figures without failing on a miss. ``make

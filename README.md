@@ -8,14 +8,15 @@ clipper, predistorts it through look-up tables and gates it to the DAC at two
 samples per cycle. Software programs the block over AXI4-Lite through shadow
 registers committed at the frame strobe.
 
-The transmit paths and the shared adaptation engine are complete. The
-alignment unit (`dr_align`), the solver (`dr_solve`), the Gram accumulator
-(`dr_corr`) and the loop (`dr_loop`) are tested on their own, and the capture
-unit (`dr_cap`) through the top-level engine tests. The engine top `dr_adapt`
-wires them into `dr_dfe`, and the closed loop meets its ACLR, NMSE and cycle
-targets at the top level on one path, and its ACLR and NMSE targets on all
-eight paths at once (see Measured results). Timing is not closed and no
-layout has passed, so this is not a release (see Known issues).
+This is release 1.0. The transmit paths and the shared adaptation engine are
+complete and tested at the top level on two and eight paths. The closed loop
+meets its ACLR, NMSE and cycle targets on one path and its ACLR and NMSE
+targets on all eight paths at once, and every unit meets 368.64 MHz before
+placement in the flow's synthesis (see Measured results and Area and
+timing). The release
+has known misses, listed under Known issues: neither unit layout passed
+sign-off, the full-size eight-path closed loop did not finish, and a whole
+`dr_path` did not finish the flow's synthesis.
 
 ```
                          AXI4-Lite          frame_strobe
@@ -103,8 +104,9 @@ These targets run outside CI:
 
 | Target | What it does |
 |---|---|
+| `make slow-tests` | The seven eight-path engine tests that CI leaves out for its time budget (`adapt_eight`, `adapt_protect_other`, `adapt_gain_step`, `adapt_tdd_commit`, `adapt_floor_p8`, `adapt_path_rejects`, `adapt_path_reload`), about 60 CPU-minutes |
 | `make regress SEEDS=N` | The random, retune and commit tests over seeds 1 to N, one line per test and seed |
-| `make coverage` | The whole suite again in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") |
+| `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") |
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures |
 | `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back |
@@ -167,23 +169,24 @@ commit and the latest output arrival of each unit.
 | `dr_cfr_pulse` (one per path) | 18,987 | 2,255 | +662 | 0 of 1,004 |
 | `dr_clip` (one per path) | 28,920 | 4,247 | +422 | 0 of 3,931 |
 | `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 144,163 | 23,094 | +1,263 | 0 of 12,273 |
-| `dr_txout` (one per path) | 28,124 | 3,661 | +354 | 0 of 2,235 |
-| `dr_regs` | 54,391 | 7,494 | +668 | 0 |
+| `dr_txout` (one per path) | 29,157 | 3,723 | +463 | 0 of 2,235 |
+| `dr_regs` | 54,391 | 7,494 | +668 | 0 of 14,037 |
 | `dr_tdd` | 8,553 | 1,444 | +771 | 0 of 2,699 |
 | `dr_dpd_arb` (one per path) | 278 | 27 | +936 | 0 of 127 |
 | `dr_cap` (eight `fakeram7_2048x39`) | 12,644 | 28,440 | +1,273 | 0 of 1,486 |
 | `dr_align` | 211,328 | 27,005 | +676 | 0 of 14,661 |
-| `dr_adapt_regs` | 16,295 | 2,329 | +1,381 | 0 |
-| `dr_solve` | 61,955 | 10,785 | +1,004 | 0 |
+| `dr_adapt_regs` | 16,295 | 2,329 | +1,381 | 0 of 4,063 |
+| `dr_solve` | 61,955 | 10,785 | +1,004 | 0 of 6,718 |
+| `dr_loop` | 69,720 | 11,919 | +797 | 0 of 11,258 |
+| `dr_corr` | 554,278 | 64,264 | +388 | 0 of 23,242 |
 
-Every unit that was run meets 2,713 ps before placement. One path, as a sum
-of the unit runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`,
-`dr_cfr_pulse`, `dr_clip`, `dr_dpd_act` and `dr_txout`), is 935,212 cells
-and 128,723 um2. The whole product, eight paths and the shared units, is
-about 8.5 million cells and 1.19 mm2, also a sum, which takes `dr_loop` from
-`make area` (10,580 um2) and `dr_corr` from an earlier flat `make synth`
-(70,487 um2) because neither finished the flow here this time. A whole
-`dr_path` and `dr_dfe` were not run through the flow.
+Every unit meets 2,713 ps before placement. One path, as a sum of the unit
+runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`, `dr_cfr_pulse`,
+`dr_clip`, `dr_dpd_act` and `dr_txout`), is 936,245 cells and 128,784 um2.
+The whole product, eight paths and the shared units, is 8,481,348 cells and
+1.18 mm2, also a sum. A whole `dr_path` is run by
+`make synth SYNTH_TOP=dr_path` (see Known issues), and `dr_dfe` was not run
+through the flow.
 
 Two signal chains cross units without a register and are timed only in a
 whole-product run (design description, section "Outputs between units"):
@@ -203,7 +206,7 @@ meets with +835 ps in the flow.
 | `dr_txout` layout, first run | Routed with no DRC violation, core 9,110 um2 at 43.6% utilization. Setup +378.5 ps (WC) and +1,195 ps (BC), hold +47.8 ps (WC) and -3.2 ps, TNS -68.5 ps (BC). Power 14.66 mW (WC), 24.49 mW (BC) | `make pnr PNR_TOP=dr_txout` |
 | `dr_txout` layout with a 20 ps hold margin | Stopped unfinished after its first detailed-routing pass (5,411 violations left) | `make pnr PNR_TOP=dr_txout` |
 | `dr_dpd_branch` layout (two `fakeregfile_128x64`) | First run stopped in clock tree synthesis at the resizer's buffer limit. The second, with the limit raised, placed and locked both macros and reached global routing at +749.8 ps setup (WC), and was stopped in detailed routing with 834 violations left | `make pnr PNR_TOP=dr_dpd_branch` |
-| Gate-level check of the synthesized and of the first routed `dr_txout` netlist in Icarus, from X, against the RTL | Every output known after reset and equal to the RTL's on all 3,996 cycles, 8 protection trips included. Run before the one-hot multiplexer change in `dr_txout_meter` | `make gls` |
+| Gate-level check of the synthesized `dr_txout` netlist in Icarus, from X, against the RTL, on commit `df5de7f` | Every output known after reset and equal to the RTL's on all 3,996 cycles. The routed netlist of the first layout passed the same check on its older RTL, and was not run again | `make gls` |
 
 The whole product is not laid out on this machine. At about 8.5 million
 cells it would take some 280 hours to route at the flow's rate here.
