@@ -215,6 +215,11 @@ log of a failing seed shows what was running.
        ``ramp_log2`` from 0 to 8 and four windows. An enabled window is never
        empty and is at least ``2^ramp_log2`` cycles long, counted across the
        end of the period when it wraps, so both ramps fit.
+   * - ``dr_rand_txout``
+     - ``METER_CFG`` window (``meter_log2``, the whole 4-bit field), transmit
+       and backoff gain, DPD enable and the two CFR half windows over the
+       whole 6-bit field (0 to 63), so a test can draw codes that the
+       specification clamps.
    * - ``dr_rand_engine``
      - Capture length (``length_log2`` 10 to 13), trigger offset, loop
        delay, power floor, retries, settle time, ``mu`` (0 to 1), NMSE target
@@ -246,8 +251,10 @@ array sizes, so the classes size and fill their queues in
 samples, LUT entries) stay plain ``$urandom`` values.
 
 Values that software can write but that the specification clamps or
-rejects lie outside these classes. ``tx_clamp`` and ``tx_frame_min`` write
-them on purpose and check that they act as the specification says (see the
+rejects lie outside these classes, except the meter window and the CFR half
+windows of ``dr_rand_txout``. ``tx_clamp`` draws its out-of-range half windows
+there with inline constraints, and ``tx_clamp`` and ``tx_frame_min`` write
+the other clamped codes on purpose and check that they act as the specification says (see the
 test plan), and ``tx_ramps`` and ``tx_meters`` cover the ramp and meter
 codes. The engine's clamps (``length_log2`` outside 10 to 13, orders adding
 up to more than 32) have no top-level test yet.

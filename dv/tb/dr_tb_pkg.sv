@@ -23,6 +23,7 @@ package dr_tb_pkg;
   `include "dr_rand_dpd.svh"
   `include "dr_rand_path.svh"
   `include "dr_rand_tdd.svh"
+  `include "dr_rand_txout.svh"
   `include "dr_rand_engine.svh"
   `include "dr_test_registry.svh"
   `include "dr_test_base.svh"

@@ -336,8 +336,11 @@ class dr_tx_dpd_random_test extends dr_tx_actuator_base;
         7: commit_now_in_gap(p, 1'($urandom));
         8: dpd_commit(p, 1'($urandom), 1);
         default: begin
+          dr_rand_txout settings;
+          settings = new($sformatf("path %0d output", p));
+          settings.require(settings.randomize());
           wait_early_in_frame();
-          set_path_ctrl(p, 1'($urandom), 0);
+          set_path_ctrl(p, settings.dpd_enable, 0);
           arm_commit();
         end
       endcase

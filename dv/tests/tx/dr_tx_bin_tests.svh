@@ -214,8 +214,8 @@ class dr_tx_bin_edges_test extends dr_tx_test_base;
       check(below_bins == TOP_BIN,
             $sformatf("path %0d: only %0d bins reached just below their edge", p, below_bins));
     end
-    if (skipped_cycles != 0)
-      info($sformatf("the actuator probe missed %0d model cycles", skipped_cycles));
+    check(skipped_cycles == 0,
+          $sformatf("the actuator probe missed %0d model cycles", skipped_cycles));
   endfunction
 
 endclass

@@ -11,6 +11,7 @@ class dr_tx_clamp_test extends dr_tx_test_base;
   virtual task run();
     dr_rand_path cfg;
     dr_rand_path both[$];
+    dr_rand_txout windows;
     bit [31:0] ctrl;
     int unsigned low_window;
     int unsigned high_window;
@@ -46,8 +47,13 @@ class dr_tx_clamp_test extends dr_tx_test_base;
     end
 
     // Stage count 3 acts as 2, half windows below 16 as 16 and above 32 as 32
-    low_window  = $urandom_range(15, 0);
-    high_window = $urandom_range(63, 33);
+    windows = new("path 0 half windows");
+    windows.require(windows.randomize() with {
+      half_window[0] < 16;
+      half_window[1] > 32;
+    });
+    low_window  = windows.half_window[0];
+    high_window = windows.half_window[1];
     info($sformatf("path 0: CFR stages 3, half windows %0d and %0d", low_window, high_window));
     reg_write("PATH_CTRL", cfg.ctrl_word() | 32'h6, 0);
     reg_write("CFR1_CFG", {10'd0, 6'(low_window), cfg.threshold[0]}, 0);

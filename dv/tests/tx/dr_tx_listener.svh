@@ -28,6 +28,12 @@ class dr_tx_listener extends dr_listener;
   longint           checked_responses;
   longint           response_errors;
 
+  // Path cycles due for comparison, those without a DAC sample, and the
+  // lane samples the model placed inside a TX window
+  longint           due_cycles;
+  longint           missed_cycles;
+  longint           window_lanes;
+
   function new(dr_tx_model model, dr_scoreboard scoreboard, int unsigned paths);
     this.model = model;
     this.scoreboard = scoreboard;
@@ -163,8 +169,14 @@ class dr_tx_listener extends dr_listener;
         model.step(n, strobes.exists(n), b.valid, b.data, out);
         after_step(n);
         for (int p = 0; p < paths; p++) begin
-          if (!scored[p] || n < score_from || !dac[p].exists(n)) continue;
-          if (model.dac_expected_valid(n)) begin
+          if (!scored[p] || n < score_from || !model.dac_expected_valid(n)) continue;
+          due_cycles++;
+          if (model.tdd.in_window[p]) window_lanes += DR_LANES;
+          if (!dac[p].exists(n)) begin
+            missed_cycles++;
+            continue;
+          end
+          begin
             dr_iq_t lanes[DR_LANES];
             lanes[0] = out[p].lane[0];
             lanes[1] = out[p].lane[1];

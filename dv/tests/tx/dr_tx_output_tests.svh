@@ -168,8 +168,15 @@ class dr_tx_meters_test extends dr_tx_test_base;
   endfunction
 
   task random_settings(int p);
-    reg_write("METER_CFG", $urandom_range(7, 0), p);
-    set_tx_gain(p, 16'($urandom_range(16'h6000, 16'h1000)), 16'h0800);
+    dr_rand_txout settings;
+    settings = new($sformatf("path %0d output", p));
+    settings.require(settings.randomize() with {
+      meter_log2 inside {[0 : 7]};
+      tx_gain inside {[16'h1000 : 16'h6000]};
+      backoff_gain == 16'h0800;
+    });
+    reg_write("METER_CFG", 32'(settings.meter_log2), p);
+    set_tx_gain(p, settings.tx_gain, settings.backoff_gain);
   endtask
 
   // A read accepted at edge h samples the meter in cycle h + 1

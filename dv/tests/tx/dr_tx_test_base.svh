@@ -2,6 +2,7 @@
 virtual class dr_tx_test_base extends dr_test_base;
 
   localparam bit [31:0] UNITY_GAIN = 32'h4000;
+  localparam int CENTRE_LIMIT_KHZ = 150_000;
 
   dr_tx_model    model;
   dr_scoreboard  scoreboard;
@@ -11,6 +12,11 @@ virtual class dr_tx_test_base extends dr_test_base;
   int unsigned   amplitude = 6000;
   int unsigned   minimum_compared = 1000;
   int unsigned   minimum_nonzero = 1000;
+
+  // Share of the lane samples inside TX windows that must be nonzero. Every
+  // source loops random samples, so a run with live carriers comes close to
+  // one, and a run that goes silent for half its windows falls below.
+  real           window_nonzero_share = 0.5;
 
   virtual task startup();
     string proto_file;
@@ -58,10 +64,18 @@ virtual class dr_tx_test_base extends dr_test_base;
                      model.path[p].duc.underflows[2] + model.path[p].duc.underflows[3],
                      model.path[p].duc.discards[0] + model.path[p].duc.discards[1] +
                      model.path[p].duc.discards[2] + model.path[p].duc.discards[3]));
+    info($sformatf("path cycles due %0d, missed %0d, lane samples in TX windows %0d",
+                   listener.due_cycles, listener.missed_cycles, listener.window_lanes));
     check(scoreboard.compared >= minimum_compared,
           $sformatf("only %0d DAC values compared", scoreboard.compared));
+    check(listener.missed_cycles == 0,
+          $sformatf("%0d of %0d path cycles due for comparison had no DAC sample",
+                    listener.missed_cycles, listener.due_cycles));
     check(scoreboard.nonzero >= minimum_nonzero,
           $sformatf("only %0d nonzero DAC samples expected", scoreboard.nonzero));
+    check(real'(scoreboard.nonzero) >= window_nonzero_share * real'(listener.window_lanes),
+          $sformatf("only %0d nonzero DAC samples expected of %0d lane samples in TX windows",
+                    scoreboard.nonzero, listener.window_lanes));
     check(scoreboard.mismatches == 0,
           $sformatf("%0d DAC mismatches against the model", scoreboard.mismatches));
   endfunction
@@ -106,13 +120,23 @@ virtual class dr_tx_test_base extends dr_test_base;
     env.sources[p][c].set_samples(values);
   endfunction
 
-  // A random NCO step inside +-150 MHz
-  function bit [31:0] random_step();
-    return 32'($signed($urandom_range(2 * 32'h3400_0000, 0)) - 32'sh3400_0000);
+  // One carrier drawn with its centre inside +-150 MHz
+  function dr_rand_carrier random_carrier(bit fast_only = 0);
+    dr_rand_carrier carrier;
+    carrier = new("random carrier");
+    carrier.require(carrier.randomize() with {
+      enable == 1;
+      fast_only -> rate == DR_RATE_122M88;
+      gain inside {[16'h1800 : 16'h4000]};
+      freq_khz inside {[-CENTRE_LIMIT_KHZ : CENTRE_LIMIT_KHZ]};
+    });
+    return carrier;
   endfunction
 
-  function dr_rate_e random_rate();
-    return dr_rate_e'($urandom_range(2, 0));
+  function bit [31:0] random_step();
+    dr_rand_carrier carrier;
+    carrier = random_carrier();
+    return carrier.step();
   endfunction
 
   // Frame strobes from first_delay edges on
@@ -178,10 +202,11 @@ virtual class dr_tx_test_base extends dr_test_base;
   // Random carriers on one path, sources filled but not started
   task random_carriers(int p, bit fast_only = 0, int unsigned count = 2048);
     for (int c = 0; c < env.carriers; c++) begin
-      dr_rate_e rate;
-      rate = fast_only ? DR_RATE_122M88 : random_rate();
-      set_carrier(p, c, 1, rate, 16'($urandom_range(16'h4000, 16'h1800)), random_step());
-      fill_source(p, c, rate, count, amplitude);
+      dr_rand_carrier carrier;
+      carrier = random_carrier(fast_only);
+      carrier.name = $sformatf("path %0d carrier %0d", p, c);
+      set_carrier(p, c, 1, carrier.rate, carrier.gain, carrier.step());
+      fill_source(p, c, carrier.rate, count, amplitude);
     end
   endtask
 
