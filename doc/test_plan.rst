@@ -28,7 +28,16 @@ on all eight paths.
        ones, zeros and a random value, reserved bits reading zero, RO
        ignoring writes, W1C and RC clearing, W1P reading zero, ``SLVERR``
        with zero data for holes, absent path blocks, the adaptation range
-       and both capture buffers, and no register changed by a refused write
+       and both capture buffers, and no register changed by a refused write.
+       Before the access checks a moved strobe sets the strobe bits of
+       ``EVENT_STATUS`` and ``IRQ_STATUS`` (the first commit sets
+       ``COMMIT_APPLIED``), a LUT write to the active bank is refused on
+       every path, and ``CNT_UNDERFLOW[1]`` and ``CNT_CFR_DROPPED[0]`` of path
+       0 get a preset count. Every W1C register must then read nonzero
+       before its clear, and the two preset counters their count before the
+       clearing read. The other RC counters have no event source in this
+       test and are only checked to read zero, so their counting is left to
+       ``regs_counters``, ``regs_saturation`` and the transmit tests
      - Every register of every path, every access type, every unmapped
        range
    * - ``regs_back_to_back``
@@ -87,9 +96,9 @@ on all eight paths.
        carrier runs and one that holds once it stops, path 1 untouched
      - Trip, re-trip after a clear, clear holding
    * - ``regs_shadow``
-     - A constant carrier on path 0. Shadow writes of half the output gain
-       and of a disabled path leave the DAC value unchanged for a frame,
-       and the commit halves it
+     - A constant complex carrier on path 0 (I 8000, Q -5000). Shadow
+       writes of half the output gain and of a disabled path leave the DAC
+       means of I and Q unchanged for a frame, and the commit halves both
      - Shadow write not reaching the DAC, commit reaching it
    * - ``regs_reset``
      - Three rounds of reset asserted at a random point of a cycle while
@@ -117,7 +126,8 @@ on all eight paths.
    * - ``regs_engine``
      - Every register of the adaptation engine: reset value, RW read-back
        of all ones, zeros and a random value inside the field's range,
-       reserved bits reading zero, RO ignoring writes, RC clearing, and
+       reserved bits reading zero, RO ignoring writes, RC clearing (with
+       ``CNT_EVENT[6]`` preset to a count that its first read must return), and
        ``COEFF_LOAD`` reading zero while it moves ``COEFF_ADDR`` to the next
        index. Every other address of the engine range answers ``SLVERR``
        with zero data. The loop then runs on path 0 with the observation
@@ -157,7 +167,17 @@ and commit tests (``tx_retune``, ``tx_cfr_retune``, ``tx_window_change``,
 same classes and hold their directed values with inline constraints, so
 their carriers and unused windows change with the seed.
 ``make regress SEEDS=<n>`` runs these tests and ``tx_clamp`` over seeds 1
-to ``n``.
+to ``n``. The other tests that set up random carriers draw each one from
+``dr_rand_carrier`` with its centre inside plus or minus 150 MHz and a
+gain from ``0x1800`` to ``0x4000``, at any rate or held at 122.88 MS/s.
+
+Every transmit test also checks how much it compared. Every path cycle
+that the model expects on the DAC must have been compared (none missed),
+and at least half of the lane samples that the model places inside a TX
+window must be nonzero. The sources loop random samples, so a run with
+live carriers comes close to all of them, and a run that is silent for
+half its windows fails. The fixed floor of 1,000 compared and 1,000
+nonzero values stays as well.
 
 .. list-table::
    :header-rows: 1
@@ -220,7 +240,9 @@ to ``n``.
        ``IRQ_STATUS`` must hold the events it saw
    * - ``tx_bin_edges``
      - Actuator inputs exactly on magnitude-bin edges and one code below,
-       with LUT entries that differ from bin to bin
+       with LUT entries that differ from bin to bin. The probe of the
+       model's actuator input must see every model cycle, and a missed
+       cycle fails the test
    * - ``tx_dpd_first_load``
      - Refused writes and commits with both banks invalid, bypass with DPD
        enabled and no valid bank, the identity set loaded into bank 1, a
@@ -239,7 +261,7 @@ to ``n``.
    * - ``tx_dpd_random``
      - 250 random LUT, structure and commit requests on both paths, with
        DPD enables changed at shadow commits, after both banks are fully
-       loaded
+       loaded. The DPD enables come from ``dr_rand_txout``
    * - ``tx_dpd_reset``
      - Reset with a commit pending and LUT writes in flight, then a reload
    * - ``tx_ramps``
@@ -254,7 +276,8 @@ to ``n``.
    * - ``tx_meters``
      - ``METER_AVG`` read at random times and compared with the model away
        from its updates, ``METER_PEAK`` read in every gap, with
-       ``METER_CFG`` from 0 to 7, random gains, and protection on path 0
+       ``METER_CFG`` from 0 to 7 and random gains drawn from
+       ``dr_rand_txout``, and protection on path 0
        tripping and cleared in every gap
    * - ``tx_random``, ``tx_random_p8``
      - Random configurations, carrier mixes, retunes and windows over
@@ -263,7 +286,8 @@ to ``n``.
        mid-stream
    * - ``tx_clamp``
      - Values that the specification clamps: CFR stage count 3,
-       half windows below 16 and above 32, carrier rate code 3 and
+       half windows below 16 and above 32 (drawn from ``dr_rand_txout``),
+       carrier rate code 3 and
        ``TDD_RAMP`` 13. Path 0 gets the out-of-range code and path 1 the
        value it acts as, with the same carrier samples, and the two DAC
        streams must be equal in every cycle as well as match the model

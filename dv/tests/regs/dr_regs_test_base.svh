@@ -111,6 +111,14 @@ virtual class dr_regs_test_base extends dr_test_base;
     foreach (items[i]) env.axil.wait_done(items[i]);
   endtask
 
+  // Loads a value into one of the counters dr_counter_preset reaches
+  task preset(dr_counter_preset_pkg::dr_preset_e target, bit [31:0] value);
+    dr_counter_preset_pkg::target  = target;
+    dr_counter_preset_pkg::value   = value;
+    dr_counter_preset_pkg::pending = 1;
+    while (dr_counter_preset_pkg::pending) @(posedge env.sys.clk);
+  endtask
+
   function void full_rate();
     env.axil.max_valid_delay = 0;
     env.axil.ready_percent   = 100;

@@ -1,5 +1,8 @@
 // Reset values, access types and error responses of every register
 class regs_access_test extends dr_regs_test_base;
+  localparam longint unsigned FRAME = 2048;
+  localparam bit [31:0] PRESET_COUNT = 32'h0001_2345;
+
   virtual task run();
     bit [17:0] addrs[$];
     bit [31:0] data;
@@ -8,6 +11,9 @@ class regs_access_test extends dr_regs_test_base;
     all_addresses(addrs);
     foreach (addrs[i]) checked_read(addrs[i], data);
     expect_zero_after_reset(addrs);
+
+    // Events behind the clearing registers
+    raise_events();
 
     // Access types
     foreach (dr_reg_map::defs[i]) begin
@@ -39,6 +45,44 @@ class regs_access_test extends dr_regs_test_base;
                   "%s path %0d [%0d] after reset", def.name, path, element));
     end
   endtask
+
+  // A moved strobe sets the strobe bits of EVENT_STATUS and IRQ_STATUS, and
+  // the first commit sets IRQ_STATUS.COMMIT_APPLIED. A LUT write to the
+  // active bank 0 is refused on every path. The two path counters get a
+  // preset count, because no path is enabled to make their events.
+  local task raise_events();
+    longint unsigned strobe;
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    set_reg("TDD_FRAME_LENGTH", FRAME);
+    set_reg("TDD_PERIOD", FRAME);
+    arm_commit();
+    wait_builds_idle(50_000);
+    env.strobe.start(FRAME, 100);
+    wait_commit_applied(FRAME);
+    model.commit_applied();
+    strobe = env.strobe.next_strobe();
+    env.strobe.move_next(7);
+    wait_until(strobe + 16);
+    reg_read("EVENT_STATUS", data);
+    check_equal(data & 32'hc, 32'hc, "EVENT_STATUS strobe bits after a moved strobe");
+
+    for (int p = 0; p < env.paths; p++) begin
+      reg_write("LUT_ADDR", 32'h0, p);
+      env.axil.write(reg_addr("LUT_DATA", p), 32'h0000_4000, resp);
+      check_equal(resp, 2'b10, $sformatf("response to a LUT write to the active bank of path %0d", p));
+      reg_write("LUT_ADDR", 32'h0, p);
+    end
+
+    preset(dr_counter_preset_pkg::PRESET_UNDERFLOW, PRESET_COUNT);
+    preset(dr_counter_preset_pkg::PRESET_CFR_DROPPED, PRESET_COUNT);
+  endtask
+
+  local function bit preset_counter(string name, int path, int element);
+    return path == 0 && ((name == "CNT_UNDERFLOW" && element == 1) ||
+                         (name == "CNT_CFR_DROPPED" && element == 0));
+  endfunction
 
   // Values legal for fields with a restricted range
   local function bit [31:0] legal_value(string name, bit [31:0] value);
@@ -86,6 +130,8 @@ class regs_access_test extends dr_regs_test_base;
         check_equal(data, original, {what, " after a write to a read-only register"});
       end
       DR_ACCESS_W1C: begin
+        reg_read(def.name, original, path, element);
+        check(original != 0, {what, " holds no event before the clear"});
         reg_write(def.name, def.fields, path, element);
         reg_read(def.name, data, path, element);
         check_equal(data, 0, {what, " after clearing"});
@@ -98,6 +144,8 @@ class regs_access_test extends dr_regs_test_base;
       end
       DR_ACCESS_RC: begin
         reg_read(def.name, data, path, element);
+        if (preset_counter(def.name, path, element))
+          check_equal(data, PRESET_COUNT, {what, " with its preset count"});
         reg_read(def.name, data, path, element);
         check_equal(data, 0, {what, " after a clearing read"});
         reg_write(def.name, 32'h1234_5678, path, element);

@@ -4,6 +4,7 @@ class regs_engine_test extends dr_regs_test_base;
   localparam int unsigned RETRIES = 1;
   localparam int unsigned EVENT_RETRIES_EXHAUSTED = 3;
   localparam int unsigned EVENT_CAPTURE_REJECTED = 6;
+  localparam bit [31:0] PRESET_COUNT = 32'h0001_2345;
 
   function new();
     cycle_limit = 400_000;
@@ -13,6 +14,9 @@ class regs_engine_test extends dr_regs_test_base;
     full_rate();
     model.adapt_built = 1;
     reset_values();
+
+    // CNT_EVENT[6] gets a count, so its clearing read has something to clear
+    preset(dr_counter_preset_pkg::PRESET_CAP_REJECTED, PRESET_COUNT);
     access_types();
     holes();
     coefficient_index();
@@ -89,6 +93,8 @@ class regs_engine_test extends dr_regs_test_base;
       end
       DR_ACCESS_RC: begin
         reg_read(def.name, data, 0, element);
+        if (def.name == "CNT_EVENT" && element == EVENT_CAPTURE_REJECTED)
+          check_equal(data, PRESET_COUNT, {what, " with its preset count"});
         reg_write(def.name, 32'h1234_5678, 0, element);
         reg_read(def.name, data, 0, element);
         check_equal(data, 0, {what, " after a write"});

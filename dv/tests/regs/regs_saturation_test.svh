@@ -70,13 +70,6 @@ class regs_saturation_test extends dr_regs_test_base;
     underflows();
   endtask
 
-  task preset(dr_counter_preset_pkg::dr_preset_e target, bit [31:0] value);
-    dr_counter_preset_pkg::target  = target;
-    dr_counter_preset_pkg::value   = value;
-    dr_counter_preset_pkg::pending = 1;
-    while (dr_counter_preset_pkg::pending) @(posedge env.sys.clk);
-  endtask
-
   // Two reads in consecutive cycles. The first must find the counter at the
   // top, and the second sees only the events of the cycle between, at most
   // one per cycle.

@@ -2,6 +2,7 @@
 class regs_shadow_test extends dr_regs_test_base;
   localparam longint unsigned FRAME = 2048;
   localparam bit [15:0] LEVEL = 8000;
+  localparam bit [15:0] LEVEL_Q = -16'sd5000;
 
   virtual task run();
     bit [31:0] samples[$];
@@ -12,8 +13,9 @@ class regs_shadow_test extends dr_regs_test_base;
     dr_rand_tdd tdd;
     dr_rand_path cfg;
 
-    // A constant carrier on path 0 with CFR and the clipper off
-    repeat (16) samples.push_back({16'h0, LEVEL});
+    // A constant complex carrier on path 0 with CFR and the clipper off. Q
+    // has the other sign and size, so a swap or a lost Q shows in the means.
+    repeat (16) samples.push_back({LEVEL_Q, LEVEL});
     tdd = new();
     tdd.require(tdd.randomize() with {
       frame_length == FRAME;
@@ -63,6 +65,8 @@ class regs_shadow_test extends dr_regs_test_base;
     dac_mean(original);
     check(original[0] > LEVEL / 2, $sformatf(
           "path 0 DAC mean I %.1f before the shadow writes", original[0]));
+    check(original[1] < real'($signed(LEVEL_Q)) / 2, $sformatf(
+          "path 0 DAC mean Q %.1f before the shadow writes", original[1]));
 
     // Half the gain and the path disabled in the shadows only
     set_reg("TX_GAIN", 32'h0000_2000, 0);
