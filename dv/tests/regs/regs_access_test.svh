@@ -71,7 +71,7 @@ class regs_access_test extends dr_regs_test_base;
     for (int p = 0; p < env.paths; p++) begin
       reg_write("LUT_ADDR", 32'h0, p);
       env.axil.write(reg_addr("LUT_DATA", p), 32'h0000_4000, resp);
-      check_equal(resp, 2'b10, $sformatf("response to a LUT write to the active bank of path %0d", p));
+      check_equal(resp, 2'b10, $sformatf("LUT write to the active bank of path %0d", p));
       reg_write("LUT_ADDR", 32'h0, p);
     end
 
