@@ -29,10 +29,16 @@ class dr_tx_listener extends dr_listener;
   longint           response_errors;
 
   // Path cycles due for comparison, those without a DAC sample, and the
-  // lane samples the model placed inside a TX window
+  // lane samples the model placed inside a TX window of a path that has a
+  // carrier enabled
   longint           due_cycles;
   longint           missed_cycles;
   longint           window_lanes;
+
+  function bit carrying(int p);
+    for (int c = 0; c < DR_MAX_CARRIERS; c++) if (model.active[p].duc.carrier[c].enable) return 1;
+    return 0;
+  endfunction
 
   function new(dr_tx_model model, dr_scoreboard scoreboard, int unsigned paths);
     this.model = model;
@@ -171,7 +177,7 @@ class dr_tx_listener extends dr_listener;
         for (int p = 0; p < paths; p++) begin
           if (!scored[p] || n < score_from || !model.dac_expected_valid(n)) continue;
           due_cycles++;
-          if (model.tdd.in_window[p]) window_lanes += DR_LANES;
+          if (model.tdd.in_window[p] && carrying(p)) window_lanes += DR_LANES;
           if (!dac[p].exists(n)) begin
             missed_cycles++;
             continue;
