@@ -8,7 +8,11 @@ through it and reported only faults they could show. A second reading of the
 plan and the requirements added the cases ``S1`` to ``S9``. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Test names are the ``make test`` names in the test plan. Where a test covers
-less than the row asks, the row says what is left.
+less than the row asks, the row says what is left. The eight-path engine
+tests ``adapt_eight``, ``adapt_protect_other``, ``adapt_gain_step``,
+``adapt_tdd_commit``, ``adapt_floor_p8``, ``adapt_path_rejects`` and
+``adapt_path_reload`` run in ``make slow-tests`` and ``make coverage``, not
+in CI.
 
 First review
 ============

@@ -487,7 +487,11 @@ are ordinary testbench classes.
 
 The probe groups are bound into units, because the events they sample
 cannot be seen at the ports. They read the unit ports that the interface
-specification names, and ``generator_free`` of both CFR detectors.
+specification names, and ``generator_free`` of both CFR detectors. The
+groups bound into every path (``cg_cfr_window`` and ``cg_bank_swap``) take
+their values as arguments of ``sample()``. Verilator 5.052 reads the module
+variables of a bound covergroup from one instance only, so a group that
+sampled its own variables would count path 1's values for every path.
 
 .. list-table::
    :header-rows: 1

@@ -13,10 +13,9 @@ complete and tested at the top level on two and eight paths. The closed loop
 meets its ACLR, NMSE and cycle targets on one path and its ACLR and NMSE
 targets on all eight paths at once, and every unit meets 368.64 MHz before
 placement in the flow's synthesis (see Measured results and Area and
-timing). The release
-has known misses, listed under Known issues: neither unit layout passed
-sign-off, the full-size eight-path closed loop did not finish, and a whole
-`dr_path` did not finish the flow's synthesis.
+timing). The release has misses, listed under Known issues: neither unit
+layout passed sign-off, the full-size eight-path closed loop did not finish,
+and a whole `dr_path` did not finish the flow's synthesis.
 
 ```
                          AXI4-Lite          frame_strobe
@@ -143,9 +142,9 @@ customer's figures.
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
 | Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
-| Line and branch coverage of `rtl/` over the 93 of 100 tests that finished in the whole-suite run (all but the seven eight-path adaptation tests), exclusions in `dv/coverage/exclusions.tsv` | 99.5% of lines (6,555 of 6,585), 97.7% of branches (1,422 of 1,456) | 90% each | `make coverage` |
-| Cover points of the test plan in the same run | 33 of 35. `capture_protect` and `event_identity_reload` are reached only by `adapt_protect_captured` and `adapt_events`, which had not finished | all 35 | `make coverage` |
-| Covergroup bins in the same run | 154 of 313 hit (49.2%), 3 excluded as impossible in `dv/coverage/bin_exclusions.tsv` | every bin | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite, the 100 tests of CI and the seven slow tests, exclusions in `dv/coverage/exclusions.tsv` | 99.6% of lines (6,556 of 6,584), 97.8% of branches (1,432 of 1,464) | 90% each | `make coverage` |
+| Cover points of the test plan in the same run | 35 of 35 | all 35 | `make coverage` |
+| Covergroup bins in the same run | COV_BINS | every bin | `make coverage` |
 | Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5 | 450 passed, 0 failed, and 5 passed, 0 failed | no failure | `make regress SEEDS=50`, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
@@ -256,27 +255,33 @@ open.
 
 | Issue | Reason |
 |---|---|
-| Timing at 368.64 MHz is closed only before placement, unit by unit. No layout has passed: `dr_txout` misses hold at the fast corner by 3.2 ps, and `dr_dpd_branch` did not finish routing. The whole product was not laid out | Both reruns (with a 20 ps hold margin, and with the resizer's buffer limit raised) were stopped unfinished at the end of the session. The product is about 8.5 million cells, some 280 hours of routing here |
-| `dr_loop` and `dr_corr` have no flow synthesis figure on this RTL, and `dr_path` and `dr_dfe` none at all | `dr_loop` was stopped in `abc` mapping after the other units, and `dr_corr` and `dr_path` did not start before the session ended |
+| No layout passed sign-off. The first `dr_txout` layout routed with no DRC violation but misses hold at the fast corner by 3.2 ps (TNS -68.5 ps), and its second run, with a 20 ps hold margin, was stopped unfinished in detailed routing. `dr_dpd_branch` stopped in clock tree synthesis at the resizer's buffer limit, and with the limit raised it reached +749.8 ps setup after global routing and was stopped in detailed routing with 834 violations left. The whole product was not laid out | Two attempts each, so the layouts are listed as misses with their best figures (see Layout and gate level). The product is about 8.5 million cells, some 280 hours of routing here |
+| DR_PATH_ROW |
+| `dr_corr` was split into `dr_corr` and `dr_corr_mac`, and `dr_loop_visit` and `dr_loop_regen` gained the capture-length clamp and the order-0 load, after their flow runs on `df5de7f`. Those three units were not run through the flow again | The split moved lines unchanged, and the loop changes add a clamp and one select. Both ran their unit and top-level tests |
 | The commit build check (`dr_regs` to `dr_cfr` to `dr_tdd` and back to `awready` and `wready`) and the peak-meter clear (`dr_regs` to `dr_txout`) cross units without a register | They are timed only in a whole-product run. A register in the build check would move the specified commit outcome by a cycle |
-| On eight paths the closed-loop ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures on seed 1. The full-size eight-path run had finished four visits on three of its eight paths when this was written, so it gives `PATH_NMSE` on those paths and no ACLR figure | The full-size run is about 13 million cycles, four to five hours on one core beside other work (`make adapt-metrics-8-full`) |
-| `dr_loop_regen` has 685 lines of logic, past the house limit of about 600 | The loop proof's file list and the m033 proof row name its file, and a split was not done with them |
-| In `make area AREA_TOP=dr_loop` 55 of 11,321 endpoints miss 2,713 ps, the worst by 94 ps, in `dr_loop_regen` and `dr_loop_ratio` | That run does not buffer fanout, and the flow's own synthesis of `dr_loop` after its split has not finished |
-| A commit is decided once per arm by construction (`a_take_once_per_arm` in `dr_regs`), but no formal proof covers `dr_regs` or `dr_tdd`, and a first-strobe take with a frame length below `FRAME_MIN` followed by a strobe in the next cycle has no directed test | `tx_frame_min` covers the boundary take. The first-strobe case follows from the same mask by reading the RTL only |
-| The engine's clamped capture length (`length_log2` outside 10 to 13) and branch orders adding up to more than 32 have no top-level test | The transmit clamps are tested by `tx_clamp`. The engine clamps are named in the test plan |
-| `make regress` ran `tx_random_p8` over five seeds only, and runs no adaptation test | The eight-path build is several times slower, and each adaptation run takes minutes |
-| CI's time on two cores is not measured whole on this RTL. A run of `.ci/run` pinned to two cores with `taskset`, on the last commit that changed RTL or tests, passed lint, elab, mults and formal in 30 minutes and `make test` (100 passed, 0 failed) 78 minutes after its start, and was still running `make mutants` (21 of 34 rows done, 17 killed and 3 proved equivalent, none surviving) when the session ended at 92 minutes. The previous RTL took 33 minutes and about 130 CPU-minutes on eight cores | The two-core run did not fit in the session after the last test change |
-| `make coverage` fails. In a whole-suite run 159 covergroup bins were never hit (120 of them per-path engine crosses) and two cover points were not reached, and the seven eight-path adaptation tests had not finished when the run was judged, after 31 minutes of builds and 69 minutes of tests on two cores | Each unhit bin is reachable and is a test still to write (a capture rejected for protection, window end or bank change on each path, protection while the loop works, a strobe swap on the on-edge pair, three windows with long ramps, CFR thresholds at or above `0x4000`, a half window of 32, all eight branches at bin delay 0 or 15, and a few carrier mixes). The eight-path tests may reach some of the engine bins |
+| The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
+| CI_ROW |
+| Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
+| COV_ROW |
+| REGRESS_ROW |
+| No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
+| The loop proof is bounded at depth 24 and covers `dr_loop_regen` with `dr_loop_writer` only. The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide the clipper bound within 29 minutes. It follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
+| Six fault rows (m020, m022, m024, m025, m026, m033) are proved equal to the original by a register-matching miter in SymbiYosys, not by eqy or mcy as the requirements name | eqy did not finish within the 600-second row limit on `dr_duc_halfband`, `dr_duc_x3`, `dr_cfr_pulse`, `dr_dpd_branch` or `dr_loop_regen`. The miter is also a formal equivalence proof, and m033 holds only from the all-zero state (see Proofs and faults) |
+| Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
+| Row m014 of the fault table names `clear` and `!clear` in `dr_corr_mac` since the split of `dr_corr`, an operator the draw script does not produce | The statement it faults moved into `dr_corr_mac`, where the parent's `state == S_SETUP` arrives as the port `clear`. The fault still inverts the same energy clear |
+| Some checks rest on seed 1 or on one setting. `adapt_drift` needs the drift to push the last good set past the margin, `adapt_structure` needs the old basis to fit more than 0.5 dB worse than the new one, and `tx_cfr_burst` predicts its counts from peaks at the centre of each impulse, which was worked out from the filter and pulse taps and holds on seeds 1 to 7 but is not proved for every allowed setting | The tests fail, rather than pass, when their premise does not hold. None of them is in `make regress` |
+| `adapt_gain_step` counts divergences, rollbacks and identity reloads from 1,000 cycles after the step's strobe, and `regs_access` sees only two read-to-clear counters nonzero (the rest have no event source in that test and are preset only in `regs_saturation`). The scoreboard's floor of nonzero window samples uses the model's own window flag | An event in the first 1,000 cycles would not be counted. The counters' counting is checked by `regs_counters` and the transmit tests |
+| `tx_dpd_random` still draws its operation, LUT data and bank choices with `$urandom` | Only its configuration comes from the constrained classes |
+| `loop_unit` cannot see a skipped load of a branch of order 0 | Its LUT copy starts at zero. `adapt_engine_clamp` catches it at the top level |
+| The drain time of an abandoned loop load (about 144 cycles per power of every enabled branch) has no test | A refused load keeps `dpd_lock` high for that time. The figure is derived from the writer's schedule |
+| `make regress` runs `tx_random_p8` over five seeds only, and runs no adaptation test | The eight-path build is several times slower, and each adaptation run takes minutes |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
-| The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide it within 29 minutes. The full-width bound follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
-| Six fault rows (m020, m022, m024, m025, m026, m033) are proved equal to the original by a register-matching miter in SymbiYosys, not by eqy or mcy as the requirements name | eqy did not finish within the 600-second row limit on `dr_duc_halfband`, `dr_duc_x3`, `dr_cfr_pulse`, `dr_dpd_branch` or `dr_loop_regen`. The miter is also a formal equivalence proof, and m033 holds only from the all-zero state (see Proofs and faults) |
-| Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate, and 0.11 for its repeated short captures |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
-| A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, up to about 4,700 cycles, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
+| A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
