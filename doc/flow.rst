@@ -280,9 +280,12 @@ of them on the input ports. With the limit raised the second run got
 through clock tree synthesis and global routing (3,449 hold buffers, setup
 +749.8 ps at the slow corner on global-route parasitics). It was stopped at
 the end of the session in the second detailed-routing iteration, with 834
-violations left. Its die is 83.8 um square, with a core of 6,327 um2 and 2,882 um2 of
-cells (46 %). Both ``fakeregfile_128x64`` macros are placed and locked inside
-the core, one at each side, with the 2 um halo.
+violations left. Its die is 83.8 um square, with a core of 6,327 um2 and
+2,882 um2 of cells (46 %). Both ``fakeregfile_128x64`` macros are placed and
+locked inside the core, one at each side, with the 2 um halo.
+
+Each unit has had two layout attempts, and neither passed sign-off. They
+are kept as misses with the figures above and were not run a third time.
 
 Gate-level check
 ================
