@@ -297,13 +297,15 @@ nonzero values stays as well.
        next strobes, with the DAC at zero, and lock again after a commit of
        the right length
    * - ``tx_corner_tables``
-     - Sixteen frames, each with a new window table and new settings on
+     - Nineteen frames, each with a new window table and new settings on
        both paths. The first twelve tables take ramp codes 7, 8 and one of 9
        to 15 (drawn as 8 and written as the code), each with one to four
-       windows. The last four have eight periods with one or two windows of
-       64 to 320 cycles. Path 0 runs two 122.88 MS/s carriers, three
-       30.72 MS/s carriers or 61.44 MS/s carriers alone, with both CFR
-       thresholds at ``0x4000`` or above and a first half window of 32.
+       windows. The next three have three windows each, with ramp code 0,
+       one of 1 to 3 and one of 4 to 6. The last four have eight periods
+       with one or two windows of 64 to 320 cycles. Path 0 runs two
+       122.88 MS/s carriers, three 30.72 MS/s carriers or 61.44 MS/s
+       carriers alone, with both CFR thresholds at ``0x4000`` or above and
+       a first half window of 32.
        Path 1 runs four loud 122.88 MS/s carriers with low thresholds, so
        that both stages fill their generators and drop peaks inside short
        windows. Its windows with all twelve generators busy hold 24 peaks
@@ -315,7 +317,12 @@ nonzero values stays as well.
        on-edge pair of a window, and at the next strobe a pair one to seven
        pairs into it. Then seven immediate commits, each accepted in the
        cycle that makes pair one to seven of a later window the first from
-       the new bank. Every DAC sample is compared around each swap
+       the new bank. Last, path 0 loads a set with one branch and a bin
+       delay of 15 into its idle bank and commits it immediately so that
+       the on-edge pair of the next frame's first window is the first from
+       that bank. The commit is accepted a few cycles before a strobe at
+       which nothing is armed. Every DAC sample is compared around each
+       swap
    * - ``tx_cfr_burst``
      - Each path runs one quiet 122.88 MS/s carrier with a burst of twelve
        impulses in the middle of its one window per frame, and the second

@@ -1,10 +1,12 @@
 // Settings that the random tests draw too rarely: long and clamped ramps with
-// one to four windows, high CFR thresholds, peak bursts in short windows,
-// single-rate carrier mixes, eight-branch structures and bank swaps around
-// the on-edge
+// one to four windows, short ramps with three windows, high CFR thresholds,
+// peak bursts in short windows, single-rate carrier mixes, eight-branch
+// structures and bank swaps around the on-edge
 
 class dr_tx_corner_tables_test extends dr_tx_test_base;
 
+  localparam int unsigned LONG_FRAMES = 12;
+  localparam int unsigned SHORT_FRAMES = 3;
   localparam int unsigned BURST_FRAMES = 4;
   localparam int unsigned BURST_PEAK = 12000;
 
@@ -17,26 +19,29 @@ class dr_tx_corner_tables_test extends dr_tx_test_base;
     cycle_limit = 400_000;
   endfunction
 
-  // Ramp codes 7, 8 and 9 to 15, each with one to four windows. A code above
-  // 8 is drawn as 8 and written as it stands, because the timer uses it as 8.
-  task ramp_table(int frame, int unsigned ramp_code, int unsigned windows);
+  // A ramp code from ramp_low to ramp_high with the given number of windows.
+  // A code above 8 is drawn as 8 and written as it stands, because the timer
+  // uses it as 8.
+  task ramp_table(int frame, int unsigned ramp_low, int unsigned ramp_high, int unsigned windows);
     longint frame_cycles;
     bit [DR_WINDOWS-1:0] windows_on;
-    int unsigned drawn_ramp;
+    int unsigned drawn_low;
+    int unsigned drawn_high;
     windows_on = DR_WINDOWS'((1 << windows) - 1);
     windows_on = DR_WINDOWS'({windows_on, windows_on} >> $urandom_range(DR_WINDOWS - 1, 0));
     frame_cycles = frame_length;
-    drawn_ramp = (ramp_code > dr_rand_tdd::RAMP_LOG2_MAX) ? dr_rand_tdd::RAMP_LOG2_MAX : ramp_code;
+    drawn_low = (ramp_low > dr_rand_tdd::RAMP_LOG2_MAX) ? dr_rand_tdd::RAMP_LOG2_MAX : ramp_low;
+    drawn_high = (ramp_high > dr_rand_tdd::RAMP_LOG2_MAX) ? dr_rand_tdd::RAMP_LOG2_MAX : ramp_high;
     tdd.require(tdd.randomize() with {
       frame_length == frame_cycles;
       repeats inside {1, 2};
-      ramp_log2 == drawn_ramp;
+      ramp_log2 inside {[drawn_low : drawn_high]};
       foreach (window_enable[w]) window_enable[w] == windows_on[w];
     }, $sformatf("for frame %0d", frame));
     apply_tdd(tdd);
-    if (ramp_code != drawn_ramp) begin
-      info($sformatf("ramp code %0d written for %0d", ramp_code, drawn_ramp));
-      reg_write("TDD_RAMP", 32'(ramp_code));
+    if (ramp_low > dr_rand_tdd::RAMP_LOG2_MAX) begin
+      info($sformatf("ramp code %0d written for %0d", ramp_low, tdd.ramp_log2));
+      reg_write("TDD_RAMP", 32'(ramp_low));
     end
   endtask
 
@@ -132,10 +137,19 @@ class dr_tx_corner_tables_test extends dr_tx_test_base;
     source_peak[p] = peak;
   endtask
 
+  // Long ramps with one to four windows, then three windows with no ramp,
+  // a ramp code of 1 to 3 and one of 4 to 6, then the burst tables
   task configure(int frame);
-    int unsigned ramp_codes[3];
-    ramp_codes = '{7, 8, $urandom_range(15, 9)};
-    if (frame < 12) ramp_table(frame, ramp_codes[frame/4], frame % 4 + 1);
+    int unsigned long_codes[3];
+    int unsigned short_low[3];
+    int unsigned short_high[3];
+    long_codes = '{7, 8, $urandom_range(15, 9)};
+    short_low  = '{0, 1, 4};
+    short_high = '{0, 3, 6};
+    if (frame < LONG_FRAMES)
+      ramp_table(frame, long_codes[frame/4], long_codes[frame/4], frame % 4 + 1);
+    else if (frame < LONG_FRAMES + SHORT_FRAMES)
+      ramp_table(frame, short_low[frame-LONG_FRAMES], short_high[frame-LONG_FRAMES], 3);
     else burst_table(frame);
     corner_path(frame);
     if (env.paths > 1) burst_path(frame);
@@ -154,7 +168,7 @@ class dr_tx_corner_tables_test extends dr_tx_test_base;
       path_cfg.push_back(cfg);
     end
     for (int p = 2; p < env.paths; p++) path_cfg[p].enable = 0;
-    frames = 12 + BURST_FRAMES;
+    frames = LONG_FRAMES + SHORT_FRAMES + BURST_FRAMES;
 
     configure(0);
     start_strobes(3000);
@@ -177,7 +191,8 @@ endclass
 // Eight-branch sets with bin delays 0, 15 and 8 to 14 in both banks, then
 // bank swaps placed on and just after the on-edge of a window: at the frame
 // strobe on the on-edge pair and on pairs 1 to 7, and immediate swaps on
-// pairs 1 to 7 of later windows
+// pairs 1 to 7 of later windows. Last, an immediate swap on the on-edge pair
+// into a one-branch set with bin delay 15
 class dr_tx_corner_swaps_test extends dr_tx_actuator_base;
 
   // Pairs from the actuator input to the DAC, and from a swap decision to
@@ -189,6 +204,7 @@ class dr_tx_corner_swaps_test extends dr_tx_actuator_base;
   dr_rand_tdd  tdd;
   longint      lead;
   int unsigned swaps;
+  int unsigned set_writes;
 
   function new();
     cycle_limit = 250_000;
@@ -214,6 +230,13 @@ class dr_tx_corner_swaps_test extends dr_tx_actuator_base;
     apply_tdd(tdd);
   endtask
 
+  // Each enabled branch takes 128 LUT writes and the set one STRUCT_WRITE
+  task load_drawn(int p, bit bank, dr_rand_dpd dpd);
+    dpd.print();
+    load_random_set(p, bank, dpd.branches, dpd.sample_delays, dpd.bin_delays);
+    set_writes += $countones(dpd.branches) * 128 + 1;
+  endtask
+
   task load_eight(int p, bit bank);
     dr_rand_dpd dpd;
     dpd = new($sformatf("path %0d bank %0d", p, bank));
@@ -223,8 +246,18 @@ class dr_tx_corner_swaps_test extends dr_tx_actuator_base;
       bin_delays[7:4] == 15;
       bin_delays[11:8] inside {[8 : 14]};
     });
-    dpd.print();
-    load_random_set(p, bank, dpd.branches, dpd.sample_delays, dpd.bin_delays);
+    load_drawn(p, bank, dpd);
+  endtask
+
+  task load_single(int p, bit bank);
+    dr_rand_dpd dpd;
+    dpd = new($sformatf("path %0d bank %0d", p, bank));
+    dpd.require(dpd.randomize() with {
+      branches != 0;
+      (branches & (branches - 8'd1)) == 0;
+      foreach (branches[k]) branches[k] -> bin_delays[4*k+:4] == 15;
+    });
+    load_drawn(p, bank, dpd);
   endtask
 
   // Frame position, at the DAC, of the window opening served first by a
@@ -312,9 +345,15 @@ class dr_tx_corner_swaps_test extends dr_tx_actuator_base;
 
     // Immediate swaps one to seven pairs into the later windows of a frame
     for (int j = 1; j < 8; j++) swap_in_window(2, j, j % env.paths, j);
-    wait_until(strobe_cycle(3) + 400);
+
+    // Single branch on the on-edge pair of the next frame's first window.
+    // Its decision falls a few cycles before strobe 3, where nothing is armed.
+    load_single(0, !model.path[0].dpd.active_bank);
+    swap_in_window(3, 0, 0, 0);
+    wait_until(strobe_cycle(3) + longint'(tdd.window_stop[0]) + 400);
+
     foreach (cfgs[p]) check_path_status(p);
-    check(listener.checked_responses >= env.paths * 2 * (8 * 128 + 1) + swaps,
+    check(listener.checked_responses >= set_writes + swaps,
           $sformatf("only %0d actuator responses checked", listener.checked_responses));
   endtask
 
