@@ -816,7 +816,8 @@ every path too and not excluded from the crosses of ``cg_capture`` and
 
 They use eight coefficients (branches 0 to 2 with orders 4, 2 and 2),
 1,024-sample captures, 4,096-cycle frames with one window from position 0 to
-3,584, and engine settings drawn from ``dr_rand_engine`` under inline
+3,584 (moved across the strobe for one stage of ``adapt_path_rejects``), and
+engine settings drawn from ``dr_rand_engine`` under inline
 constraints. The phase of ``dr_loop`` comes from the probe bound into
 ``dr_adapt``, so a test can act in a given phase without polling, and every
 trip is checked against the phase of its cycle. Protection is tripped as in
@@ -830,25 +831,42 @@ transmits, which trips it in the first window after the strobe.
    * - Test
      - What it checks
    * - ``adapt_path_rejects``
-     - ``CAP_RETRIES`` 0 and six stages of one visit per path, each visit
-       ending on one reject: a trigger offset that runs the capture into the
-       ramp-down (``DR_CAP_WINDOW_END``), a power floor above 2^31
+     - Seven stages of one visit per path, each visit ending on one reject:
+       a trigger offset that runs the capture into the ramp-down
+       (``DR_CAP_WINDOW_END``), a power floor above 2^31
        (``DR_CAP_LOW_POWER``), a receiver model with an overrange level of
        zero (``DR_CAP_OVERRANGE``), a receiver model that is off
-       (``DR_CAP_OBS_INVALID``), immediate software swaps every 150 cycles
-       while the loop captures the path, between two banks that hold the
-       identity set (``DR_CAP_BANK_CHANGE``), and a threshold commit in a
-       settle step that spans a frame (``DR_CAP_PROTECT``, the trip in the
-       path's own settle step). After every visit ``ADAPT_LAST_REJECT``
-       names the path and cause. After every stage each path has counted
-       exactly one more reject, ``CNT_EVENT`` shows one reject and one
-       exhausted retry per path and no other event, and no path has
-       committed after the settle step of a rejected visit other than the
-       software swaps themselves. The identity load of the first visit and
-       the reload of the active set after a software swap are compared
-       entry by entry with the identity set. In
-       the end every path shows its trip in ``PATH_STATUS``, ``CNT_PROTECT``
-       and ``IRQ_STATUS``
+       (``DR_CAP_OBS_INVALID``), a ``TX_GAIN`` commit at the strobe under
+       the capture (``DR_CAP_GAIN_CHANGE``), immediate software swaps every
+       150 cycles while the loop captures the path, between two banks that
+       hold the identity set (``DR_CAP_BANK_CHANGE``), and a threshold
+       commit in a settle step that spans a frame (``DR_CAP_PROTECT``, the
+       trip in the path's own settle step). ``CAP_RETRIES`` is 0 except in
+       the gain stage. After every visit ``ADAPT_LAST_REJECT`` names the
+       path and cause. After every stage each path has counted exactly one
+       more reject, ``CNT_EVENT`` shows one reject per path, one exhausted
+       retry per path in every stage but the gain stage and no other event,
+       and no path has committed after the settle step of a rejected visit
+       other than the software swaps themselves. The identity load of the
+       first visit and the reload of the active set after a software swap
+       are compared entry by entry with the identity set. In the end every
+       path shows its trip in ``PATH_STATUS``, ``CNT_PROTECT`` and
+       ``IRQ_STATUS``.
+
+       For the gain stage the window is moved to run from 800 cycles before
+       the strobe to 1,500 after it, and ``CAP_TRIGGER`` (400 to 600) starts
+       every capture 224 to 424 cycles before the strobe. Each path gets a
+       ``PATH_REF_GAIN`` and a new ``TX_GAIN`` drawn from
+       ``dr_rand_gain_step`` (0x2000 to 0x47CF, never the drive of
+       0x4000). Once the loop has armed the capture of a path, the new gain
+       is written and the commit armed for the strobe inside the window
+       that the capture waits for. ``CAP_RETRIES`` is drawn from 1 to 3,
+       so the single reject per path shows that a capture rejected under a
+       pending rescale is not retried, and no ``retries_exhausted`` is
+       counted. ``PATH_REF_GAIN`` of every path must then be its written
+       value times old over new gain within a relative 1e-6, and
+       ``PATH_NMSE`` and ``ITER_CYCLES`` must keep their values. The window
+       is moved back before the bank stage
    * - ``adapt_path_reload``
      - A software set (``c(0,0)`` = 0.9375) applied on every path before
        the loop starts. Each first visit commits the identity set, the
@@ -881,14 +899,16 @@ transmits, which trips it in the first window after the strobe.
 We ran the three tests once on the coverage build (``COVERAGE=1``, one
 result target each) and read their bins from the coverage data. Together
 they hit every bin of ``cg_capture.x_outcome_path`` and
-``cg_loop_event.x_event_path`` on all eight paths, except ``gain_change``
-and ``converged``, and all six bins of ``cg_protect_adapt.x_relation_phase``.
-A ``TX_GAIN`` commit under the capture of each path
-(``DR_CAP_GAIN_CHANGE``) needs a window across the strobe, as in
-``adapt_gain_step``, so these tests do not reach it. The crosses of
-``converged`` are left to ``adapt_eight``. We have not run the whole suite
-on the coverage build, so which of these bins other tests hit was not
-measured here.
+``cg_loop_event.x_event_path`` on all eight paths, except ``converged``,
+and all six bins of ``cg_protect_adapt.x_relation_phase``. The
+``gain_change`` crosses come from the gain stage of ``adapt_path_rejects``.
+We ran that test again alone on the coverage build with the stage in place,
+and it hit ``gain_change`` exactly once on each of the eight paths. It hit
+every other bin of ``cg_capture.x_outcome_path`` once per path as well,
+except ``accepted``, because every capture in the test is rejected. The
+crosses of ``converged`` are left to ``adapt_eight``. We have not run the
+whole suite on the coverage build, so which of these bins other tests hit
+was not measured here.
 
 With ``SEED`` 1 the three tests took these CPU times in ``make
 build/results/<name>.result``, as recorded by ``scripts/run_tests.sh``.
@@ -901,8 +921,8 @@ build/results/<name>.result``, as recorded by ``scripts/run_tests.sh``.
      - CPU s
      - Simulated cycles
    * - ``adapt_path_rejects``
-     - 191
-     - about 281,000 on eight paths
+     - 176
+     - about 334,000 on eight paths
    * - ``adapt_path_reload``
      - 512
      - about 550,000 on eight paths
@@ -912,10 +932,12 @@ build/results/<name>.result``, as recorded by ``scripts/run_tests.sh``.
 
 ``adapt_path_reload`` was timed while two builds shared its two cores, and
 its first two rounds alone took 281 seconds on a quieter run, so the figure
-is high. Together the tests add about 13 CPU minutes to ``make test``.
-Nearly all of it is the model of eight
-paths, which runs about 1,500 cycles per CPU second, against about 5,000 on
-two paths. The captures are already at the 1,024-sample minimum, and each
+is high. The gain stage of ``adapt_path_rejects`` adds about 53,000 cycles
+to it. Run side by side on the same three cores, the test took 154 CPU
+seconds without the stage (the binary started by hand as the result target
+starts it) and 176 with it. Together the tests add about 13 CPU minutes to
+``make test``. Nearly all of it is the model of eight paths, which runs
+about 1,500 cycles per CPU second, against about 5,000 on two paths. The captures are already at the 1,024-sample minimum, and each
 visit mostly waits for its window and runs the alignment and correlation,
 so shorter settings save little. Running the two eight-path tests on two
 paths would cut them to about a third but leave paths 2 to 7 of the crosses

@@ -26,6 +26,7 @@ package dr_tb_pkg;
   `include "dr_rand_burst.svh"
   `include "dr_rand_txout.svh"
   `include "dr_rand_engine.svh"
+  `include "dr_rand_gain_step.svh"
   `include "dr_test_registry.svh"
   `include "dr_test_base.svh"
 endpackage

@@ -156,26 +156,40 @@ virtual class dr_adapt_path_base extends dr_adapt_protect_base;
 
 endclass
 
-// Every path has one visit in each of six stages, and each visit ends on
-// one rejected capture with CAP_RETRIES 0: a trigger offset that runs the
-// capture into the ramp-down, a power floor above any capture, a receiver
-// that flags every sample overrange, a receiver that is off, an immediate
-// bank swap by software during the capture, and PA protection tripped
-// during the settle step. After each visit ADAPT_LAST_REJECT names the
-// path and cause. After each stage the counters show one reject and one
-// exhausted retry per path and nothing else, and no rejected capture has
-// changed a set.
+// Every path has one visit in each of seven stages, and each visit ends on
+// one rejected capture: a trigger offset that runs the capture into the
+// ramp-down, a power floor above any capture, a receiver that flags every
+// sample overrange, a receiver that is off, a TX_GAIN commit under the
+// capture, an immediate bank swap by software during the capture, and PA
+// protection tripped during the settle step. After each visit
+// ADAPT_LAST_REJECT names the path and cause. After each stage the counters
+// show one reject per path and nothing else but the exhausted retry of
+// CAP_RETRIES 0, and no rejected capture has changed a set. The gain stage
+// runs with retries allowed, because a capture rejected while a G_ref
+// rescale is pending is never retried and raises no retries_exhausted.
 class dr_adapt_path_rejects_test extends dr_adapt_path_base;
   typedef enum {
     STAGE_WINDOW,
     STAGE_POWER,
     STAGE_OVERRANGE,
     STAGE_OBS_OFF,
+    STAGE_GAIN,
     STAGE_BANK,
     STAGE_PROTECT
   } stage_e;
 
   localparam int unsigned TOGGLE_CYCLES = 150;
+
+  // The gain stage opens each window 800 cycles before the strobe and
+  // closes it 1,500 after. The tap sees it 32 cycles earlier than the DAC,
+  // and a commit must be armed before the decision 555 cycles ahead of the
+  // strobe.
+  localparam longint GAIN_WINDOW_LEAD = 800;
+  localparam longint GAIN_WINDOW_STOP = 1500;
+  localparam longint TAP_TO_DAC = 32;
+  localparam longint DECISION_LEAD = 555;
+  localparam longint EDGE_GUARD = 64;
+  localparam real REF_GAIN_TOLERANCE = 1.0e-6;
 
   // Commits of each path when its visit of the stage started, and the bank
   // of the last commit that the loop made. Software commits pass the same
@@ -183,13 +197,20 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
   int commits_before[DR_MAX_PATHS];
   bit loop_bank[DR_MAX_PATHS];
   int stages_done;
+  int exhausted_stages;
   int toggles[DR_MAX_PATHS];
+
+  // New gain and starting G_ref of every path in the gain stage
+  dr_rand_gain_step gain_steps[DR_MAX_PATHS];
+  bit [31:0] ref_gain_before[DR_MAX_PATHS];
 
   function new();
     super.new();
     cycle_limit = 700_000;
     stages_done = 0;
+    exhausted_stages = 0;
     foreach (toggles[p]) toggles[p] = 0;
+    foreach (gain_steps[p]) gain_steps[p] = new($sformatf("gain_step%0d", p));
   endfunction
 
   function dr_cap_status_e cause_of(stage_e stage);
@@ -198,6 +219,7 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
       STAGE_POWER: return DR_CAP_LOW_POWER;
       STAGE_OVERRANGE: return DR_CAP_OVERRANGE;
       STAGE_OBS_OFF: return DR_CAP_OBS_INVALID;
+      STAGE_GAIN: return DR_CAP_GAIN_CHANGE;
       STAGE_BANK: return DR_CAP_BANK_CHANGE;
       default: return DR_CAP_PROTECT;
     endcase
@@ -205,8 +227,11 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
 
   // Settings of a stage. The window holds 3,584 cycles and a capture of
   // 1,024 samples 512, so a trigger offset above 3,060 always reaches the
-  // ramp-down. The mean power of a capture never exceeds 2^31. The settle
-  // time of the protection stage spans a frame and the commit before it.
+  // ramp-down. The mean power of a capture never exceeds 2^31. In the gain
+  // stage a trigger offset of 400 to 600 starts the capture 224 to 424
+  // cycles before the strobe, and it ends 127 to 335 cycles after it. The
+  // settle time of the protection stage spans a frame and the commit
+  // before it.
   task draw_stage(stage_e stage);
     int unsigned trigger_low;
     int unsigned trigger_high;
@@ -214,8 +239,16 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
     bit [31:0] floor_high;
     int unsigned settle_low;
     int unsigned settle_high;
+    int unsigned retries_low;
+    int unsigned retries_high;
     trigger_low = stage == STAGE_WINDOW ? 3100 : 200;
     trigger_high = stage == STAGE_WINDOW ? 3400 : 400;
+    if (stage == STAGE_GAIN) begin
+      trigger_low  = 400;
+      trigger_high = 600;
+    end
+    retries_low = stage == STAGE_GAIN ? 1 : 0;
+    retries_high = stage == STAGE_GAIN ? 3 : 0;
     floor_low = stage == STAGE_POWER ? 32'h8000_0001 : 32'd10_000;
     floor_high = stage == STAGE_POWER ? 32'hffff_ffff : 32'd100_000;
     settle_low = stage == STAGE_PROTECT ? int'(frame) + 1500 : 400;
@@ -225,7 +258,7 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
       trigger_offset inside {[trigger_low : trigger_high]};
       loop_delay inside {[80 : 96]};
       power_floor inside {[floor_low : floor_high]};
-      retries == 0;
+      retries inside {[retries_low : retries_high]};
       settle inside {[settle_low : settle_high]};
       converge_count inside {[2 : 4]};
       track_interval == 0;
@@ -297,6 +330,84 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
     note($sformatf("path %0d tripped in cycle %0d, in its own settle step", p, tripped));
   endtask
 
+  function longint next_strobe(longint cycle);
+    longint strobe;
+    strobe = first_strobe;
+    while (strobe <= cycle) strobe += frame;
+    return strobe;
+  endfunction
+
+  // One window per frame across the strobe for the gain stage, or the
+  // usual one from position 0
+  task commit_window(bit across);
+    if (across) set_window(0, 1, frame - GAIN_WINDOW_LEAD, GAIN_WINDOW_STOP);
+    else set_window(0, 1, 0, window_stop);
+    arm_commit();
+    wait_commit_applied(2 * frame);
+    run_cycles(frame);
+  endtask
+
+  // A new gain and a programmed G_ref for every path. The gain stays
+  // within 6 dB below and 1 dB above the drive, so that the receiver model
+  // never reaches overrange in the later stages.
+  task draw_gain_steps();
+    for (int p = 0; p < env.paths; p++) begin
+      gain_steps[p].require(gain_steps[p].randomize() with {
+        tx_gain inside {[16'h2000 : 16'h47CF]};
+        tx_gain != drive_gain;
+      });
+      gain_steps[p].print();
+      path_write(dr_adapt_map::PATH_REF_GAIN, p, dr_adapt_map::to_float(gain_steps[p].ref_gain()));
+      path_read(dr_adapt_map::PATH_REF_GAIN, p, ref_gain_before[p]);
+      check_equal(ref_gain_before[p], dr_adapt_map::to_float(gain_steps[p].ref_gain()),
+                  $sformatf("PATH_REF_GAIN of path %0d as written", p));
+    end
+  endtask
+
+  // Commits the new TX_GAIN of path p at the strobe inside the window that
+  // its armed capture waits for
+  task commit_gain_under_capture(int p, string what);
+    longint armed;
+    longint strobe;
+    longint on_edge;
+    wait_phase(dr_adapt_map::PHASE_CAPTURE, visit_cycle[visit_cycle.size()-1], 4 * frame, armed);
+    if (armed < 0) return;
+    strobe  = next_strobe(armed);
+    on_edge = strobe - GAIN_WINDOW_LEAD - TAP_TO_DAC;
+    if (armed > on_edge - EDGE_GUARD && armed < on_edge + EDGE_GUARD) begin
+      dr_report::error($sformatf(
+                       "%s: capture armed in cycle %0d, too close to the on-edge in %0d",
+                       what, armed, on_edge));
+      return;
+    end
+    if (armed > on_edge) strobe += frame;
+    reg_write("TX_GAIN", {16'h1000, gain_steps[p].tx_gain}, p);
+    arm_commit();
+    check(longint'(env.sys.cycle) < strobe - DECISION_LEAD, $sformatf(
+          "%s: gain commit armed in cycle %0d, after the decision for the strobe in %0d",
+          what, env.sys.cycle, strobe));
+    note($sformatf("%s: capture armed in cycle %0d, gain 0x%04h committed at the strobe in %0d",
+                   what, armed, gain_steps[p].tx_gain, strobe));
+  endtask
+
+  // G_ref of every path rescaled by old over new gain at the idle point
+  // after its visit
+  task check_rescale();
+    for (int p = 0; p < env.paths; p++) begin
+      bit [31:0] value;
+      real expected;
+      real seen;
+      path_read(dr_adapt_map::PATH_REF_GAIN, p, value);
+      expected = dr_adapt_map::from_float(ref_gain_before[p]) * real'(drive_gain) /
+          real'(gain_steps[p].tx_gain);
+      seen = dr_adapt_map::from_float(value);
+      check(seen > expected * (1.0 - REF_GAIN_TOLERANCE) &&
+                seen < expected * (1.0 + REF_GAIN_TOLERANCE), $sformatf(
+            "path %0d: PATH_REF_GAIN %g after the gain step, old over new gain gives %g",
+            p, seen, expected));
+    end
+  endtask
+
   // One visit of every path, each ending on a reject of the stage's cause
   task run_stage(stage_e stage);
     dr_cap_status_e cause;
@@ -310,6 +421,9 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
     // An overrange level of zero flags every sample the receiver returns
     if (stage == STAGE_OVERRANGE) env.obs.overrange_level = 0.0;
     if (stage == STAGE_OBS_OFF) env.obs.enabled = 0;
+
+    // The first capture of the gain stage is armed well before an on-edge
+    if (stage == STAGE_GAIN) wait_until(next_strobe(env.sys.cycle) + 16);
 
     start_loop(8'hFF);
     seen = visit_path.size();
@@ -366,6 +480,7 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
               what, adapt.commit_count(p) - commits_before[p], swaps));
         commits_before[p] = adapt.commit_count(p);
       end
+      if (stage == STAGE_GAIN) commit_gain_under_capture(p, what);
       if (stage == STAGE_PROTECT) trip_in_settle(p);
       previous = p;
     end
@@ -374,8 +489,10 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
     env.obs.enabled = 1;
     check_last_reject(previous, cause, $sformatf("after the %s visit of path %0d", stage.name(), previous));
     stages_done++;
+    if (stage != STAGE_GAIN) exhausted_stages++;
 
-    // One reject and one exhausted retry per path and stage, no set changed
+    // One reject per path and stage, one exhausted retry per path in every
+    // stage but the gain stage, and no set changed
     read_all_counters();
     for (int p = 0; p < env.paths; p++) begin
       string what;
@@ -395,8 +512,8 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
     for (int e = 0; e < DR_ADAPT_EVENTS; e++) begin
       longint expected;
       expected = 0;
-      if (e == dr_adapt_map::EVENT_CAP_REJECTED || e == dr_adapt_map::EVENT_RETRIES_EXHAUSTED)
-        expected = stages_done * env.paths;
+      if (e == dr_adapt_map::EVENT_CAP_REJECTED) expected = stages_done * env.paths;
+      if (e == dr_adapt_map::EVENT_RETRIES_EXHAUSTED) expected = exhausted_stages * env.paths;
       check(events[e] == expected, $sformatf(
             "after %0d stages CNT_EVENT[%0d] counted %0d, expected %0d",
             stages_done,
@@ -409,6 +526,8 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
 
   virtual task run();
     bit [31:0] value;
+    bit [31:0] nmse_before[DR_MAX_PATHS];
+    bit [31:0] cycles_before;
 
     configure_paths();
     draw_stage(STAGE_WINDOW);
@@ -421,6 +540,23 @@ class dr_adapt_path_rejects_test extends dr_adapt_path_base;
     run_stage(STAGE_OVERRANGE);
     draw_stage(STAGE_OBS_OFF);
     run_stage(STAGE_OBS_OFF);
+
+    // A rejected capture under a pending rescale leaves PATH_NMSE and
+    // ITER_CYCLES alone, and G_ref follows the gain at the idle point
+    commit_window(1);
+    draw_gain_steps();
+    for (int p = 0; p < env.paths; p++) path_read(dr_adapt_map::PATH_NMSE, p, nmse_before[p]);
+    adapt_read(dr_adapt_map::ITER_CYCLES, cycles_before);
+    draw_stage(STAGE_GAIN);
+    run_stage(STAGE_GAIN);
+    check_rescale();
+    for (int p = 0; p < env.paths; p++) begin
+      path_read(dr_adapt_map::PATH_NMSE, p, value);
+      check_equal(value, nmse_before[p], $sformatf("PATH_NMSE of path %0d after the gain step", p));
+    end
+    adapt_read(dr_adapt_map::ITER_CYCLES, value);
+    check_equal(value, cycles_before, "ITER_CYCLES after the gain steps");
+    commit_window(0);
 
     // The loop is idle, so its bank state cannot move under the loads
     load_idle_banks();
