@@ -942,13 +942,15 @@ its first two rounds alone took 281 seconds on a quieter run, so the figure
 is high. The gain stage of ``adapt_path_rejects`` adds about 53,000 cycles
 to it. Run side by side on the same three cores, the test took 154 CPU
 seconds without the stage (the binary started by hand as the result target
-starts it) and 176 with it. Together the tests add about 13 CPU minutes to
-``make test``. Nearly all of it is the model of eight paths, which runs
-about 1,500 cycles per CPU second, against about 5,000 on two paths. The captures are already at the 1,024-sample minimum, and each
-visit mostly waits for its window and runs the alignment and correlation,
-so shorter settings save little. Running the two eight-path tests on two
-paths would cut them to about a third but leave paths 2 to 7 of the crosses
-unreached.
+starts it) and 176 with it. The two eight-path tests take about 11
+CPU-minutes together and run in ``make slow-tests`` and ``make coverage``,
+and ``adapt_protect_phases`` runs in CI. Nearly all of the time is the
+model of eight paths, which runs about 1,500 cycles per CPU second, against
+about 5,000 on two paths. The captures are already at the 1,024-sample
+minimum, and each visit mostly waits for its window and runs the alignment
+and correlation, so shorter settings save little. Running the two
+eight-path tests on two paths would cut them to about a third but leave
+paths 2 to 7 of the crosses unreached.
 
 Loop rules on two paths
 -----------------------
