@@ -492,6 +492,14 @@ and the engine units on the RTL of ``86bcc27``.
      - 272
      - 64
      - ``df5de7f``
+   * - ``dr_path``
+     - 961,664
+     - 132,239
+     - +933
+     - 0 of 92,534
+     - 314
+     - 116
+     - ``df5de7f``
 
 Every unit meets 2,713 ps before placement. The DUC units, which fail by
 up to 63,985 ps under ``make area`` (section "Quick area and timing"), meet
@@ -507,8 +515,22 @@ the eight paths are 7,489,960 cells and 1,030,272 um2. The shared blocks
 cells and 153,896 um2, so the whole product comes to 8,481,348 cells and
 1,184,168 um2, also as a sum.
 
-The ``dr_txout``, ``dr_loop`` and ``dr_corr`` rows were run on commit
-``df5de7f``. Since then ``dr_corr`` was split into ``dr_corr`` and
+The whole ``dr_path``, synthesized as one unit, comes out 2.7 % larger than
+the sum of its parts (961,664 cells and 132,239 um2), and it meets with
++933 ps. Its worst slack is better than that of ``dr_cfr_stage`` or
+``dr_clip`` on their own, most likely because inside the path their inputs
+come from registers of the neighbouring unit instead of through the input
+delay of the constraints. The worst paths of the two runs were not compared
+one by one. Eight such paths and the shared blocks make 8,684,700 cells
+and 1,211,806 um2, again as a sum. Yosys and ``abc`` took 94 minutes, and
+the run reached the 100-minute limit given to it (``UNIT_TIMEOUT=6000``)
+in ``syn/synth_timing.tcl``. That step was finished by
+``make synth SYNTH_TOP=dr_path`` on the same work folder in 16 minutes.
+The per-unit table of that report does not attribute the kept
+hierarchical modules to their parents, so only the totals are given.
+
+The ``dr_txout``, ``dr_loop``, ``dr_corr`` and ``dr_path`` rows were run
+on commit ``df5de7f``. Since then ``dr_corr`` was split into ``dr_corr`` and
 ``dr_corr_mac`` by moving its lines unchanged, and that split was not run
 through the flow again. ``dr_corr`` spent 60 of its 64 minutes in Yosys
 and ``abc``. It ran into the hour's limit of ``make synth-units`` just after

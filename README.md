@@ -13,9 +13,9 @@ complete and tested at the top level on two and eight paths. The closed loop
 meets its ACLR, NMSE and cycle targets on one path and its ACLR and NMSE
 targets on all eight paths at once, and every unit meets 368.64 MHz before
 placement in the flow's synthesis (see Measured results and Area and
-timing). The release has misses, listed under Known issues: neither unit
-layout passed sign-off, the full-size eight-path closed loop did not finish,
-and a whole `dr_path` did not finish the flow's synthesis.
+timing), as does a whole `dr_path`. The release has misses, listed under
+Known issues: neither unit layout passed sign-off, and the full-size
+eight-path closed loop did not finish.
 
 ```
                          AXI4-Lite          frame_strobe
@@ -142,10 +142,10 @@ customer's figures.
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
 | Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
-| Line and branch coverage of `rtl/` over the whole suite, the 100 tests of CI and the seven slow tests, exclusions in `dv/coverage/exclusions.tsv` | 99.6% of lines (6,556 of 6,584), 97.8% of branches (1,432 of 1,464) | 90% each | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite, the 100 tests of CI and the seven slow tests, exclusions in `dv/coverage/exclusions.tsv`. The suite ran on `c6494db` in 42 minutes on five cores (170 CPU-minutes), and the four tests changed after it (`tx_nco_sync_p8`, `tx_corner_swaps`, `tx_corner_tables`, `adapt_path_rejects`) were rerun alone in the same build folder on `c3653d8`, where `make coverage`'s judgement passed | 99.6% of lines (6,556 of 6,584), 97.8% of branches (1,432 of 1,464) | 90% each | `make coverage` |
 | Cover points of the test plan in the same run | 35 of 35 | all 35 | `make coverage` |
-| Covergroup bins in the same run | COV_BINS | every bin | `make coverage` |
-| Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5 | 450 passed, 0 failed, and 5 passed, 0 failed | no failure | `make regress SEEDS=50`, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
+| Covergroup bins in the same run | all 313 bins hit, and 3 more excluded as impossible in `dv/coverage/bin_exclusions.tsv` | every bin | `make coverage` |
+| Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5, on `e4d6282` | 450 passed, 0 failed (42 minutes on two cores), and 5 passed, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the nine tests, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -178,14 +178,16 @@ commit and the latest output arrival of each unit.
 | `dr_solve` | 61,955 | 10,785 | +1,004 | 0 of 6,718 |
 | `dr_loop` | 69,720 | 11,919 | +797 | 0 of 11,258 |
 | `dr_corr` | 554,278 | 64,264 | +388 | 0 of 23,242 |
+| `dr_path`, a whole path | 961,664 | 132,239 | +933 | 0 of 92,534 |
 
 Every unit meets 2,713 ps before placement. One path, as a sum of the unit
 runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`, `dr_cfr_pulse`,
 `dr_clip`, `dr_dpd_act` and `dr_txout`), is 936,245 cells and 128,784 um2.
-The whole product, eight paths and the shared units, is 8,481,348 cells and
-1.18 mm2, also a sum. A whole `dr_path` is run by
-`make synth SYNTH_TOP=dr_path` (see Known issues), and `dr_dfe` was not run
-through the flow.
+The whole `dr_path`, synthesized as one unit, is 961,664 cells and
+132,239 um2, and meets with +933 ps. The whole product, eight such paths and
+the shared units, comes to about 8.7 million cells and 1.21 mm2, a sum of
+the `dr_path` run and the shared unit runs. `dr_dfe` was not run through
+the flow.
 
 Two signal chains cross units without a register and are timed only in a
 whole-product run (design description, section "Outputs between units"):
@@ -256,13 +258,11 @@ open.
 | Issue | Reason |
 |---|---|
 | No layout passed sign-off. The first `dr_txout` layout routed with no DRC violation but misses hold at the fast corner by 3.2 ps (TNS -68.5 ps), and its second run, with a 20 ps hold margin, was stopped unfinished in detailed routing. `dr_dpd_branch` stopped in clock tree synthesis at the resizer's buffer limit, and with the limit raised it reached +749.8 ps setup after global routing and was stopped in detailed routing with 834 violations left. The whole product was not laid out | Two attempts each, so the layouts are listed as misses with their best figures (see Layout and gate level). The product is about 8.5 million cells, some 280 hours of routing here |
-| DR_PATH_ROW |
 | `dr_corr` was split into `dr_corr` and `dr_corr_mac`, and `dr_loop_visit` and `dr_loop_regen` gained the capture-length clamp and the order-0 load, after their flow runs on `df5de7f`. Those three units were not run through the flow again | The split moved lines unchanged, and the loop changes add a clamp and one select. Both ran their unit and top-level tests |
 | The commit build check (`dr_regs` to `dr_cfr` to `dr_tdd` and back to `awready` and `wready`) and the peak-meter clear (`dr_regs` to `dr_txout`) cross units without a register | They are timed only in a whole-product run. A register in the build check would move the specified commit outcome by a cycle |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | CI_ROW |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
-| COV_ROW |
 | REGRESS_ROW |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
 | The loop proof is bounded at depth 24 and covers `dr_loop_regen` with `dr_loop_writer` only. The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide the clipper bound within 29 minutes. It follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
