@@ -258,7 +258,7 @@ open.
 | Issue | Reason |
 |---|---|
 | No layout passed sign-off. The first `dr_txout` layout routed with no DRC violation but misses hold at the fast corner by 3.2 ps (TNS -68.5 ps), and its second run, with a 20 ps hold margin, was stopped unfinished in detailed routing. `dr_dpd_branch` stopped in clock tree synthesis at the resizer's buffer limit, and with the limit raised it reached +749.8 ps setup after global routing and was stopped in detailed routing with 834 violations left. The whole product was not laid out | Two attempts each, so the layouts are listed as misses with their best figures (see Layout and gate level). The product is about 8.5 million cells, some 280 hours of routing here |
-| `dr_corr` was split into `dr_corr` and `dr_corr_mac`, and `dr_loop_visit` and `dr_loop_regen` gained the capture-length clamp and the order-0 load, after their flow runs on `df5de7f`. Those three units were not run through the flow again | The split moved lines unchanged, and the loop changes add a clamp and one select. Both ran their unit and top-level tests |
+| `dr_corr` was split into `dr_corr` and `dr_corr_mac`, and `dr_regs` into `dr_regs`, `dr_regs_actuator` and `dr_regs_irq`, after their flow runs, and `dr_loop_visit` and `dr_loop_regen` gained the capture-length clamp and the order-0 load after theirs. `dr_corr`, `dr_regs` and `dr_loop` were not run through the flow again | The splits moved lines unchanged, and the loop changes add a clamp and one select. All of them ran their unit and top-level tests |
 | The commit build check (`dr_regs` to `dr_cfr` to `dr_tdd` and back to `awready` and `wready`) and the peak-meter clear (`dr_regs` to `dr_txout`) cross units without a register | They are timed only in a whole-product run. A register in the build check would move the specified commit outcome by a cycle |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | CI_ROW |
