@@ -142,6 +142,7 @@ customer's figures.
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
 | Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
+| Residual NMSE after the first update following a structure change (16 to 20 terms), against `numpy.linalg.lstsq` on the same capture with the new basis | -59.06 dB against -59.17 dB (seed 1) | within 0.5 dB | `make test-adapt_structure` |
 | Line and branch coverage of `rtl/` over the whole suite, the 100 tests of CI and the seven slow tests, exclusions in `dv/coverage/exclusions.tsv`. The suite ran on `c6494db` in 42 minutes on five cores (170 CPU-minutes), and the four tests changed after it (`tx_nco_sync_p8`, `tx_corner_swaps`, `tx_corner_tables`, `adapt_path_rejects`) were rerun alone in the same build folder on `c3653d8`, where `make coverage`'s judgement passed | 99.6% of lines (6,556 of 6,584), 97.8% of branches (1,432 of 1,464) | 90% each | `make coverage` |
 | Cover points of the test plan in the same run | 35 of 35 | all 35 | `make coverage` |
 | Covergroup bins in the same run | all 313 bins hit, and 3 more excluded as impossible in `dv/coverage/bin_exclusions.tsv` | every bin | `make coverage` |
