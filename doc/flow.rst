@@ -738,7 +738,11 @@ table. A draw only appends rows, so earlier rows keep their ids.
 killed when the test reports ``FAIL``, an assertion fails or its watchdog
 fires. A build error, a wall-clock timeout or a line that is no longer there
 counts as not killed and is reported as such. ``make mutants`` runs the rows
-whose unit is listed in ``dv/mutants/ci_units.txt``.
+whose unit is listed in ``dv/mutants/ci_units.txt``, one row for every two
+cores that the process may use, each within 1,800 seconds (``--jobs`` and
+``--timeout``). The limit covers the rebuild of the row's binary. With 600
+seconds and four rows at once on two cores, row m017 ran out of time while
+it rebuilt the eight-path transmit binary.
 
 Some faults cannot change the design, for example a loop bound that writes one
 element past the end of an array, which the elaboration drops. We prove such a
@@ -777,8 +781,8 @@ also cuts out the MAC, the coefficient and update RAMs and the entry FIFO.
 Each is the same module in both copies, so its inputs are compared as
 outputs and its outputs become inputs shared by both copies. Without the cut,
 reading the two eight-path copies took about 4.5 minutes on the loaded
-machine, and even a two-path build ran out of the 600 seconds of a row in
-its induction step. The row also reads the ``dr_fp_*`` MAC files and the
+machine, and even a two-path build ran out of the 600 seconds that a row
+then had in its induction step. The row also reads the ``dr_fp_*`` MAC files and the
 register-file model, which the loop file list leaves out.
 
 At most two surviving rows may be waived, each with its reason in

@@ -420,8 +420,11 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--ci-only", action="store_true")
-    run_parser.add_argument("--timeout", type=int, default=600)
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    # A row rebuilds a top-level binary before its test, which takes over ten
+    # minutes for an eight-path build on a loaded two-core machine. The jobs
+    # follow the cores this process may use, not the cores of the machine.
+    run_parser.add_argument("--timeout", type=int, default=1800)
+    run_parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     run_parser.add_argument("ids", nargs="*")
     arguments = parser.parse_args()
     return draw(arguments) if arguments.command == "draw" else run(arguments)
