@@ -133,11 +133,11 @@ customer's figures.
 | Alignment delay spread over twelve 1,024-sample captures of one amplified four-carrier-wide signal | 0.49/64 sample standard deviation, 2/64 span | 1/64 and 3/64 | `make test-align_numpy` |
 | NMSE of the solved coefficients against `numpy.linalg.lstsq` on a PA-model capture, 32 terms | -50.50 dB against -50.60 dB | within 0.5 dB | `make test-corr_solve_lstsq` |
 | Loop update, LUT regeneration and commit, 32 terms on 8 branches | 4,800 cycles | 30,000 budget | `make test-loop_unit` |
-| Closed-loop ACLR improvement after four iterations, path 0 of a two-path build, 32 coefficients, 8,192-sample captures, seeds 1 to 5 (each seed draws its own carrier symbols) | 22.09, 21.86, 22.83, 22.26 and 23.08 dB, worst 21.86 dB | 15 dB | `make adapt-metrics` (seed 1 also `make test-adapt_closed_loop`) |
-| NMSE after four iterations in the same runs | -61.24, -61.29, -61.33, -61.38 and -61.49 dB, worst -61.24 dB | -35 dB | `make adapt-metrics` |
+| Closed-loop ACLR improvement after four iterations, path 0 of a two-path build, 32 coefficients, 8,192-sample captures, seeds 1 to 5 (each seed draws its own carrier symbols), on `a639b2b` | 22.18, 21.98, 22.06, 22.61 and 23.11 dB, worst 21.98 dB | 15 dB | `make adapt-metrics` (seed 1 also `make test-adapt_closed_loop`) |
+| NMSE after four iterations in the same runs | -61.44, -61.13, -61.44, -61.59 and -61.36 dB, worst -61.13 dB | -35 dB | `make adapt-metrics` |
 | End of capture to commit (`ITER_CYCLES`) in the same runs | 392,797 cycles on every seed | 600,000 cycles | `make adapt-metrics` |
-| Closed-loop ACLR improvement per path, all eight paths adapting in round robin, each with its own amplifier, 16 coefficients, 2,048-sample captures, four iterations per path (paths 0 to 7) | 24.67, 21.13, 21.18, 21.13, 21.28, 24.85, 21.84, 21.34 dB | 15 dB | `make test-adapt_eight` (`make adapt-metrics-8` runs the same simulation) |
-| NMSE per path in the same run (paths 0 to 7) | -58.55, -49.61, -57.18, -55.29, -55.77, -57.67, -59.59, -50.38 dB | -35 dB | `make test-adapt_eight` |
+| Closed-loop ACLR improvement per path, all eight paths adapting in round robin, each with its own amplifier, 16 coefficients, 2,048-sample captures, four iterations per path (paths 0 to 7), on `c6494db` | 23.85, 21.13, 20.33, 21.32, 22.14, 24.06, 22.16, 22.28 dB | 15 dB | `make test-adapt_eight`, here run in the coverage build of `make coverage` (`make adapt-metrics-8` runs the same simulation) |
+| NMSE per path in the same run (paths 0 to 7) | -58.48, -49.61, -57.15, -55.31, -55.76, -57.62, -60.59, -50.43 dB | -35 dB | `make test-adapt_eight` |
 | `PATH_NMSE` judged at the fourth visit, all eight paths adapting at 32 coefficients and 8,192-sample captures, paths 0 to 2 (the run had not finished the other paths) | -60.26, -63.90 and -58.63 dB | -35 dB | `make adapt-metrics-8-full` |
 | Largest change of the actuator-input to amplifier-output gain over the 20 iterations after convergence, 8 coefficients, 1,024-sample captures | 0.003 dB | within 0.1 dB | `make test-adapt_long` |
 | Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
