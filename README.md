@@ -81,7 +81,8 @@ eight-path closed loop did not finish.
 
 ## Building and testing
 
-The test command, which `.ci/run` runs after installing NumPy, SciPy and (if it is missing) z3, is
+The test command, which `.ci/run` runs after installing NumPy, SciPy and (if
+they are missing) z3 and ccache, is
 
 ```
 make lint elab mults formal test mutants
@@ -94,6 +95,13 @@ Single tests run as `make test-<name>`, and `make list-tests` lists them.
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog
 and z3 (which Verilator's `randomize()` calls) must be on the path.
 
+CI has a budget of 150 CPU-minutes and a hard limit of 120 minutes on two
+cores. A whole `.ci/run` from a fresh clone with an empty `HOME`, pinned to
+two cores with `taskset -c 0,1`, took 66 minutes and 117.5 CPU-minutes on
+`e4d6282`, of which the 100 tests took 43 CPU-minutes. It failed on one
+fault row, which ran out of its time limit, and is described under Known
+issues with the rerun after the fix.
+
 Test configurations come from constrained-random classes (`dv/tb/dr_rand_*.svh`
 for carriers, paths, actuator structures, TDD patterns and engine settings).
 Directed tests narrow them with inline constraints, and a failing seed prints
@@ -101,17 +109,17 @@ its configuration.
 
 These targets run outside CI:
 
-| Target | What it does |
-|---|---|
-| `make slow-tests` | The seven eight-path engine tests that CI leaves out for its time budget (`adapt_eight`, `adapt_protect_other`, `adapt_gain_step`, `adapt_tdd_commit`, `adapt_floor_p8`, `adapt_path_rejects`, `adapt_path_reload`), about 60 CPU-minutes |
-| `make regress SEEDS=N` | The random, retune and commit tests over seeds 1 to N, one line per test and seed |
-| `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") |
-| `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed |
-| `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures |
-| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back |
-| `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners |
-| `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL |
-| `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only |
+| Target | What it does | Last run |
+|---|---|---|
+| `make slow-tests` | The seven eight-path engine tests that CI leaves out for its time budget (`adapt_eight`, `adapt_protect_other`, `adapt_gain_step`, `adapt_tdd_commit`, `adapt_floor_p8`, `adapt_path_rejects`, `adapt_path_reload`), about 60 CPU-minutes | Not as one target. All seven passed in the `make coverage` run on `c6494db`, and `adapt_path_rejects` again on `c3653d8` |
+| `make regress SEEDS=N` | The random, retune and commit tests over seeds 1 to N, one line per test and seed | `e4d6282`: 450 passed over 50 seeds, and `tx_random_p8` 5 passed over 5 seeds |
+| `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `c6494db`, with four changed tests rerun on `c3653d8`: passed (see Measured results) |
+| `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
+| `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
+| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `df5de7f` for `dr_txout`, `dr_loop`, `dr_corr` and `dr_path`, earlier commits for the other units: every unit met (see Area and timing) |
+| `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_txout` on `e28ffa1` and `dr_dpd_branch` later: no pass (see Layout and gate level) |
+| `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL | `df5de7f`: passed |
+| `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only | Earlier commits, estimates only |
 
 ## Measured results
 
@@ -262,7 +270,7 @@ open.
 | `dr_corr` was split into `dr_corr` and `dr_corr_mac`, and `dr_regs` into `dr_regs`, `dr_regs_actuator` and `dr_regs_irq`, after their flow runs, and `dr_loop_visit` and `dr_loop_regen` gained the capture-length clamp and the order-0 load after theirs. `dr_corr`, `dr_regs` and `dr_loop` were not run through the flow again | The splits moved lines unchanged, and the loop changes add a clamp and one select. All of them ran their unit and top-level tests |
 | The commit build check (`dr_regs` to `dr_cfr` to `dr_tdd` and back to `awready` and `wready`) and the peak-meter clear (`dr_regs` to `dr_txout`) cross units without a register | They are timed only in a whole-product run. A register in the build check would move the specified commit outcome by a cycle |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
-| CI_ROW |
+| The one whole two-core run of `.ci/run` (on `e4d6282`, 66 minutes and 117.5 CPU-minutes) failed `make mutants` on row m017, which is waived. With four rows at once on two cores its test rebuilt the eight-path transmit binary for longer than the 600 seconds a row then had, so it timed out instead of surviving. Rows now get 1,800 seconds and run one per two cores. MUT_RERUN The whole `.ci/run` was not repeated on the last commit | The fix came after that run, and a second whole run did not fit before the end of the session. The commits after `e4d6282` changed three tests (about 7 CPU-seconds more in CI), the fault runner and the documents |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
 | REGRESS_ROW |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
