@@ -272,7 +272,6 @@ open.
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The one whole two-core run of `.ci/run` (on `e4d6282`, 66 minutes and 117.5 CPU-minutes) failed `make mutants` on row m017, which is waived. With four rows at once on two cores its test rebuilt the eight-path transmit binary for longer than the 600 seconds a row then had, so it timed out instead of surviving. Rows now get 1,800 seconds and run one per two cores. With that change `make mutants` alone was rerun on two cores in the same clone, with its compiler cache warm as it is in CI, and passed in 20 minutes and 27 CPU-minutes (26 killed, 7 equivalent, m017 survived and waived). The whole `.ci/run` was not repeated on the last commit | The fix came after that run, and a second whole run did not fit in the session. The commits after `e4d6282` changed three tests and the testbench package (about 7 CPU-seconds more in CI), the fault runner and the documents |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
-| REGRESS_ROW |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
 | The loop proof is bounded at depth 24 and covers `dr_loop_regen` with `dr_loop_writer` only. The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide the clipper bound within 29 minutes. It follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
 | Six fault rows (m020, m022, m024, m025, m026, m033) are proved equal to the original by a register-matching miter in SymbiYosys, not by eqy or mcy as the requirements name | eqy did not finish within the 600-second row limit on `dr_duc_halfband`, `dr_duc_x3`, `dr_cfr_pulse`, `dr_dpd_branch` or `dr_loop_regen`. The miter is also a formal equivalence proof, and m033 holds only from the all-zero state (see Proofs and faults) |
