@@ -489,8 +489,9 @@ Request
    * - ``path``
      - Path to capture, below ``P``
    * - ``length_log2``
-     - ``L``, the capture holds ``N = 2^L`` samples of each stream. Values
-       below 10 are taken as 10 and values above 13 as 13
+     - ``L``, from 10 to 13, and the capture holds ``N = 2^L`` samples of
+       each stream. The loop's clamp at its settings snapshot keeps ``L``
+       in that range, and ``dr_cap`` asserts it
    * - ``trigger_offset``
      - Cycles from the end of the ramp-up to the first sample
    * - ``loop_delay``

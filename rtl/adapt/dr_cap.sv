@@ -355,10 +355,7 @@ module dr_cap
             state <= S_ARM;
             path <= req.path;
             path_select <= CFG.paths'(1) << req.path;
-            if (req.length_log2 < DR_CAP_LEN_W'(LEN_MIN)) length_log2 <= DR_CAP_LEN_W'(LEN_MIN);
-            else if (req.length_log2 > DR_CAP_LEN_W'(LEN_MAX))
-              length_log2 <= DR_CAP_LEN_W'(LEN_MAX);
-            else length_log2 <= req.length_log2;
+            length_log2 <= req.length_log2;
             trigger_offset <= req.trigger_offset;
             loop_delay <= req.loop_delay;
             power_floor <= req.power_floor;
@@ -563,6 +560,11 @@ module dr_cap
   // Exactly one response per request
   a_one_request :
   assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> !request_open);
+
+  // The loop clamps the length when it takes its settings
+  a_req_length_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_fire |-> 32'(req.length_log2) >= LEN_MIN && 32'(req.length_log2) <= LEN_MAX);
 
   a_response_owed :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> request_open);
