@@ -17,6 +17,12 @@ The top module is ``dr_dfe``. Its only parameter is ``CFG`` of type
 ``dr_cfg_t`` from ``dr_pkg``, whose default ``DR_CFG_DEFAULT`` is the
 product. Port widths below use ``P = CFG.paths`` and ``C = CFG.carriers``.
 
+``CFG.rx_chains`` is 1 in the product, which builds a receive chain on every
+path. With 0 the block is transmit only: the receive ports stay in place,
+``rx_atten``, ``m_axis_rx_tvalid``, ``m_axis_rx_tdata`` and
+``m_axis_rx_tuser`` are tied to zero, the ADC inputs are ignored and the
+receive registers read zero.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 8 22 42
@@ -89,6 +95,32 @@ product. Port widths below use ``P = CFG.paths`` and ``C = CFG.carriers``.
      - in
      - 1, 1
      - Sample valid, and overrange covering both samples of the cycle
+   * - ``adc_data``
+     - in
+     - ``[P-1:0][1:0][31:0]``
+     - Receive ADC of each path, two samples per cycle, lane 0 is the
+       earlier one, I in bits 15:0
+   * - ``adc_valid``, ``adc_overrange``
+     - in
+     - ``[P-1:0]``, ``[P-1:0]``
+     - Sample valid of each path, and overrange covering both samples of
+       the cycle
+   * - ``rx_atten``
+     - out
+     - ``[P-1:0][5:0]``
+     - Receive attenuator code of each path in steps of 0.5 dB, from a flop
+   * - ``m_axis_rx_tvalid``, ``m_axis_rx_tready``
+     - out, in
+     - ``[P-1:0][C-1:0]``
+     - One AXI4-Stream master per receive carrier per path
+   * - ``m_axis_rx_tdata``
+     - out
+     - ``[P-1:0][C-1:0][31:0]``
+     - I in bits 15:0, Q in bits 31:16
+   * - ``m_axis_rx_tuser``
+     - out
+     - ``[P-1:0][C-1:0][1:0]``
+     - Bit 0 receive-window flag, bit 1 frame-start flag
 
 Reset
 =====
@@ -224,4 +256,5 @@ Unit sections
 .. include:: interface/dpd.rst
 .. include:: interface/txout.rst
 .. include:: interface/adapt.rst
+.. include:: interface/rx.rst
 .. include:: interface/orders.rst

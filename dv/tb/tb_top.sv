@@ -1,6 +1,7 @@
 // Darter-DFE top-level testbench
 module tb_top #(
-    parameter int unsigned PATHS = 2
+    parameter int unsigned PATHS = 2,
+    parameter int unsigned RX_CHAINS = 0
 );
   timeunit 1ps; timeprecision 1ps;
 
@@ -16,7 +17,8 @@ module tb_top #(
       lut_bins: DR_CFG_DEFAULT.lut_bins,
       coeffs: DR_CFG_DEFAULT.coeffs,
       capture_depth: DR_CFG_DEFAULT.capture_depth,
-      memory_depth: DR_CFG_DEFAULT.memory_depth
+      memory_depth: DR_CFG_DEFAULT.memory_depth,
+      rx_chains: RX_CHAINS
   };
   localparam int unsigned CARRIERS = CFG.carriers;
 

@@ -21,7 +21,8 @@ module dr_cfr_gen_formal
       lut_bins: 128,
       coeffs: 1,
       capture_depth: 1024,
-      memory_depth: 1
+      memory_depth: 1,
+      rx_chains: 0
   };
   localparam int unsigned SPACING_W = 8;
 

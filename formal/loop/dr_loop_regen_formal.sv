@@ -13,7 +13,8 @@ module dr_loop_regen_formal
         lut_bins: 128,
         coeffs: 32,
         capture_depth: 1024,
-        memory_depth: 16
+        memory_depth: 16,
+        rx_chains: 0
     },
     localparam int unsigned P = CFG.paths
 ) (

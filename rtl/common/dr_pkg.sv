@@ -12,6 +12,7 @@ package dr_pkg;
     int unsigned coeffs;
     int unsigned capture_depth;
     int unsigned memory_depth;
+    int unsigned rx_chains;
   } dr_cfg_t;
 
   localparam dr_cfg_t DR_CFG_DEFAULT = '{
@@ -23,7 +24,8 @@ package dr_pkg;
       lut_bins: 128,
       coeffs: 32,
       capture_depth: 8192,
-      memory_depth: 16
+      memory_depth: 16,
+      rx_chains: 1
   };
 
   // Upper bounds for run-time structures
@@ -184,6 +186,86 @@ package dr_pkg;
     dr_window_t [DR_WINDOWS-1:0] window;
     logic [3:0]                  ramp_log2;
   } dr_tdd_cfg_t;
+
+  // Receive chain types
+
+  localparam int unsigned DR_ATTEN_W = 6;
+  localparam int unsigned DR_ATTEN_MAX = (1 << DR_ATTEN_W) - 1;
+  localparam int unsigned DR_RX_WIDE_W = 22;
+  localparam int unsigned DR_RX_GUARD_W = 10;
+  localparam int unsigned DR_RX_OFFSET_W = 10;
+  localparam int unsigned DR_RX_TUSER_W = 2;
+  localparam int unsigned DR_RX_TUSER_WINDOW = 0;
+  localparam int unsigned DR_RX_TUSER_FRAME_START = 1;
+
+  // Compensated ADC sample, ADC full scale at 2^15 as on the 16-bit ports
+  typedef logic signed [DR_RX_WIDE_W-1:0] dr_rx_real_t;
+
+  typedef struct packed {
+    dr_rx_real_t q;
+    dr_rx_real_t i;
+  } dr_rx_iq_t;
+
+  // Receive sideband of one ADC cycle, made by the TDD timer in ADC time
+  typedef struct packed {
+    logic window;
+    logic epoch;
+    logic frame_start;
+  } dr_rx_side_t;
+
+  // Compensated pair from dr_rx_agc to dr_ddc, lane 0 is the earlier one
+  typedef struct packed {
+    dr_rx_side_t              side;
+    dr_rx_iq_t [DR_LANES-1:0] lane;
+  } dr_rx_pair_t;
+
+  // The DDC carriers take the same settings as the DUC carriers
+  typedef dr_duc_cfg_t dr_ddc_cfg_t;
+
+  typedef struct packed {
+    logic                  manual;
+    logic [DR_ATTEN_W-1:0] manual_code;
+    logic [3:0]            block_log2;
+    logic [DR_POWER_W-1:0] high_threshold;
+    logic [DR_POWER_W-1:0] low_threshold;
+    logic [DR_ATTEN_W-1:0] attack_step;
+    logic [DR_ATTEN_W-1:0] release_step;
+    logic [7:0]            quiet_blocks;
+    logic [7:0]            analog_latency;
+  } dr_agc_cfg_t;
+
+  // Receive window timing of one path, in cycles
+  typedef struct packed {
+    logic                             continuous;
+    logic [DR_RX_GUARD_W-1:0]         guard_tx_rx;
+    logic [DR_RX_GUARD_W-1:0]         guard_rx_tx;
+    logic signed [DR_RX_OFFSET_W-1:0] offset;
+  } dr_rx_timing_t;
+
+  // Receive settings of one path, committed with the rest and taken at the
+  // path's receive switch point
+  typedef struct packed {
+    logic          enable;
+    dr_rx_timing_t timing;
+    dr_ddc_cfg_t   ddc;
+    dr_agc_cfg_t   agc;
+  } dr_rx_cfg_t;
+
+  // One-cycle event pulses of one receive path, counted by dr_regs
+  typedef struct packed {
+    logic [DR_MAX_CARRIERS-1:0] fifo_drop;
+    logic [DR_MAX_CARRIERS-1:0] saturation;
+    logic                       adc_overrange;
+    logic                       valid_drop;
+    logic                       attack;
+    logic                       release_step;
+    logic                       overload;
+  } dr_rx_event_t;
+
+  typedef struct packed {
+    logic [DR_ATTEN_W-1:0] atten;
+    logic                  overload;
+  } dr_rx_status_t;
 
   // Adaptation engine types
 

@@ -13,7 +13,8 @@ module tb_adapt_regs #(
       lut_bins: 128,
       coeffs: 32,
       capture_depth: 8192,
-      memory_depth: 16
+      memory_depth: 16,
+      rx_chains: 0
   };
   localparam logic [17:0] BASE = 18'h09000;
   localparam logic [17:0] REF_BUFFER = 18'h10000;

@@ -23,7 +23,8 @@ module tb_regs_tdd;
       lut_bins: 128,
       coeffs: 32,
       capture_depth: 8192,
-      memory_depth: 16
+      memory_depth: 16,
+      rx_chains: 0
   };
   localparam int P = CFG.paths;
   localparam int CYCLES = 50000;
