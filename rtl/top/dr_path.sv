@@ -112,6 +112,7 @@ module dr_path
   // Crest factor reduction
   dr_pair_t cfr_out;
   logic [DR_CFR_STAGES-1:0] cfr_drop;
+  logic cfr_build_busy;
 
   dr_cfr #(
       .CFG(CFG)
@@ -121,7 +122,7 @@ module dr_path
       .cfg            (cfg_q.cfr),
       .shadow_carriers(shadow_q),
       .build_start    (build_start_q),
-      .build_busy     (build_busy),
+      .build_busy     (cfr_build_busy),
       .in             (duc_out),
       .out            (cfr_out),
       .dropped        (cfr_drop),
@@ -129,6 +130,15 @@ module dr_path
   );
 
   assign capture_tap = cfr_out;
+
+  // Busy flag to dr_regs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_busy <= 1'b0;
+    end else begin
+      build_busy <= cfr_build_busy;
+    end
+  end
 
   // Predistortion
   dr_pair_t dpd_out;
