@@ -69,14 +69,16 @@ Address map
      - Path ``p``, for ``p`` from 0 to 7
    * - ``0x09000`` to ``0x09FFF``
      - Adaptation engine
+   * - ``0x0A000 + 0x100 * p``
+     - Receive page of path ``p``, for ``p`` from 0 to 7
    * - ``0x10000`` to ``0x17FFF``
      - Reference capture buffer, sample ``n`` at ``0x10000 + 4n``
    * - ``0x18000`` to ``0x1FFFF``
      - Observation capture buffer, sample ``n`` at ``0x18000 + 4n``
 
-A path block of a path that the build does not have answers ``SLVERR``. The
-adaptation engine range and the capture buffers are described in the
-adaptation engine section.
+A path block or receive page of a path that the build does not have answers
+``SLVERR``. The adaptation engine range and the capture buffers are
+described in the adaptation engine section.
 
 Global registers
 ----------------
@@ -321,3 +323,131 @@ These outcomes hold when two things meet in one cycle:
   the output stage section).
 * The protection bit of a path in ``IRQ_STATUS`` is set at the end of the
   same cycle in which ``CNT_PROTECT`` counts the event.
+
+Receive pages
+-------------
+
+Each path with a receive chain has a page of 64 registers at
+``0x0A000 + 0x100 * p``. Its settings are shadowed like every other
+configuration register, so they are committed by the same ``COMMIT_ARM``
+and held by the same commit, and they reach ``dr_rx_path`` at the path's
+receive switch point (see the TDD section, "Receive window and switch
+point"). An offset in the page that no row names answers ``SLVERR``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Type
+     - Fields
+   * - ``0x000``
+     - ``RX_CTRL``
+     - RW, S
+     - 0 receive enable, 1 continuous reception, 4 NCO sync enable, 7:5 NCO
+       sync source path
+   * - ``0x004``
+     - ``RX_GUARD``
+     - RW, S
+     - 9:0 ``guard_tx_rx``, 25:16 ``guard_rx_tx``, in cycles
+   * - ``0x008``
+     - ``RX_OFFSET``
+     - RW, S
+     - 9:0 signed offset ``o`` from DAC time to ADC time in cycles, -512 to
+       468 (469 to 511 act as 468)
+   * - ``0x010 + 0x10 * c``
+     - ``RX_CAR_CFG[c]``
+     - RW, S
+     - 0 enable, 2:1 rate (0 122.88, 1 61.44, 2 30.72 MS/s, 3 reserved),
+       31:16 gain
+   * - ``0x014 + 0x10 * c``
+     - ``RX_CAR_NCO[c]``
+     - RW, S
+     - 31:0 phase step per 737.28 MS/s sample
+   * - ``0x050``
+     - ``AGC_CTRL``
+     - RW, S
+     - 0 manual mode, 13:8 manual attenuator code, 19:16 ``block_log2``,
+       31:24 analog latency in cycles
+   * - ``0x054``
+     - ``AGC_HIGH``
+     - RW, S
+     - 31:0 high threshold on the block peak ``|x|^2``
+   * - ``0x058``
+     - ``AGC_LOW``
+     - RW, S
+     - 31:0 low threshold on the block mean ``|x|^2``
+   * - ``0x05C``
+     - ``AGC_STEP``
+     - RW, S
+     - 5:0 attack step, 13:8 release step, 23:16 quiet blocks
+   * - ``0x080``
+     - ``RX_STATUS``
+     - RO
+     - 5:0 attenuator code on ``rx_atten``, 8 overload, 9 receive epoch
+   * - ``0x084``
+     - ``RX_IRQ_STATUS``
+     - W1C
+     - 0 ``adc_valid`` drop, 1 overload, 2 ADC overrange, 3 attack,
+       4 release, ``8+c`` FIFO drop of carrier ``c``, ``12+c`` saturation of
+       carrier ``c``
+   * - ``0x088``
+     - ``RX_IRQ_ENABLE``
+     - RW
+     - Same bits as ``RX_IRQ_STATUS``
+   * - ``0x0C0``
+     - ``CNT_RX_OVERRANGE``
+     - RC
+     - Cycles with ``adc_overrange`` counted by the AGC
+   * - ``0x0C4``
+     - ``CNT_RX_VALID_DROP``
+     - RC
+     - ``adc_valid`` drops
+   * - ``0x0C8``
+     - ``CNT_RX_ATTACK``
+     - RC
+     - Attack steps
+   * - ``0x0CC``
+     - ``CNT_RX_RELEASE``
+     - RC
+     - Release steps
+   * - ``0x0D0``
+     - ``CNT_RX_OVERLOAD``
+     - RC
+     - Overloads at the largest attenuator code
+   * - ``0x0E0 + 4c``
+     - ``CNT_RX_FIFO_DROP[c]``
+     - RC
+     - Samples dropped by carrier ``c``
+   * - ``0x0F0 + 4c``
+     - ``CNT_RX_SAT[c]``
+     - RC
+     - Output saturations of carrier ``c``
+
+The fields map one to one onto ``dr_rx_cfg_t``: ``RX_CTRL`` holds
+``enable``, ``timing.continuous`` and the NCO phase load of ``ddc``,
+``RX_GUARD`` and ``RX_OFFSET`` the rest of ``timing``, the carrier
+registers ``ddc.carrier[c]``, and the four AGC registers ``agc``. The
+events that the counters and interrupt bits count are the fields of
+``dr_rx_event_t`` from ``dr_rx_path``, and the receive epoch is
+``side.epoch`` of the path. Counters and ``RX_IRQ_STATUS`` follow the rules
+of the path counters and ``IRQ_STATUS`` above: 32 bits saturating at
+``0xFFFFFFFF``, cleared by their read with an increment in that cycle kept,
+an event of cycle ``t`` counted and its status bit set at the end of cycle
+``t + 1``, and a set winning over a write of one in the same cycle. The
+``irq`` output is also high while any ``RX_IRQ_STATUS`` bit of any path is
+set together with its enable bit.
+
+Accesses to the receive pages are forwarded to ``dr_regs_rx`` one at a
+time, like the adaptation engine range, so their responses come later than
+``h + 2``. The page takes a request in the cycle in which it arrives. A
+write takes effect at the end of that cycle, and a read samples its register
+in it (a read that clears takes effect at the end of it). A write to a
+shadowed page register is not taken while the commit holds shadow writes,
+from the decision cycle to the apply cycle, so it lands after the apply
+cycle and belongs to the next commit, as other shadow writes do.
+
+A build without receive chains (``CFG.rx_chains = 0``) answers every address
+from ``0x0A000`` to ``0x0AFFF`` with ``OKAY``. Reads return zero and writes
+change nothing.

@@ -225,3 +225,137 @@ of the cycle named here, so the bits read 1 from the next cycle.
      - 8
 
 ``STATUS.SYNCHRONIZED`` reads ``sync``.
+
+Receive window and switch point
+-------------------------------
+
+Each path also has a receive window and a receive switch point in ADC time.
+The ADC sees the air a fixed time after the DAC drives it, and we describe
+that with the signed offset ``o`` of the path's committed receive timing
+(``RX_OFFSET``). The pair on ``adc_data`` in cycle ``k`` belongs to the
+frame position of the pair on ``dac_data`` in cycle ``k - o``. With a
+positive offset the ADC lags the DAC. The ADC frame boundary of a strobe
+``S`` is therefore the pair on ``adc_data`` in cycle ``S + o``.
+
+The top level registers the ADC inputs once, so ``dr_rx_path`` sees the pair
+from ``adc_data`` cycle ``k`` in cycle ``k + 1``, together with the
+``rx_side`` of that pair. All cycles below are cycles at ``dr_rx_path``.
+``rx_side`` and ``rx_switch`` leave flops of ``dr_tdd``.
+
+.. list-table:: Receive constants
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - Switch lead
+     - 556
+     - The switch point of boundary ``B`` is cycle ``B + 556 + o``
+   * - Offset range
+     - -512 to 468
+     - ``RX_OFFSET`` values from 469 to 511 act as 468
+
+Switch point
+~~~~~~~~~~~~
+
+Every boundary cycle ``B`` of the synchronized timer (``c = F - 1``, see
+"Timer state") makes one switch point on every path, in cycle
+``n = B + 556 + o``. Here ``o`` is the offset committed before ``B``, so a
+commit taken in ``B`` moves the switch points of later boundaries, not this
+one. The pair seen in cycle ``n`` is the one that was on ``adc_data`` in
+cycle ``S + o``, where ``S = B + 555`` is the strobe that ``B`` predicts.
+Over the legal offsets the switch point lies from ``B + 44`` to
+``B + 1024``, always before the receive settings can change again.
+
+In the cycle ``n`` of a switch point:
+
+* ``side.frame_start`` is 1. It is 0 in every other cycle.
+* The path becomes *receive live* if it was not, after reset or a
+  resynchronization.
+* The receive table takes effect: the timer table as it stands after ``B``
+  (frame length, period, windows and the path's enable bit) and the path's
+  committed receive timing (guards, continuous bit and offset).
+* If a commit has been taken since the path's previous switch point,
+  ``rx_switch`` is 1 and ``side.epoch`` toggles. The pair of cycle ``n`` is
+  the first with the new epoch and the first that ``dr_rx_path`` handles
+  with the new ``cfg``.
+
+A boundary cycle whose strobe mismatches, or whose commit clears ``sync``,
+makes no switch point. A missing strobe changes nothing, because the timer
+keeps counting on its prediction.
+
+Receive window
+~~~~~~~~~~~~~~
+
+The period position ``r`` of the path is 0 in the switch point cycle and
+counts up by one per cycle. It becomes 0 after ``M - 1``, where ``M = P``
+for a period ``P`` other than 0 and ``M = F`` for ``P = 0``, both from the
+receive table. When the offset changes, the ADC frame between two switch
+points is longer or shorter than ``F`` by the change, and ``r`` simply keeps
+counting through it.
+
+A window ``w`` of the receive table is *used* when it is enabled, its start
+differs from its stop and the path's enable bit is set. Its length is
+``L = stop - start`` when ``start < stop``, and ``L = stop - start + M``
+otherwise. With ``g1 = guard_tx_rx`` and ``g2 = guard_rx_tx`` the guarded
+window starts at ``lo = (start - g2) mod M`` and is ``E = L + g1 + g2``
+positions long. Position ``r`` lies inside it when ``E >= M`` (it covers the
+whole period) or when ``(r - lo) mod M < E``.
+
+The receive window field of the pair in cycle ``m`` is 1 when the path is
+receive live and one of these holds:
+
+* the continuous bit is set,
+* no window of the receive table is used, so the path has no TX windows,
+* ``r`` lies inside no guarded window.
+
+So the window opens ``g1`` positions after the end of each TX window and
+closes ``g2`` positions before the start of the next. For example, with
+``P = 1000``, one window from 100 to 200, ``g1 = 20``, ``g2 = 10`` and
+``o = 300``, the guarded window covers positions 90 to 219. The receive
+window is open from position 220 to 999 and from 0 to 89 of every period,
+and the first pair of the open stretch after the strobe ``S`` is the one on
+``adc_data`` in cycle ``S + 300 + 220``.
+
+The guarded windows follow the table's windows, not the sideband, so a TX
+run dropped because its ramps do not fit still closes the receive window.
+The rule holds for used windows with start and stop at most ``M``. For other
+tables the receive window is not specified.
+
+Closed window
+~~~~~~~~~~~~~
+
+After reset every path is not receive live, ``side.epoch`` is 0 and no
+switch point is pending. A resynchronization in cycle ``t`` (a first
+strobe, a mismatching strobe, or a taken commit whose frame length clears
+``sync``) makes every path not receive live from cycle ``t + 3`` and
+cancels every switch point from ``t + 3`` on. The window stays closed, the
+continuous bit notwithstanding, until the path's next switch point, which
+comes from the first boundary of the newly synchronized timer. Commits taken
+in the meantime stay pending for that switch point. The receive side has no
+look-ahead, so unlike the TX windows it closes at once instead of at the
+ADC time of the strobe.
+
+Receive commit
+~~~~~~~~~~~~~~
+
+``dr_regs`` holds a committed copy of each path's receive settings
+(``dr_rx_cfg_t``) beside the shadow copy. It copies the shadow at the end
+of every cycle in which a commit is taken (the decision cycle ``D``, or a
+first strobe that takes it), and this copy drives ``cfg`` of
+``dr_rx_path`` and the receive timing input of the timer. ``cfg`` therefore
+changes only at the end of a taking cycle, so it is stable from ``D + 1``
+until the next take, which comes no earlier than the next boundary.
+
+The receive side of a commit taken in ``D`` switches at the switch point of
+``D`` itself, cycle ``D + 556 + o``, with ``o`` the offset committed before
+it. This is the ADC frame boundary of the strobe ``S = D + 555`` whatever
+the sign of the offset. With a negative offset the receive side switches
+before the apply cycle ``X = D + 556`` of the transmit side, with ``o = 0``
+in ``X`` and with a positive offset after it. Shadow writes are held from
+``D`` to ``X`` as for every shadow register.
+
+A commit taken at a first strobe switches at the switch point of the first
+boundary of the timer, which also opens the receive window. If another
+commit is taken in that boundary cycle, the switch point carries the later
+commit only, just as the TX windows of the first commit never appear.
