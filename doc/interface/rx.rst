@@ -380,3 +380,307 @@ In the receive path
 ``w + 1`` when ``cfg.agc``, ``cfg.enable`` or ``cfg.timing.continuous``
 differs from the copy it replaces, and is low otherwise, so a frame whose
 receive settings of the AGC stay the same keeps its measurement.
+
+Downconverter (dr_ddc)
+----------------------
+
+``dr_ddc`` splits the compensated ADC stream of one path into up to four
+carriers. Each carrier is mixed down by its own NCO, decimated by 3 and then
+by 2, 4 or 8, scaled by its gain, rounded to 16 bits and queued for its
+AXI4-Stream master. The filters are the DUC's two prototypes run backwards:
+one x3 engine serves the four carriers, and one half-band engine with fixed
+per-carrier slots runs every pass. The chain never stops, so a carrier whose
+consumer falls behind loses samples, and each loss is counted. Everything
+below is exact, so a model that follows it reproduces every beat.
+
+Ports
+~~~~~
+
+.. list-table:: ``dr_ddc`` ports
+   :header-rows: 1
+   :widths: 24 6 30 40
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - Clock and active-low asynchronous reset
+   * - ``cfg``
+     - in
+     - ``dr_ddc_cfg_t``
+     - Active carrier settings, changed only in a ``commit`` cycle
+   * - ``commit``
+     - in
+     - logic
+     - High in the cycle in which ``cfg`` takes a committed value
+   * - ``in``
+     - in
+     - ``dr_rx_pair_t``
+     - Compensated pair and its receive sideband, lane 0 first
+   * - ``nco_sync_phase``
+     - in
+     - ``[3:0][31:0]``
+     - ``nco_phase`` of the path ``cfg.nco_sync_path``, delayed by exactly
+       one register
+   * - ``nco_phase``
+     - out
+     - ``[3:0][31:0]``
+     - The NCO accumulators ``A[c]`` of this path
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - ``[C-1:0]``
+     - One AXI4-Stream master per carrier, ``C = CFG.carriers``
+   * - ``m_axis_tdata``
+     - out
+     - ``[C-1:0][31:0]``
+     - I in bits 15:0, Q in bits 31:16
+   * - ``m_axis_tuser``
+     - out
+     - ``[C-1:0][1:0]``
+     - Bit 0 (``DR_RX_TUSER_WINDOW``) and bit 1
+       (``DR_RX_TUSER_FRAME_START``), see "Output queue"
+   * - ``fifo_drop``
+     - out
+     - ``[C-1:0]``
+     - One-cycle pulse per sample lost by a carrier
+   * - ``saturation``
+     - out
+     - ``[C-1:0]``
+     - One-cycle pulse per sample clipped in the gain stage
+
+Cycle numbering
+~~~~~~~~~~~~~~~
+
+The schedule counter ``s`` is 0 in the first cycle in which ``rst_n`` is high
+and counts modulo 12 from there, as in the DUC. Cycle ``t`` is counted from
+the same cycle. The pair on ``in`` in cycle ``t`` holds input samples
+``x(2t)`` (lane 0) and ``x(2t+1)`` (lane 1), and ``side(t)`` is its
+sideband. ``en[c]``, ``rate[c]``, ``gain[c]`` and ``step[c]`` are the fields
+of ``cfg.carrier[c]`` in the cycle named. The unused rate code 3 is read as
+code 0 (122.88 MS/s) everywhere. ``dr_ddc`` takes the lanes as given, and
+``dr_rx_agc`` already delivers zeros outside the receive window.
+
+Runs
+~~~~
+
+A carrier *starts* in cycle ``E`` when ``en[c]`` is high in ``E`` and
+``en[c]`` was low in ``E-1``, or ``E`` is the first cycle after reset, or
+``rate[c]`` differs from its value in ``E-1``. A carrier *stops* in cycle
+``E`` when ``en[c]`` was high in ``E-1`` and ``en[c]`` is low in ``E`` or
+``rate[c]`` changes in ``E``. A rate change is therefore a stop and a start
+in the same cycle. A start begins a new *run* at ``E``, which lasts until
+the next stop. Every filter context of the carrier is cleared for the run:
+the run sees its mixer output ``u(n)`` as zero for every ``n < 2E``, so no
+sample from before the start reaches its output.
+
+NCO and mixer
+~~~~~~~~~~~~~
+
+The NCO is the DUC's. Each carrier has a 32-bit accumulator ``A[c]``, reset
+to zero and running whether or not the carrier is enabled, with
+``A[c](t+1) = A[c](t) + 2 * step[c](t)`` modulo ``2^32``. When in cycle
+``E`` ``commit`` is high, ``en[c]`` rises and ``cfg.nco_sync_enable`` is
+high, the accumulator is loaded in cycle ``E+1`` instead of advanced:
+``A[c](E+2) = nco_sync_phase[c](E+1) + 4 * step[c](E+1)``. Running carriers
+are never loaded. ``nco_phase[c]`` is ``A[c]``.
+
+The phase of ``x(2t)`` is ``A[c](t)`` and the phase of ``x(2t+1)`` is
+``A[c](t) + step[c](t)``. Its top 12 bits give ``(C, S)`` from the DUC's
+octant table (Upconverter, section "NCO"). The mixer multiplies by
+``exp(-j phase)``, so a carrier at ``+step / 2^32 * 737.28`` MHz moves to DC,
+and rounds back to the input scale:
+
+* ``u(n).i = sat22((x(n).i * C + x(n).q * S + 2^14) >> 15)``
+* ``u(n).q = sat22((x(n).q * C - x(n).i * S + 2^14) >> 15)``
+
+Here ``>>`` is the arithmetic shift and ``satW`` clips to
+``[-2^(W-1), 2^(W-1) - 1]``. The products are exact (three multipliers per
+lane). The clip can act only on inputs beyond the compensated range, because
+a compensated sample has ``|I|`` and ``|Q|`` below ``2^20.3``, so its
+magnitude and every rotation of it stay below ``2^21``.
+
+Decimation
+~~~~~~~~~~
+
+I and Q are filtered separately with the same integer coefficients, ``g``
+and ``b`` of the Upconverter, section "Interpolation". Every value below is a
+function of the sample index ``n`` of its newest input sample, for the
+carrier and run in question.
+
+The x3 stage, at 245.76 MS/s, has no clip, because the sum of ``|g|`` is
+below ``2^17``:
+
+``W(n) = (sum over i = 0..20 of g[i] * u(n-i) + 2^16) >> 17``
+
+Each half-band pass halves the rate. Its centre tap is ``2^15``, applied as
+a shift:
+
+* ``H1(n) = sat22((sum over j = 0..23 of b[j] * W(n-6j) + 2^15 * W(n-69) + 2^15) >> 16)``
+* ``H2(n) = sat22((sum over j = 0..23 of b[j] * H1(n-12j) + 2^15 * H1(n-138) + 2^15) >> 16)``
+* ``H3(n) = sat22((sum over j = 0..23 of b[j] * H2(n-24j) + 2^15 * H2(n-276) + 2^15) >> 16)``
+
+The carrier's decimated value ``y`` is ``H1``, ``H2`` or ``H3`` at the
+reference index ``n = 2r + 1`` (lane 1 of its *reference cycle* ``r``):
+
+.. list-table:: Reference cycles ``r`` (values of ``s``)
+   :header-rows: 1
+
+   * - Rate
+     - ``y``
+     - Carrier 0
+     - Carrier 1
+     - Carrier 2
+     - Carrier 3
+   * - 122.88 MS/s
+     - ``H1``
+     - 2, 5, 8, 11
+     - 0, 3, 6, 9
+     - 1, 4, 7, 10
+     - 0, 3, 6, 9
+   * - 61.44 MS/s
+     - ``H2``
+     - 2, 8
+     - 3, 9
+     - 4, 10
+     - 0, 6
+   * - 30.72 MS/s
+     - ``H3``
+     - 8
+     - 9
+     - 10
+     - 0
+
+The chain's gain at DC before the gain stage is ``98368 / 2^17``, about
+0.7505, set by the x3 shift. A full-scale compensated carrier therefore
+passes every stage without a clip. In the half-band passes the clip can act
+only on out-of-band energy far above full scale.
+
+The x3 prototype attenuates every band that folds onto a carrier's band by
+81.8 dB and the half-band by 78.3 dB, with ripple below 0.01 dB, which
+leaves margin for the customer's figures: per-carrier EVM of at most 1 %
+rms, and a tone in each alias band at least 60 dB down in the carrier's
+output.
+
+Gain and output sample
+~~~~~~~~~~~~~~~~~~~~~~
+
+A sample of carrier ``c`` with reference cycle ``r`` reaches the output
+queue in its *write cycle* ``w = r + D - 2``, with ``D`` from the latency
+table below at ``rate[c]`` of cycle ``w``. It is *offered* when ``en[c]`` is
+high in ``w`` and the carrier's current run started in a cycle ``E <= r``.
+Other samples are discarded silently: they belong to no run or to a run
+that has stopped. The offered value is
+
+``q = sat16((y * gain[c] + 2^13) >> 14)``
+
+in I and Q, with ``gain[c]`` of cycle ``w - 2`` read as unsigned (``2^14``
+is a gain of one, so 21831 gives the chain a DC gain of one).
+``saturation[c]`` is high in ``w`` when an offered sample was clipped in I
+or Q, whether or not the queue takes it.
+
+Output queue
+~~~~~~~~~~~~
+
+Each carrier has a queue of 8 samples, the presented beat included, in
+front of its AXI4-Stream master. The queue is empty after reset.
+
+* An offered sample is written at the end of ``w`` when the queue holds
+  fewer than 8 samples at the start of ``w``. Otherwise it is dropped and
+  ``fifo_drop[c]`` is high in ``w``. A beat taken in ``w`` does not make room
+  for it.
+* The head of the queue is presented (``m_axis_tvalid`` high, its data on
+  ``m_axis_tdata`` and ``m_axis_tuser``) from cycle ``w + 2`` on, where ``w``
+  is its write cycle, and leaves the queue at the end of a cycle in which
+  ``m_axis_tvalid`` and ``m_axis_tready`` are both high.
+* Bit 0 of ``m_axis_tuser`` is ``side(r).window``.
+* Bit 1 marks the first written sample whose reference cycle is at or after
+  a frame boundary. Each carrier has a pending flag, cleared by reset and at
+  every start. In each cycle ``w`` the flag is set when ``side.frame_start``
+  was high in cycle ``w - D + 2``, with ``D`` at ``rate[c]`` of ``w``. A
+  sample written in ``w`` carries bit 1 high when the flag is set or is
+  being set in ``w``, and its write clears the flag.
+
+When the carrier stops in cycle ``E`` its queue stops taking the old run's
+samples. A beat presented in ``E`` stays presented, unchanged, until it is
+taken. Every other sample in the queue is discarded, one per cycle from
+``E`` on in queue order, with ``fifo_drop[c]`` high in each cycle that
+discards one. The queue holds at most 7 such samples, and the first sample
+of a new run arrives at least ``D - 2 = 20`` cycles after the start, so a
+drain and a write never meet. ``m_axis_tvalid`` stays low once the old beat
+is taken, until the first sample of a new run is presented behind it.
+
+Latency
+~~~~~~~
+
+``D`` runs from the reference cycle ``r`` of a sample, the cycle in which its
+newest input sample is on ``in``, to the first cycle in which it can be
+presented. It is the same for every carrier index and does not depend on the
+other carriers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - Decimation
+     - ``D`` in cycles
+   * - 122.88 MS/s
+     - 6
+     - 22
+   * - 61.44 MS/s
+     - 12
+     - 30
+   * - 30.72 MS/s
+     - 24
+     - 41
+
+At the ports of ``dr_rx_path`` the latency of ``dr_rx_agc`` comes on top.
+
+A new configuration committed in cycle ``E`` takes effect as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - First use
+   * - ``nco_step``
+     - Lane 1 of cycle ``E``
+   * - ``gain``
+     - Samples written from ``E + 2`` on
+   * - ``enable`` rising, ``rate``
+     - The run starts at ``E``, and its first sample is the one with the
+       first reference cycle at or after ``E`` in the table above
+   * - ``enable`` falling
+     - Nothing is written from ``E`` on
+
+Reset
+~~~~~
+
+Reset clears the queues, the pending flags, the runs, the NCO accumulators
+and the schedule counter. ``m_axis_tvalid``, ``fifo_drop`` and
+``saturation`` are low during reset, and no beat is presented before the
+first sample of a run reaches the queue, so no transfer happens in reset
+and no unknown value reaches a port.
+
+Simultaneous events
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - A full queue in the write cycle of a frame-start sample
+     - The sample is dropped and counted, and the frame-start flag stays
+       pending, so bit 1 goes with the next written sample of the carrier.
+   * - A rate change at a commit with samples in the queue
+     - The presented beat stays until taken, the rest of the queue is
+       discarded and counted one per cycle, and the samples of the new run
+       queue behind the old beat.
+   * - A beat taken in a stop cycle
+     - The beat completes normally. It is not counted as dropped.
+   * - A full queue and a beat taken in the same cycle
+     - The offered sample is dropped, as stated above.
