@@ -335,6 +335,91 @@ module dr_model_selftest;
     end
   endtask
 
+
+  // Compensation table entries and the AGC timing worked out from its section
+  task automatic check_agc();
+    dr_rx_agc_model agc;
+    dr_agc_cfg_t cfg;
+    dr_rx_side_t side;
+    dr_iq_t adc[DR_LANES];
+    int unsigned codes[3] = '{0, 12, 63};
+    int unsigned mantissas[3] = '{32768, 65381, 38486};
+    int unsigned shifts[3] = '{15, 15, 10};
+    longint releases[$];
+    longint attacks[$];
+    dr_rx_pair_t seen[longint];
+    int unsigned atten_at[longint];
+
+    dr_rx_agc_model::build_tables();
+    foreach (codes[k]) begin
+      expect_equal(dr_rx_agc_model::mantissa[codes[k]], mantissas[k], $sformatf("mantissa of code %0d", codes[k]));
+      expect_equal(dr_rx_agc_model::shift[codes[k]], shifts[k], $sformatf("shift of code %0d", codes[k]));
+    end
+    for (int c = 0; c <= 63; c++) begin
+      real scaled;
+      real fraction;
+      expect_true(dr_rx_agc_model::mantissa[c] >= 32768 && dr_rx_agc_model::mantissa[c] <= 65381 &&
+                  dr_rx_agc_model::shift[c] >= 10 && dr_rx_agc_model::shift[c] <= 15,
+                  $sformatf("table range at code %0d", c));
+      scaled = (10.0 ** (real'(c) / 40.0)) * (2.0 ** dr_rx_agc_model::shift[c]);
+      fraction = scaled - $floor(scaled);
+      expect_true(magnitude(fraction - 0.5) >= 0.008, $sformatf("rounding tie at code %0d", c));
+      expect_true(magnitude(scaled - real'(dr_rx_agc_model::mantissa[c])) <= 0.5,
+                  $sformatf("mantissa of code %0d against 10^(c/40)", c));
+    end
+    expect_equal(dr_rx_agc_model::compensate(-32768, 63), -1231552, "largest compensated magnitude");
+
+    // Manual code 20 at cycle 10, automatic from cycle 20 with the window
+    // held open and a quiet signal: releases every 128 counted cycles. Then
+    // overrange hits at input cycles 600, 601, 648 and 649 with a hold-off
+    // of 10 + 32 + 7 cycles attack at 600 and 649 only.
+    agc = new();
+    cfg = '0;
+    cfg.manual_code = 20;
+    cfg.block_log2 = 6;
+    cfg.high_threshold = 32'hffff_ffff;
+    cfg.low_threshold = 100;
+    cfg.attack_step = 6;
+    cfg.release_step = 2;
+    cfg.quiet_blocks = 4;
+    cfg.analog_latency = 10;
+    side = '0;
+    side.window = 1;
+    for (longint t = 0; t < 700; t++) begin
+      dr_rx_pair_t out;
+      logic [DR_ATTEN_W-1:0] atten;
+      dr_rx_event_t events;
+      dr_rx_status_t status;
+      bit commit;
+      bit overrange;
+      commit = (t == 10) || (t == 20);
+      cfg.manual = (t >= 10) && (t < 20);
+      overrange = (t == 600) || (t == 601) || (t == 648) || (t == 649);
+      adc[0] = dr_model_math::make_iq(5, -3);
+      adc[1] = dr_model_math::make_iq(-7, 4);
+      agc.step(cfg, 1, 1, commit, side, adc, 1, overrange, out, atten, events, status);
+      if (events.release_step) releases.push_back(t);
+      if (events.attack) attacks.push_back(t);
+      seen[t] = out;
+      atten_at[t] = atten;
+      expect_equal(status.atten, atten, "status code");
+    end
+    expect_equal(atten_at[11], 20, "manual code one cycle after the decision");
+    expect_equal(atten_at[10], 0, "code before the decision");
+    expect_equal(releases.size(), 4, "releases before the hits");
+    foreach (releases[k]) expect_equal(releases[k], 20 + 127 + 7 + 128 * k, $sformatf("release %0d", k));
+    expect_equal(attacks.size(), 2, "attacks outside the hold-off");
+    if (attacks.size() == 2) begin
+      expect_equal(attacks[0], 607, "attack on rx_atten 7 cycles after its input");
+      expect_equal(attacks[1], 656, "attack when the hold-off has run out");
+    end
+    expect_equal(atten_at[607], 12 + 6, "code after the attack");
+    expect_equal(seen[621].lane[0].i, dr_rx_agc_model::compensate(5, 12), "old code before the latency");
+    expect_equal(seen[622].lane[0].i, dr_rx_agc_model::compensate(5, 18), "new code after the latency");
+    expect_equal(seen[5].lane[1].q, 4, "code 0 is unity, 5 cycles after the input");
+    expect_true(seen[4] == '0, "output zero before the first input arrives");
+  endtask
+
   initial begin
     string proto_file;
     if (!$value$plusargs("CFR_PROTO=%s", proto_file)) proto_file = "doc/interface/cfr_proto.rst";
@@ -353,6 +438,7 @@ module dr_model_selftest;
     end
     check_window(110, 1);
     check_window(107, 0);
+    check_agc();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS");
     else $display("FAIL");
