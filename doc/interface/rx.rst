@@ -185,6 +185,11 @@ Ports
      - ``atten`` equals ``rx_atten``, and ``overload`` is the overload
        status bit
 
+The parameter ``PORT_DELAY`` (``D`` below, 0 by default) is the number of
+registers that the ADC inputs and ``rx_atten`` pass together on their way
+between this unit and the converter. It moves the compensation and the
+hold-off so that both count from the top-level ports.
+
 Timing
 ~~~~~~
 
@@ -246,7 +251,7 @@ counter, the quiet count ``q``, the due flag ``r`` and the overload status
 bit ``o``. In the decision cycle ``d = t + 6`` of input cycle ``t``, with
 
 * ``N = max(cfg.quiet_blocks, 1)``,
-* ``H = cfg.analog_latency + 2^(B-1) + 7``, the hold-off in cycles,
+* ``H = cfg.analog_latency + D + 2^(B-1) + 7``, the hold-off in cycles,
 * *trigger* when input cycle ``t`` is live and either a hit or the end of a
   high block,
 * *close* when ``side.window`` was high in input cycle ``t - 1`` and is low
@@ -279,8 +284,8 @@ decision in cycle ``d`` (taken or an overload) the next attack decision can
 be made in cycle ``d + H`` at the earliest. The hold-off keeps counting in
 every mode and through a commit, and has run out after reset. Because the
 code reaches the ADC ``cfg.analog_latency`` cycles after it leaves, the
-hold-off covers the analog latency, one block of full-rate input and the 7
-cycles from input to ``rx_atten``.
+hold-off covers the analog latency with the port registers, one block of
+full-rate input and the 7 cycles from input to ``rx_atten``.
 
 Two event pulses do not depend on the control rules. In cycle ``t + 7``
 ``events.adc_overrange`` is high when input cycle ``t`` is a hit, and
@@ -299,7 +304,7 @@ Compensation
 
 Each input cycle is compensated with the code that the attenuator had when
 the samples were taken. For input cycle ``t`` that is ``c = rx_atten`` of
-cycle ``t - L``, where ``L`` is ``cfg.analog_latency`` in cycle ``t + 1``
+cycle ``t - L - D``, where ``L`` is ``cfg.analog_latency`` in cycle ``t + 1``
 and ``rx_atten`` counts as 0 in every cycle before the end of reset. The
 gain ``10^(c / 40)`` (``c * 0.5`` dB) comes from a constant table of a
 16-bit mantissa ``m`` and a shift ``s``:
@@ -332,8 +337,9 @@ with exact products and arithmetic shifts. The largest magnitude is
 is no saturation. The compensated scale is the ADC scale times the
 attenuation, with ADC full scale still at ``2^15``.
 
-The testbench ADC applies code ``rx_atten`` of cycle ``t - L`` to the pair
-it puts on ``adc_data`` in cycle ``t``, so the switch of the compensation
+With ``D = 0`` the testbench ADC applies code ``rx_atten`` of cycle
+``t - L`` to the pair it puts on ``adc_data`` in cycle ``t``, so the switch
+of the compensation
 falls on exactly the first sample taken with the new attenuation. A change
 of ``cfg.analog_latency`` at a commit moves this point at once, so software
 changes it only while the code is steady, for example in manual mode.
@@ -376,10 +382,23 @@ In the receive path
 ~~~~~~~~~~~~~~~~~~~
 
 ``dr_rx_path`` loads its active copy of ``cfg`` at the end of the
-``rx_switch`` cycle ``w``. The ``commit`` of ``dr_rx_agc`` is high in cycle
-``w + 1`` when ``cfg.agc``, ``cfg.enable`` or ``cfg.timing.continuous``
-differs from the copy it replaces, and is low otherwise, so a frame whose
-receive settings of the AGC stay the same keeps its measurement.
+``rx_switch`` cycle ``w``, and registers ``side``, ``adc_data``,
+``adc_valid`` and ``adc_overrange`` once, so the pair of the switch point
+reaches both units in cycle ``w + 1`` together with the new settings. The
+``commit`` of ``dr_rx_agc`` is high in cycle ``w + 1`` when ``cfg.agc``,
+``cfg.enable`` or ``cfg.timing.continuous`` differs from the copy it
+replaces, and is low otherwise, so a frame whose AGC settings stay the same
+keeps its measurement. The ``commit`` of ``dr_ddc`` is high in cycle
+``w + 1`` at every switch point. ``dr_ddc`` takes the carrier settings with
+every ``enable`` bit cleared while ``cfg.enable`` is low.
+
+``rx_atten`` of ``dr_rx_path`` is the flop of ``dr_rx_agc`` and reaches the
+top-level port without a register, and the top level registers the ADC
+inputs once. ``dr_rx_path`` therefore builds ``dr_rx_agc`` with ``D = 2``.
+At the top-level ports this means that the pair on ``adc_data`` in cycle
+``k`` is compensated with the code on ``rx_atten`` in cycle ``k - L``, that
+it reaches ``dr_ddc`` in cycle ``k + 7``, and that an attack it causes shows
+on ``rx_atten`` in cycle ``k + 9``.
 
 Downconverter (dr_ddc)
 ----------------------
