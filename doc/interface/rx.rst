@@ -603,11 +603,12 @@ or Q, whether or not the queue takes it.
 Output queue
 ~~~~~~~~~~~~
 
-Each carrier has a queue of 8 samples, the presented beat included, in
-front of its AXI4-Stream master. The queue is empty after reset.
+Each carrier has a queue of 9 samples in front of its AXI4-Stream master,
+a FIFO of 8 behind the register that holds the presented beat. The queue is
+empty after reset.
 
 * An offered sample is written at the end of ``w`` when the queue holds
-  fewer than 8 samples at the start of ``w``. Otherwise it is dropped and
+  fewer than 9 samples at the start of ``w``. Otherwise it is dropped and
   ``fifo_drop[c]`` is high in ``w``. A beat taken in ``w`` does not make room
   for it.
 * The head of the queue is presented (``m_axis_tvalid`` high, its data on
@@ -626,7 +627,7 @@ When the carrier stops in cycle ``E`` its queue stops taking the old run's
 samples. A beat presented in ``E`` stays presented, unchanged, until it is
 taken. Every other sample in the queue is discarded, one per cycle from
 ``E`` on in queue order, with ``fifo_drop[c]`` high in each cycle that
-discards one. The queue holds at most 7 such samples, and the first sample
+discards one. The queue holds at most 8 such samples, and the first sample
 of a new run arrives at least ``D - 2 = 20`` cycles after the start, so a
 drain and a write never meet. ``m_axis_tvalid`` stays low once the old beat
 is taken, until the first sample of a new run is presented behind it.
@@ -703,3 +704,6 @@ Simultaneous events
      - The beat completes normally. It is not counted as dropped.
    * - A full queue and a beat taken in the same cycle
      - The offered sample is dropped, as stated above.
+   * - A start in a cycle that would set the pending frame-start flag
+     - The start wins and the flag stays clear, because the boundary lies
+       before the first reference cycle of the new run.
