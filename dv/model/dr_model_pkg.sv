@@ -5,6 +5,7 @@ package dr_model_pkg;
   `include "dr_model_math.svh"
   `include "dr_duc_model.svh"
   `include "dr_rx_agc_model.svh"
+  `include "dr_ddc_model.svh"
   `include "dr_cfr_model.svh"
   `include "dr_dpd_model.svh"
   `include "dr_txout_model.svh"

@@ -420,6 +420,153 @@ module dr_model_selftest;
     expect_true(seen[4] == '0, "output zero before the first input arrives");
   endtask
 
+  // One DDC cycle with every carrier's tready alike
+  function automatic void ddc_cycle(dr_ddc_model ddc, dr_ddc_cfg_t cfg, bit commit, dr_rx_iq_t x[DR_LANES],
+                                    bit ready, output bit valid[DR_MAX_CARRIERS],
+                                    output logic [31:0] data[DR_MAX_CARRIERS],
+                                    output bit drop[DR_MAX_CARRIERS]);
+    dr_rx_pair_t in;
+    logic [31:0] sync[DR_MAX_CARRIERS];
+    bit tready[DR_MAX_CARRIERS];
+    logic [DR_RX_TUSER_W-1:0] user[DR_MAX_CARRIERS];
+    bit saturation[DR_MAX_CARRIERS];
+    logic [31:0] phase[DR_MAX_CARRIERS];
+    in = '0;
+    in.side.window = 1;
+    in.lane[0] = x[0];
+    in.lane[1] = x[1];
+    foreach (sync[c]) sync[c] = 0;
+    foreach (tready[c]) tready[c] = ready;
+    ddc.step(cfg, commit, in, sync, tready, valid, data, user, drop, saturation, phase);
+  endfunction
+
+  // Impulse through the decimators against the cascade of the prototypes in
+  // direct form, with every beat presented D cycles after its reference cycle
+  task automatic check_ddc_impulse(dr_rate_e rate);
+    dr_ddc_model ddc;
+    dr_ddc_cfg_t cfg;
+    real response[$];
+    int passes;
+    int beats;
+    longint origin;
+    longint amplitude;
+    amplitude = 200000;
+    origin = 61;
+    ddc = new(4);
+    cfg = '0;
+    cfg.carrier[2].enable = 1;
+    cfg.carrier[2].rate = rate;
+    cfg.carrier[2].gain = 16'h4000;
+
+    // Cascade at the composite rate: x3 taps, then half-band taps spread by 3, 6 and 12
+    for (int i = 0; i < 21; i++) response.push_back(real'(dr_duc_model::x3[i]) / 131072.0);
+    passes = dr_ddc_model::passes(rate);
+    for (int pass = 0; pass < passes; pass++) begin
+      real next[$];
+      int spread;
+      spread = 3 << pass;
+      next = {};
+      for (int m = 0; m < response.size() + 46 * spread; m++) next.push_back(0.0);
+      for (int k = 0; k < 47; k++) begin
+        real tap;
+        tap = (k % 2 == 0) ? real'(dr_duc_model::halfband[k/2]) : (k == 23 ? 32768.0 : 0.0);
+        foreach (response[m]) next[m + k * spread] += tap / 65536.0 * response[m];
+      end
+      response = next;
+    end
+
+    beats = 0;
+    for (longint t = 0; t < 400; t++) begin
+      dr_rx_iq_t x[DR_LANES];
+      bit valid[DR_MAX_CARRIERS];
+      logic [31:0] data[DR_MAX_CARRIERS];
+      bit drop[DR_MAX_CARRIERS];
+      x[0] = '0;
+      x[1] = '0;
+      if (t == origin / 2) x[origin % 2].i = dr_rx_real_t'(amplitude);
+      ddc_cycle(ddc, cfg, t == 0, x, 1, valid, data, drop);
+      expect_true(!drop[2], "no drop with tready high");
+      if (valid[2]) begin
+        longint reference;
+        longint offset;
+        real expected;
+        dr_iq_t beat;
+        beat = data[2];
+        reference = t - dr_ddc_model::latency(rate);
+        offset = 2 * reference + 1 - origin;
+        expected = (offset >= 0 && offset < response.size()) ?
+            response[offset] * real'(amplitude) * 32767.0 / 32768.0 : 0.0;
+        expect_true(magnitude(real'(beat.i) - expected) <= 2.0,
+                    $sformatf("impulse rate %0d beat of reference cycle %0d: %0d against %f", rate,
+                              reference, beat.i, expected));
+        beats++;
+      end
+    end
+    expect_true(beats >= (400 - 60) / (3 << rate) - 1, $sformatf("beats at rate %0d", rate));
+  endtask
+
+  // Gain 21831 gives a DC gain of one
+  task automatic check_ddc_dc();
+    dr_ddc_model ddc;
+    dr_ddc_cfg_t cfg;
+    dr_iq_t last;
+    ddc = new(4);
+    cfg = '0;
+    cfg.carrier[0].enable = 1;
+    cfg.carrier[0].rate = DR_RATE_30M72;
+    cfg.carrier[0].gain = 21831;
+    last = '0;
+    for (longint t = 0; t < 1500; t++) begin
+      dr_rx_iq_t x[DR_LANES];
+      bit valid[DR_MAX_CARRIERS];
+      logic [31:0] data[DR_MAX_CARRIERS];
+      bit drop[DR_MAX_CARRIERS];
+      x[0].i = 20000;
+      x[0].q = 0;
+      x[1] = x[0];
+      ddc_cycle(ddc, cfg, t == 0, x, 1, valid, data, drop);
+      if (valid[0]) last = data[0];
+    end
+    expect_true(magnitude(real'(last.i) - 20000.0) <= 10.0, $sformatf("DC gain of one gives %0d", last.i));
+    expect_true(magnitude(real'(last.q) + 15.0) <= 3.0, $sformatf("DC quadrature gives %0d", last.q));
+  endtask
+
+  // A full queue drops, and a disable under held tready keeps the presented
+  // beat and drains the other eight, one per cycle
+  task automatic check_ddc_queue();
+    dr_ddc_model ddc;
+    dr_ddc_cfg_t cfg;
+    logic [31:0] head;
+    int drops;
+    longint drop_cycles[$];
+    ddc = new(4);
+    cfg = '0;
+    cfg.carrier[1].enable = 1;
+    cfg.carrier[1].gain = 16'h4000;
+    drops = 0;
+    for (longint t = 0; t < 100; t++) begin
+      dr_rx_iq_t x[DR_LANES];
+      bit valid[DR_MAX_CARRIERS];
+      logic [31:0] data[DR_MAX_CARRIERS];
+      bit drop[DR_MAX_CARRIERS];
+      x[0].i = 21'(1000 + t);
+      x[0].q = 0;
+      x[1] = x[0];
+      if (t == 60) cfg.carrier[1].enable = 0;
+      ddc_cycle(ddc, cfg, t == 0 || t == 60, x, t == 80, valid, data, drop);
+      if (drop[1]) drop_cycles.push_back(t);
+      expect_equal(valid[1], t >= 22 && t <= 80, $sformatf("tvalid in cycle %0d", t));
+      if (t == 22) head = data[1];
+      if (t > 22 && t <= 80) expect_equal(data[1], head, "presented beat unchanged");
+      expect_equal(ddc.queue[1].size(), (t < 20) ? 0 : (t < 44) ? (t - 20) / 3 + 1 :
+                   (t < 60) ? 9 : (t < 68) ? 9 - (t - 59) : (t < 80) ? 1 : 0,
+                   $sformatf("queue level after cycle %0d", t));
+    end
+    expect_equal(drop_cycles.size(), 13, "five full-queue drops and eight drained");
+    foreach (drop_cycles[k])
+      expect_equal(drop_cycles[k], (k < 5) ? 47 + 3 * k : 60 + (k - 5), $sformatf("drop %0d", k));
+  endtask
+
   initial begin
     string proto_file;
     if (!$value$plusargs("CFR_PROTO=%s", proto_file)) proto_file = "doc/interface/cfr_proto.rst";
@@ -439,6 +586,11 @@ module dr_model_selftest;
     check_window(110, 1);
     check_window(107, 0);
     check_agc();
+    check_ddc_impulse(DR_RATE_122M88);
+    check_ddc_impulse(DR_RATE_61M44);
+    check_ddc_impulse(DR_RATE_30M72);
+    check_ddc_dc();
+    check_ddc_queue();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS");
     else $display("FAIL");

@@ -19,6 +19,9 @@ class dr_rx_agc_model;
   static int unsigned shift[DR_ATTEN_MAX+1];
   static bit tables_ready = 0;
 
+  // Registers between the unit and the converter
+  int unsigned  port_delay;
+
   // Input cycles and the per-cycle values later cycles look back at
   longint       now;
   input_t       inputs[longint];
@@ -49,7 +52,8 @@ class dr_rx_agc_model;
   longint       valid_drops;
   longint       blocks;
 
-  function new();
+  function new(int unsigned delay = 0);
+    port_delay = delay;
     build_tables();
     reset();
   endfunction
@@ -79,8 +83,9 @@ class dr_rx_agc_model;
     return (cfg.block_log2 < BLOCK_LOG2_MIN) ? BLOCK_LOG2_MIN : int'(cfg.block_log2);
   endfunction
 
-  static function longint holdoff(dr_agc_cfg_t cfg);
-    return longint'(cfg.analog_latency) + (64'sd1 <<< (block_log2(cfg) - 1)) + HOLDOFF_EXTRA;
+  function longint holdoff(dr_agc_cfg_t cfg);
+    return longint'(cfg.analog_latency) + port_delay + (64'sd1 <<< (block_log2(cfg) - 1)) +
+        HOLDOFF_EXTRA;
   endfunction
 
   // The first cycle after reset is cycle 0
@@ -133,7 +138,7 @@ class dr_rx_agc_model;
     pair = '0;
     if (!inputs.exists(t)) return pair;
     latency = latency_at.exists(t + 1) ? latency_at[t+1] : 0;
-    c = code_of(t - latency);
+    c = code_of(t - latency - port_delay);
     pair.side = inputs[t].side;
     if (counted(t)) begin
       for (int lane = 0; lane < DR_LANES; lane++) begin
