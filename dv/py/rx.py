@@ -18,7 +18,7 @@ FFT_SIZE = 256
 HALF_ACTIVE = 75
 CYCLIC_PREFIX = 32
 TAPER = 8
-CARRIER_DBFS = -26.0
+CARRIER_DBFS = -32.0
 BLOCKER_DBC = 20.0
 BLOCKER_BANDWIDTH = 4e6
 SETTLE_SAMPLES = 96
@@ -140,13 +140,16 @@ def ofdm(symbols, factor):
 
 
 def blocker_signal(rng, count, frequency):
-    noise = rng.standard_normal(count) + 1j * rng.standard_normal(count)
+    """A frequency-modulated blocker, whose constant envelope leaves the
+    ADC headroom that a noise-like blocker 20 dB up would take."""
+    noise = rng.standard_normal(count)
     spectrum = np.fft.fft(noise)
     offsets = np.fft.fftfreq(count, 1 / COMPOSITE_RATE)
-    spectrum[np.abs(offsets) > BLOCKER_BANDWIDTH / 2] = 0
-    narrow = np.fft.ifft(spectrum)
-    narrow /= np.sqrt(np.mean(np.abs(narrow) ** 2))
-    return narrow * np.exp(2j * np.pi * frequency / COMPOSITE_RATE * np.arange(count))
+    spectrum[np.abs(offsets) > BLOCKER_BANDWIDTH / 4] = 0
+    deviation = np.real(np.fft.ifft(spectrum))
+    deviation *= BLOCKER_BANDWIDTH / 4 / np.sqrt(np.mean(deviation**2))
+    phase = 2 * np.pi * np.cumsum(frequency + deviation) / COMPOSITE_RATE
+    return np.exp(1j * phase)
 
 
 def symbol_count(rate_code, cycles):
@@ -257,8 +260,10 @@ def generate(folder, seed):
     describe(plan)
     x, symbols = carriers_composite(plan, seed, EVM_CYCLES)
     switches = [(int(at * EVM_CYCLES), code) for at, code in zip(STEP_AT, STEP_CODES)]
-    write_stimulus(folder / "rx_carriers.txt", plan, x, switches)
     peak = max(np.abs(x.real).max(), np.abs(x.imag).max())
+    if peak >= 0.9:
+        raise ValueError(f"carrier run peaks at {peak:.2f} of full scale")
+    write_stimulus(folder / "rx_carriers.txt", plan, x, switches)
     print(f"carrier run: {EVM_CYCLES} cycles, peak {20 * np.log10(peak):.1f} dBFS, "
           f"codes {list(STEP_CODES)}")
     arrays = {f"symbols{c}": s for c, s in enumerate(symbols)}
@@ -327,9 +332,13 @@ def measure_tones(y, bins):
 
 
 def complex_output(table):
-    if len(table) == 0:
-        return np.zeros(0, complex), np.zeros(0, np.int64)
-    return (table[:, 1] + 1j * table[:, 2]) / FULL_SCALE, table[:, 0]
+    """Samples from the first beat with the frame-start flag on, because the
+    beats before it carry what the carrier held before the first switch."""
+    marked = np.flatnonzero(table[:, 3] & 2) if len(table) else []
+    if len(marked) == 0:
+        return np.zeros(0, complex), np.zeros(0, np.int64), np.zeros(0, np.int64)
+    table = table[marked[0]:]
+    return (table[:, 1] + 1j * table[:, 2]) / FULL_SCALE, table[:, 0], table[:, 3]
 
 
 def report(outputs, plan):
@@ -340,10 +349,9 @@ def report(outputs, plan):
     print(f"{'figure':<34}{'measured':>10}   target")
     for c in range(4):
         factor = decimation(int(plan["rates"][c]))
-        y, cycles = complex_output(tables[c])
-        user = tables[c][:, 3] if len(tables[c]) else np.zeros(0, np.int64)
+        y, cycles, user = complex_output(tables[c])
         if len(y) == 0:
-            print(f"carrier {c}: no output beats")
+            print(f"carrier {c}: no output beat with the frame-start flag")
             met = False
             continue
         evm, levels, lag = measure_carrier(y, plan[f"symbols{c}"], factor)
@@ -353,7 +361,7 @@ def report(outputs, plan):
               f"{'met' if ok else 'missed'}")
         spread = levels - np.median(levels)
         worst = float(np.abs(spread).max())
-        ok = worst <= TARGET_STEP_DB and len(codes) >= len(STEP_CODES)
+        ok = worst <= TARGET_STEP_DB and [code for _, code in codes] == list(STEP_CODES[1:])
         met &= ok
         print(f"{f'level across steps, carrier {c}':<34}{worst:>9.3f} dB  <= {TARGET_STEP_DB} "
               f"{'met' if ok else 'missed'} ({len(levels)} symbols)")
@@ -362,11 +370,12 @@ def report(outputs, plan):
             print(f"  carrier {c}: beat spacings {gaps.tolist()} cycles, "
                   f"{int(np.sum((user & 1) == 0))} beats outside the window")
             met = False
-    if len(codes) < len(STEP_CODES):
-        print(f"the ADC model saw {len(codes)} attenuator codes, {len(STEP_CODES)} expected")
+    if [code for _, code in codes] != list(STEP_CODES[1:]):
+        print(f"the ADC model took codes {[code for _, code in codes]} after 0, "
+              f"{list(STEP_CODES[1:])} expected")
     for c in range(4):
         tables, _ = outputs[f"tones{c}"]
-        y, _ = complex_output(tables[c])
+        y, _, _ = complex_output(tables[c])
         bins = plan[f"tone_bins{c}"]
         levels = measure_tones(y, bins)
         worst = -max(levels)
@@ -416,6 +425,8 @@ def self_check(seed):
     arrays = dict(plan, **{f"symbols{c}": s for c, s in enumerate(symbols)})
 
     def outputs_of(signal, carriers, bad_step=False, bad_filter=False):
+        i, q = quantize(signal)
+        signal = (i + 1j * q) / FULL_SCALE
         tables = {}
         for c in carriers:
             rate = plan["rates"][c]
@@ -435,7 +446,9 @@ def self_check(seed):
             i, q = quantize(y)
             spacing = decimation(rate) // 2
             cycles = np.arange(len(y)) * spacing
-            tables[c] = np.stack([cycles, i, q, np.ones(len(y), np.int64)], axis=1)
+            user = np.ones(len(y), np.int64)
+            user[0] = 3
+            tables[c] = np.stack([cycles, i, q, user], axis=1)
         return tables
 
     def tone_outputs(bad_filter=False):
@@ -449,7 +462,7 @@ def self_check(seed):
             result[f"tones{c}"] = ({**empty, **tables}, [])
         return result
 
-    codes = [(0, code) for code in STEP_CODES]
+    codes = [(0, code) for code in STEP_CODES[1:]]
     good = {"carriers": (outputs_of(x, range(4)), codes)}
     good.update(tone_outputs())
     print("float chain:")
