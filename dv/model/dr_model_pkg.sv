@@ -10,6 +10,7 @@ package dr_model_pkg;
   `include "dr_dpd_model.svh"
   `include "dr_txout_model.svh"
   `include "dr_tdd_model.svh"
+  `include "dr_rx_window_model.svh"
   `include "dr_path_model.svh"
   `include "dr_tx_model.svh"
   `include "dr_scoreboard.svh"

@@ -567,6 +567,59 @@ module dr_model_selftest;
       expect_equal(drop_cycles[k], (k < 5) ? 47 + 3 * k : 60 + (k - 5), $sformatf("drop %0d", k));
   endtask
 
+  // The receive window example of the TDD section: P = 1000, a window from
+  // 100 to 200, guards 20 and 10 and an offset of 300, committed at the first
+  // strobe in cycle 50 of a 4000-cycle frame
+  task automatic check_rx_window();
+    dr_tdd_model tdd;
+    dr_rx_window_model receive;
+    dr_tdd_model::timer_table_t table_;
+    dr_rx_cfg_t load_rx[DR_MAX_PATHS];
+    longint switch_cycles[$];
+    longint first_open;
+    tdd = new(1);
+    receive = new(1);
+    table_ = '{table_: '0, path_enable: 1};
+    table_.table_.frame_length = 4000;
+    table_.table_.period = 1000;
+    table_.table_.window[0] = '{enable: 1, start: 100, stop: 200};
+    foreach (load_rx[p]) begin
+      load_rx[p] = '0;
+      load_rx[p].enable = 1;
+      load_rx[p].timing.guard_tx_rx = 20;
+      load_rx[p].timing.guard_rx_tx = 10;
+      load_rx[p].timing.offset = 300;
+    end
+    tdd.arm(0);
+    first_open = -1;
+    for (longint t = 0; t < 9000; t++) begin
+      bit taken;
+      bit applied;
+      dr_rx_side_t side[DR_MAX_PATHS];
+      bit rx_switch[DR_MAX_PATHS];
+      longint r;
+      receive.step(t, tdd, t == 50 || t == 4050 || t == 8050, table_, load_rx, taken, applied, side,
+                   rx_switch);
+      if (side[0].frame_start) switch_cycles.push_back(t);
+      if (t < 4351) begin
+        expect_true(!side[0].window && !rx_switch[0] && !side[0].epoch,
+                    $sformatf("closed before the first switch point, cycle %0d", t));
+        continue;
+      end
+      r = (t - 4351) % 1000;
+      expect_equal(side[0].window, r < 90 || r >= 220, $sformatf("receive window in cycle %0d", t));
+      expect_equal(rx_switch[0], t == 4351, $sformatf("rx_switch in cycle %0d", t));
+      expect_equal(side[0].epoch, 1, "receive epoch after the commit");
+      if (first_open < 0 && r >= 220 && side[0].window) first_open = t;
+    end
+    expect_equal(switch_cycles.size(), 2, "switch points");
+    if (switch_cycles.size() == 2) begin
+      expect_equal(switch_cycles[0], 4050 + 1 + 300, "switch point at the ADC frame boundary");
+      expect_equal(switch_cycles[1], 8050 + 1 + 300, "second switch point");
+    end
+    expect_equal(first_open, 4050 + 300 + 220 + 1, "first pair of the open stretch");
+  endtask
+
   initial begin
     string proto_file;
     if (!$value$plusargs("CFR_PROTO=%s", proto_file)) proto_file = "doc/interface/cfr_proto.rst";
@@ -591,6 +644,7 @@ module dr_model_selftest;
     check_ddc_impulse(DR_RATE_30M72);
     check_ddc_dc();
     check_ddc_queue();
+    check_rx_window();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS");
     else $display("FAIL");
