@@ -257,7 +257,12 @@ bit ``o``. In the decision cycle ``d = t + 6`` of input cycle ``t``, with
 * *close* when ``side.window`` was high in input cycle ``t - 1`` and is low
   in input cycle ``t``,
 
-the first rule that applies is taken:
+the first rule that applies is taken. The rules are applied in every cycle
+out of reset. In the first six cycles after reset the input cycle ``t``
+lies before the end of reset and is neither counted nor live, nor a close,
+so only rules 1 to 3 can act there. For example, a commit of manual mode in
+the first cycle after reset puts ``cfg.manual_code`` on ``rx_atten`` in the
+second.
 
 1. ``commit`` is high. ``q``, ``r`` and ``o`` are cleared. The code becomes
    ``cfg.manual_code`` when ``enable`` and ``cfg.manual`` are both high,

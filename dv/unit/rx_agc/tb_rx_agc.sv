@@ -1,0 +1,474 @@
+// Unit bench of dr_rx_agc against the transaction-level model
+module tb_rx_agc;
+  timeunit 1ns; timeprecision 1ps;
+  import dr_pkg::*;
+  import dr_model_pkg::*;
+
+  localparam real PI = 3.141592653589793;
+  localparam longint FULL_SCALE = 32767;
+  localparam int unsigned HISTORY = 512;
+  localparam int unsigned REPORT_LIMIT = 20;
+
+  // AGC settings of one commit
+  class agc_setting;
+    rand bit [ 4:0] mode_draw;
+    rand bit        enable;
+    rand bit        manual;
+    rand bit        continuous;
+    rand bit [ 5:0] manual_code;
+    rand bit [ 3:0] block_log2;
+    rand bit [31:0] high_threshold;
+    rand bit [31:0] low_threshold;
+    rand bit [ 5:0] attack_step;
+    rand bit [ 5:0] release_step;
+    rand bit [ 7:0] quiet_blocks;
+    rand bit [ 7:0] analog_latency;
+
+    // One draw in 32 disables the chain and five select manual mode
+    constraint c_mode {
+      enable == (mode_draw != 0);
+      manual == (mode_draw inside {[1 : 5]});
+    }
+
+    // Short blocks keep the loop busy within a short run
+    constraint c_block {
+      block_log2 dist {
+        [0 :  3] := 1,
+        [4 :  7] := 6,
+        [8 : 10] := 2
+      };
+    }
+
+    constraint c_steps {
+      attack_step <= 16;
+      attack_step dist {
+        0 := 1,
+        [1 : 16] := 20
+      };
+      release_step <= 6;
+      release_step dist {
+        0 := 1,
+        [1 : 6] := 20
+      };
+      quiet_blocks <= 8;
+    }
+
+    constraint c_latency {
+      analog_latency dist {
+        [ 0 :   8] := 4,
+        [ 9 :  64] := 3,
+        [65 : 255] := 2
+      };
+    }
+
+    // Full scale on one sample is close to 2^30
+    constraint c_thresholds {
+      high_threshold inside {[32'h0800_0000 : 32'h6000_0000]};
+      low_threshold inside {[32'h0001_0000 : 32'h0400_0000]};
+    }
+
+    function dr_agc_cfg_t value();
+      dr_agc_cfg_t cfg;
+      cfg.manual         = manual;
+      cfg.manual_code    = manual_code;
+      cfg.block_log2     = block_log2;
+      cfg.high_threshold = high_threshold;
+      cfg.low_threshold  = low_threshold;
+      cfg.attack_step    = attack_step;
+      cfg.release_step   = release_step;
+      cfg.quiet_blocks   = quiet_blocks;
+      cfg.analog_latency = analog_latency;
+      return cfg;
+    endfunction
+  endclass
+
+  // Radio scene in front of the ADC, amplitudes in ADC codes at code 0
+  class rx_scene;
+    rand int unsigned period;
+    rand int unsigned window_cycles;
+    rand int unsigned carrier_amplitude;
+    rand int unsigned blocker_amplitude;
+    rand int unsigned blocker_on;
+    rand int unsigned blocker_off;
+    rand int unsigned leakage_amplitude;
+    rand int unsigned drop_chance;
+    rand int unsigned drop_length;
+    rand int unsigned commit_gap;
+
+    constraint c_frame {
+      period inside {[400 : 3000]};
+      window_cycles inside {[period / 4 : period - 100]};
+    }
+
+    constraint c_levels {
+      carrier_amplitude inside {[200 : 6000]};
+      blocker_amplitude inside {[20000 : 3000000]};
+      leakage_amplitude inside {[40000 : 200000]};
+      blocker_on inside {[500 : 8000]};
+      blocker_off inside {[2000 : 20000]};
+    }
+
+    // Chance of a valid drop per 10,000 cycles
+    constraint c_drops {
+      drop_chance <= 20;
+      drop_length inside {[1 : 40]};
+    }
+
+    constraint c_commits {commit_gap inside {[3000 : 30000]};}
+  endclass
+
+  // Functional coverage, sampled every cycle out of reset
+  int unsigned cover_mode;
+  bit          cover_tdd;
+  bit          cover_window;
+  bit          cover_attack;
+  bit          cover_release;
+  bit          cover_overload;
+  bit          cover_drop;
+  bit          cover_hit;
+  int unsigned cover_code;
+
+  covergroup cg_agc;
+    cp_mode: coverpoint cover_mode {
+      bins automatic_continuous = {0};
+      bins automatic_tdd = {1};
+      bins manual_continuous = {2};
+      bins manual_tdd = {3};
+    }
+    cp_attack: coverpoint cover_attack {bins taken = {1};}
+    cp_release: coverpoint cover_release {bins taken = {1};}
+    cp_overload: coverpoint cover_overload {bins seen = {1};}
+    cp_drop: coverpoint cover_drop {bins seen = {1};}
+    cp_hit: coverpoint cover_hit {bins seen = {1};}
+    cp_window: coverpoint cover_window;
+    cp_tdd: coverpoint cover_tdd;
+    cp_code: coverpoint cover_code {
+      bins zero = {0}; bins low = {[1 : 20]}; bins middle = {[21 : 62]}; bins top = {63};
+    }
+    x_attack_window: cross cp_attack, cp_window, cp_tdd;
+    x_release_mode: cross cp_release, cp_tdd;
+  endgroup
+
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  dr_agc_cfg_t                    cfg;
+  logic                           enable;
+  logic                           continuous;
+  logic                           commit;
+  dr_rx_side_t                    side;
+  dr_iq_t        [  DR_LANES-1:0] adc_data;
+  logic                           adc_valid;
+  logic                           adc_overrange;
+  logic          [DR_ATTEN_W-1:0] rx_atten;
+  dr_rx_pair_t                    out;
+  dr_rx_event_t                   events;
+  dr_rx_status_t                  status;
+
+  always #1 clk = ~clk;
+
+  dr_rx_agc u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .enable       (enable),
+      .continuous   (continuous),
+      .commit       (commit),
+      .side         (side),
+      .adc_data     (adc_data),
+      .adc_valid    (adc_valid),
+      .adc_overrange(adc_overrange),
+      .rx_atten     (rx_atten),
+      .out          (out),
+      .events       (events),
+      .status       (status)
+  );
+
+  dr_rx_agc_model model;
+  agc_setting     setting;
+  rx_scene        scene;
+  cg_agc          coverage;
+
+  string          test_name;
+  int             errors = 0;
+  longint         cycles = 0;
+  longint         position = 0;
+  longint         next_commit = 0;
+  int unsigned    drop_left = 0;
+  real            carrier_phase = 0.0;
+  real            blocker_phase = 0.0;
+  real            leakage_phase = 0.0;
+  bit             blocker_active = 0;
+  longint         blocker_toggle = 0;
+  int unsigned    atten_history          [HISTORY];
+
+  // Counts that show a run exercised what it claims to
+  longint         attacks = 0;
+  longint         releases = 0;
+  longint         overloads = 0;
+  longint         hits = 0;
+  longint         drops = 0;
+  longint         leakage_overranges = 0;
+  longint         manual_codes = 0;
+  longint         code_changes = 0;
+  longint         resets = 0;
+
+  function void fail(string message);
+    errors++;
+    if (errors <= REPORT_LIMIT) $display("cycle %0d: %s", cycles, message);
+  endfunction
+
+  // New settings, narrowed by the scenario
+  function void draw_setting();
+    bit ok;
+    case (test_name)
+      "tdd":
+      ok = setting.randomize() with {
+        enable == 1;
+        manual == 0;
+        continuous == 0;
+      };
+      "continuous":
+      ok = setting.randomize() with {
+        enable == 1;
+        manual == 0;
+        continuous == 1;
+      };
+      "manual":
+      ok = setting.randomize() with {
+        enable == 1;
+        manual == 1;
+      };
+      "drops": ok = setting.randomize() with {enable == 1;};
+      "overload":
+      ok = setting.randomize() with {
+        enable == 1;
+        manual == 0;
+      };
+      default: ok = setting.randomize();
+    endcase
+    if (!ok) $fatal(1, "setting randomize failed");
+  endfunction
+
+  function void draw_scene();
+    bit ok;
+    case (test_name)
+      "drops":
+      ok = scene.randomize() with {
+        drop_chance >= 15;
+        blocker_amplitude <= 300000;
+      };
+      "overload": ok = scene.randomize() with {blocker_amplitude >= 1500000;};
+      "manual": ok = scene.randomize() with {commit_gap inside {[1000 : 4000]};};
+      default: ok = scene.randomize() with {blocker_amplitude <= 300000;};
+    endcase
+    if (!ok) $fatal(1, "scene randomize failed");
+  endfunction
+
+  // One ADC sample through the attenuator, rounded and clipped
+  function automatic dr_iq_t convert(real i, real q, int unsigned code, ref bit clipped);
+    real    scale;
+    longint level[2];
+    dr_iq_t sample;
+    scale = 10.0 ** (-real'(code) / 40.0);
+    level[0] = longint'($floor(i * scale + 0.5));
+    level[1] = longint'($floor(q * scale + 0.5));
+    for (int part = 0; part < 2; part++) begin
+      if (level[part] > FULL_SCALE) begin
+        level[part] = FULL_SCALE;
+        clipped = 1;
+      end else if (level[part] < -FULL_SCALE - 1) begin
+        level[part] = -FULL_SCALE - 1;
+        clipped = 1;
+      end
+    end
+    sample.i = dr_real_t'(level[0]);
+    sample.q = dr_real_t'(level[1]);
+    return sample;
+  endfunction
+
+  // Inputs of one cycle. The attenuator acts analog_latency cycles after
+  // rx_atten, as the programmed latency says.
+  task automatic drive();
+    bit          window;
+    bit          clipped;
+    int unsigned code;
+    int unsigned latency;
+
+    commit = 1'b0;
+    if (cycles >= next_commit) begin
+      draw_setting();
+      cfg         = setting.value();
+      enable      = setting.enable;
+      continuous  = setting.continuous;
+      commit      = 1'b1;
+      next_commit = cycles + longint'(scene.commit_gap);
+      if (setting.manual && setting.enable) manual_codes++;
+    end
+
+    position = (position + 1) % scene.period;
+    window = continuous || (position < scene.window_cycles);
+    side.window = window;
+    side.epoch = (cycles / 5000) % 2 == 1;
+    side.frame_start = position == 0;
+
+    if (cycles >= blocker_toggle) begin
+      blocker_active = !blocker_active;
+      blocker_toggle = cycles + longint'(blocker_active ? scene.blocker_on : scene.blocker_off);
+    end
+
+    if (drop_left > 0) begin
+      drop_left--;
+    end else if ($urandom_range(9999) < scene.drop_chance) begin
+      drop_left = scene.drop_length;
+    end
+    adc_valid = drop_left == 0;
+
+    atten_history[cycles%HISTORY] = rx_atten;
+    latency = cfg.analog_latency;
+    code = atten_history[(cycles+HISTORY-latency)%HISTORY];
+    clipped = 0;
+    for (int lane = 0; lane < DR_LANES; lane++) begin
+      real i;
+      real q;
+      i = scene.carrier_amplitude * $cos(carrier_phase);
+      q = scene.carrier_amplitude * $sin(carrier_phase);
+      if (blocker_active && window) begin
+        i += scene.blocker_amplitude * $cos(blocker_phase);
+        q += scene.blocker_amplitude * $sin(blocker_phase);
+      end
+      if (!window) begin
+        i += scene.leakage_amplitude * $cos(leakage_phase);
+        q += scene.leakage_amplitude * $sin(leakage_phase);
+      end
+      adc_data[lane] = convert(i, q, code, clipped);
+      carrier_phase += 2.0 * PI * 0.0131;
+      blocker_phase += 2.0 * PI * 0.1937;
+      leakage_phase += 2.0 * PI * 0.0713;
+    end
+    adc_overrange = clipped;
+    if (clipped && !window && adc_valid) leakage_overranges++;
+  endtask
+
+  // Outputs of the cycle against the model, then the model takes the inputs
+  task automatic check();
+    dr_iq_t              adc             [DR_LANES];
+    dr_rx_pair_t         expected_out;
+    logic          [5:0] expected_atten;
+    dr_rx_event_t        expected_events;
+    dr_rx_status_t       expected_status;
+
+    for (int lane = 0; lane < DR_LANES; lane++) adc[lane] = adc_data[lane];
+    model.step(cfg, enable, continuous, commit, side, adc, adc_valid, adc_overrange, expected_out,
+               expected_atten, expected_events, expected_status);
+
+    if (rx_atten !== expected_atten)
+      fail($sformatf("rx_atten %0d, model %0d", rx_atten, expected_atten));
+    if (out !== expected_out) fail($sformatf("out %h, model %h", out, expected_out));
+    if (events !== expected_events) fail($sformatf("events %b, model %b", events, expected_events));
+    if (status !== expected_status) fail($sformatf("status %b, model %b", status, expected_status));
+
+    attacks += events.attack;
+    releases += events.release_step;
+    overloads += events.overload;
+    hits += events.adc_overrange;
+    drops += events.valid_drop;
+
+    cover_tdd      = !continuous;
+    cover_mode     = {cfg.manual, !continuous};
+    cover_window   = side.window;
+    cover_attack   = events.attack;
+    cover_release  = events.release_step;
+    cover_overload = events.overload;
+    cover_drop     = events.valid_drop;
+    cover_hit      = events.adc_overrange;
+    cover_code     = rx_atten;
+    coverage.sample();
+  endtask
+
+  // Reset in mid-traffic, asserted between clock edges. It starts and ends
+  // at a falling edge, and the cycle after it is the model's first.
+  task automatic reset_block(int unsigned length);
+    #0.5 rst_n = 1'b0;
+    repeat (length) begin
+      @(negedge clk);
+      if (rx_atten !== '0 || events !== '0 || out !== '0 || status !== '0)
+        fail("outputs not zero in reset");
+      atten_history[cycles%HISTORY] = 0;
+      cycles++;
+    end
+    rst_n = 1'b1;
+    model.reset();
+    resets++;
+  endtask
+
+  // Each pass starts at a falling edge and drives the cycle up to the next
+  // rising edge
+  task automatic run(longint length);
+    longint last_reset = 0;
+    repeat (length) begin
+      if (test_name == "reset" && cycles - last_reset > 2000 && $urandom_range(3999) == 0) begin
+        reset_block($urandom_range(1, 6));
+        last_reset = cycles;
+      end
+      drive();
+      check();
+      if (cycles > 0 && rx_atten != atten_history[(cycles+HISTORY-1)%HISTORY]) code_changes++;
+      atten_history[cycles%HISTORY] = rx_atten;
+      cycles++;
+      @(negedge clk);
+    end
+  endtask
+
+  function void require(bit condition, string what);
+    if (!condition) fail($sformatf("the run did not reach: %s", what));
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    model    = new();
+    setting  = new();
+    scene    = new();
+    coverage = new();
+    draw_scene();
+    for (int i = 0; i < HISTORY; i++) atten_history[i] = 0;
+    cfg = '0;
+    enable = 1'b0;
+    continuous = 1'b0;
+    commit = 1'b0;
+    side = '0;
+    adc_data = '0;
+    adc_valid = 1'b0;
+    adc_overrange = 1'b0;
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    run(test_name == "random" || test_name == "reset" ? 150000 : 100000);
+
+    $display("%s: %0d cycles, %0d attacks, %0d releases, %0d overloads, %0d hits, %0d drops",
+             test_name, cycles, attacks, releases, overloads, hits, drops);
+    $display("  %0d leakage overranges, %0d code changes, %0d manual commits, %0d resets",
+             leakage_overranges, code_changes, manual_codes, resets);
+
+    case (test_name)
+      "tdd": begin
+        require(attacks > 0, "an attack");
+        require(releases > 0, "a release");
+        require(leakage_overranges > 0, "leakage overrange outside the window");
+      end
+      "continuous": begin
+        require(attacks > 0, "an attack");
+        require(releases > 0, "a release");
+      end
+      "manual": require(manual_codes > 1 && code_changes > 0, "manual code changes");
+      "drops": require(drops > 10, "adc_valid drops");
+      "reset": require(resets > 0, "a reset in traffic");
+      "overload": require(overloads > 0, "an overload at code 63");
+      default: require(attacks > 0 && releases > 0 && code_changes > 0, "attacks and releases");
+    endcase
+
+    if (errors == 0) $display("PASS");
+    else $display("FAIL (%0d mismatches)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+# dr_rx_agc unit tests against the transaction-level model, one binary for all scenarios
+RX_AGC_DIR := dv/unit/rx_agc
+RX_AGC_RTL := $(shell cat rtl/common/common.f rtl/rx/dr_rx_agc.f 2>/dev/null)
+RX_AGC_MODEL := $(wildcard dv/model/*.sv dv/model/*.svh)
+RX_AGC_SCENARIOS := tdd continuous manual drops overload random reset
+RX_AGC_BENCH := $(BUILD)/rx_agc_bench/Vtb_rx_agc
+
+TESTS += $(addprefix rx_agc_,$(RX_AGC_SCENARIOS))
+
+$(RX_AGC_BENCH): $(RX_AGC_RTL) $(RX_AGC_DIR)/tb_rx_agc.sv $(RX_AGC_MODEL)
+	@mkdir -p $(BUILD)/rx_agc_bench
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_agc -Mdir $(BUILD)/rx_agc_bench -o Vtb_rx_agc \
+	  -Idv/model $(RX_AGC_RTL) dv/model/dr_model_pkg.sv $(RX_AGC_DIR)/tb_rx_agc.sv \
+	  >$(BUILD)/rx_agc_bench/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_agc_bench/build.log; exit 1; }
+
+# The scenarios share one binary, and the lock keeps parallel test makes from
+# building it at the same time
+.PHONY: $(addprefix test-rx_agc_,$(RX_AGC_SCENARIOS))
+$(addprefix test-rx_agc_,$(RX_AGC_SCENARIOS)): test-rx_agc_%:
+	@mkdir -p $(BUILD)/rx_agc_$*
+	flock $(BUILD)/rx_agc_bench.lock $(MAKE) --no-print-directory $(RX_AGC_BENCH)
+	cd $(BUILD)/rx_agc_$* && $(abspath $(RX_AGC_BENCH)) $(VL_RUN_FLAGS) +TEST=$*
