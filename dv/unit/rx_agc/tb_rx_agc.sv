@@ -8,6 +8,7 @@ module tb_rx_agc;
   localparam longint FULL_SCALE = 32767;
   localparam int unsigned HISTORY = 512;
   localparam int unsigned REPORT_LIMIT = 20;
+  localparam int unsigned PATH_PORT_DELAY = 2;
 
   // AGC settings of one commit
   class agc_setting;
@@ -183,7 +184,34 @@ module tb_rx_agc;
       .status       (status)
   );
 
+  // A second unit built as in the receive path, on the same inputs without
+  // closing its own attenuator loop
+  logic          [DR_ATTEN_W-1:0] delayed_atten;
+  dr_rx_pair_t                    delayed_out;
+  dr_rx_event_t                   delayed_events;
+  dr_rx_status_t                  delayed_status;
+
+  dr_rx_agc #(
+      .PORT_DELAY(PATH_PORT_DELAY)
+  ) u_delayed (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .enable       (enable),
+      .continuous   (continuous),
+      .commit       (commit),
+      .side         (side),
+      .adc_data     (adc_data),
+      .adc_valid    (adc_valid),
+      .adc_overrange(adc_overrange),
+      .rx_atten     (delayed_atten),
+      .out          (delayed_out),
+      .events       (delayed_events),
+      .status       (delayed_status)
+  );
+
   dr_rx_agc_model model;
+  dr_rx_agc_model delayed_model;
   agc_setting     setting;
   rx_scene        scene;
   cg_agc          coverage;
@@ -367,6 +395,21 @@ module tb_rx_agc;
     if (events !== expected_events) fail($sformatf("events %b, model %b", events, expected_events));
     if (status !== expected_status) fail($sformatf("status %b, model %b", status, expected_status));
 
+    delayed_model.step(cfg, enable, continuous, commit, side, adc, adc_valid, adc_overrange,
+                       expected_out, expected_atten, expected_events, expected_status);
+    if (delayed_atten !== expected_atten || delayed_out !== expected_out ||
+        delayed_events !== expected_events || delayed_status !== expected_status)
+      fail($sformatf(
+           "port delay %0d: atten %0d out %h events %b, model %0d %h %b",
+           PATH_PORT_DELAY,
+           delayed_atten,
+           delayed_out,
+           delayed_events,
+           expected_atten,
+           expected_out,
+           expected_events
+           ));
+
     attacks += events.attack;
     releases += events.release_step;
     overloads += events.overload;
@@ -398,6 +441,7 @@ module tb_rx_agc;
     end
     rst_n = 1'b1;
     model.reset();
+    delayed_model.reset();
     resets++;
   endtask
 
@@ -426,6 +470,7 @@ module tb_rx_agc;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     model    = new();
+    delayed_model = new(PATH_PORT_DELAY);
     setting  = new();
     scene    = new();
     coverage = new();
