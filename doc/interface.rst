@@ -237,7 +237,20 @@ is 555 cycles before the predicted strobe (see the TDD section):
   ``EVENT_STATUS.COMMIT_DEFERRED`` is set. It is decided again at the next
   boundary.
 
-A commit armed after the decision cycle of a frame waits for the next one.
+A build starts on the ``COMMIT_ARM`` write that arms the commit and on every
+``CAR_CFG`` or ``CAR_NCO`` write while it is armed. The decision sees the
+builders through registers, and it counts a build as busy from the cycle
+after its write until two cycles after the builder has finished. A build
+that does not wait takes 551 cycles, so an arm or a carrier write that takes
+effect in any cycle from 554 cycles before the decision cycle up to the
+cycle before it defers the commit. One that takes effect 555 or more cycles
+before the decision lets it through, unless another build is still busy. A
+taken commit therefore always finds a valid pulse built from its own carrier
+settings, and the pulse is switched in with the new epoch. The exact rule is
+in the TDD section.
+
+A commit armed in or after the decision cycle of a frame waits for the next
+one.
 While the timer is unsynchronized (after reset, until the first strobe) an
 armed commit is applied whole in the second cycle after the first strobe,
 and the windows of its table open from the following frame on.

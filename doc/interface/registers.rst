@@ -22,17 +22,42 @@ zero and ignores writes.
 Transfer timing
 ---------------
 
-``awready`` and ``wready`` are high together, only when both ``awvalid`` and
-``wvalid`` are high, so the address and data of a write are always taken in
-the same cycle ``h``. The write takes effect at the end of cycle ``h + 1`` and
-``bvalid`` rises in ``h + 2``, unless the previous response is still waiting
-for ``bready`` or the write is held. A write that waits also holds back the
-next one, so writes take effect in the order they were accepted.
+Every ready and valid signal of the port is driven by a flop, so none of
+them follows an input in the same cycle. The write address, write data and
+read address channels each have one holding register, and the channel's
+ready is low exactly while its register is full. ``awready`` and ``wready``
+are independent, so the address and the data of a write can be taken in
+different cycles. An address taken before its data, or data before its
+address, waits in its holding register, and that channel's ready stays low
+until the pair moves on. In what follows ``h`` is the cycle of the later of the two
+write handshakes, or of the read handshake.
 
-A read accepted in cycle ``h`` samples its register in cycle ``h + 1`` (a
-read that clears takes effect at the end of that cycle) and ``rvalid`` rises
-in ``h + 2``. When ``rready`` is low the read waits, and the register is
-sampled in the cycle in which the read moves to the response.
+A write goes straight into the write slot when the slot is empty in cycle
+``h`` or empties in it. It then takes effect at the end of cycle ``h + 1``
+and ``bvalid`` rises in ``h + 2``. Otherwise the write waits in the holding
+registers until the write ahead of it leaves the slot in some cycle ``f``,
+takes effect at the end of ``f + 1`` at the earliest, and both readies are
+low from ``h + 1`` to ``f``. The write ahead leaves the slot in the cycle
+before its ``bvalid`` rises. It stays longer while the response before it
+still waits for ``bready``, while it is a held shadow write, and while it
+waits for the actuator or the engine. Writes take effect in the order they
+were accepted.
+
+A read goes straight into the address stage when the stage is empty in
+cycle ``h`` or empties in it. It samples its register in ``h + 1`` (a read
+that clears takes effect at the end of that cycle) and ``rvalid`` rises in
+``h + 2``. A read that finds the stage occupied waits in the holding
+register and enters the stage in the cycle in which the read ahead moves on.
+When ``rready`` is low the read waits, and the register is sampled in the
+cycle in which the read moves to the response.
+
+A ``METER_PEAK`` read spends one more cycle in the address stage, because
+the clear that it sends to the path must leave a register and still reach
+the meter in the cycle that samples it. The read prepares in the first cycle
+from ``h + 1`` on in which the response register is empty or its response is
+taken, and samples the meter in the next cycle, ``h + 2`` at the earliest,
+with ``rvalid`` in ``h + 3``. Back-to-back ``METER_PEAK`` reads therefore
+move one every two cycles, and the reads behind one wait a cycle.
 
 Accesses to the adaptation engine range and the capture buffers are
 forwarded to the engine, one at a time. A forwarded write stays in the write
@@ -45,8 +70,8 @@ served last goes first. Every other address keeps the timing above.
 Writes to shadowed registers and to ``CTRL`` are held from the commit
 decision cycle until the commit has been applied (see the TDD section). A
 write through ``LUT_DATA``, ``STRUCT_WRITE`` or ``DPD_COMMIT`` is sent to
-the actuator in the cycle after its handshake, and its response waits until
-the actuator has answered.
+the actuator in the cycle after it enters the write slot (``h + 1`` when it
+does not wait), and its response waits until the actuator has answered.
 
 Number the rising clock edges at which ``rst_n`` is sampled high as 1, 2,
 3 and so on. The reset synchronizer releases the block after edge 2, and
@@ -318,9 +343,12 @@ These outcomes hold when two things meet in one cycle:
 * While the timer is unsynchronized, the decision is taken in the cycle of
   the strobe itself, so an arm must read 1 in the strobe cycle to be applied
   at that strobe.
-* A ``METER_PEAK`` read clears the meter in the cycle in which it samples
-  it, so a peak on ``dac_data`` in that cycle is kept for the next read (see
-  the output stage section).
+* A ``METER_PEAK`` read clears the meter in the cycle ``s`` in which it
+  samples it. It returns the largest power on ``dac_data`` from the sample
+  cycle of the previous clearing read up to ``s - 1``, and the power of cycle
+  ``s`` is kept for the next read, so no sample is lost (see the output stage
+  section). For example, reads that sample in cycles 100 and 104 return the
+  peak of cycles 100 to 103 with the second read.
 * The protection bit of a path in ``IRQ_STATUS`` is set at the end of the
   same cycle in which ``CNT_PROTECT`` counts the event.
 

@@ -165,9 +165,29 @@ cycle.
   ``EVENT_STATUS.COMMIT_DEFERRED`` is set. It is decided again at the next
   boundary.
 
-A build counts as busy from the cycle after the write that started it (the
-``COMMIT_ARM`` write or a carrier write while armed) until the path's
-``dr_cfr`` reports it finished, and for at least four cycles.
+The decision sees every path's build through three registers, two on the
+way to ``dr_cfr`` and one on the way back, and ``dr_regs`` registers the OR
+of the paths once more. For a build requested by a write that takes effect
+at the end of cycle ``w`` (the ``COMMIT_ARM`` write or a carrier write while
+armed), ``dr_cfr`` sees ``build_start`` in ``w + 2``. With its
+``build_busy`` low again from cycle ``f`` on, the decision counts the build
+as busy in every cycle from ``w + 1`` to ``f + 1``. ``dr_regs`` covers the
+cycles ``w + 1`` to ``w + 3``, before the path's flag can show the build, by
+counting the cycles since its own request. A build that does not wait has
+``f = w + 553``, so:
+
+.. list-table:: Decision in cycle ``D`` after a build request in ``w``
+   :header-rows: 1
+
+   * - ``D - w``
+     - Outcome
+   * - 0
+     - An arm misses the decision (see below). A carrier write is held if
+       the commit is taken, and lands in the apply cycle for the next commit
+   * - 1 to 554
+     - Deferred
+   * - 555 or more
+     - Taken, unless another build is busy
 
 A taken commit is applied in cycle ``X = S + 1``. In that cycle the active
 copy of every shadow register is in use in every path, ``dr_duc`` sees its

@@ -5,6 +5,7 @@
 // and times the commit. This block freezes the shadows while a taken commit
 // waits and copies them to the active set on the timer's apply pulse. Engine
 // and capture-buffer addresses are forwarded to dr_adapt and wait for its answer.
+// Every output leaves a flop, so no path runs from an input to an output.
 module dr_regs
   import dr_pkg::*;
   import dr_regs_pkg::*;
@@ -98,21 +99,12 @@ module dr_regs
   localparam int unsigned COUNT_DPD_SAT = 7;
   localparam int unsigned COUNT_TX_SAT = 8;
   localparam int unsigned COUNT_PROTECT = 9;
-  localparam int unsigned BUILD_START_DELAY = 3;
+  // Register stages from a build request to its busy flag at our input:
+  // build_start here, then the start copy and the busy flag of dr_path
+  localparam int unsigned BUSY_RETURN = 3;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-
-  // Port enable after reset
-  logic port_live;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_live <= 1'b0;
-    end else begin
-      port_live <= 1'b1;
-    end
-  end
 
   // Register state
   dr_path_cfg_t [CFG.paths-1:0] shadow_q;
@@ -128,6 +120,39 @@ module dr_regs
 
   // Taken commits freeze the shadows from the decision cycle on
   assign hold = taken_q || commit_take;
+
+  // Request channels
+  logic write_offer;
+  logic [AXIL_ADDR_W-1:0] write_addr;
+  logic [AXIL_DATA_W-1:0] write_data;
+  logic [AXIL_DATA_W/8-1:0] write_strb;
+  logic slot_free;
+  logic read_offer;
+  logic [AXIL_ADDR_W-1:0] read_offer_addr;
+  logic read_free;
+
+  dr_regs_port u_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .write_valid   (write_offer),
+      .write_addr    (write_addr),
+      .write_data    (write_data),
+      .write_strb    (write_strb),
+      .write_take    (slot_free),
+      .read_valid    (read_offer),
+      .read_addr     (read_offer_addr),
+      .read_take     (read_free)
+  );
 
   // Write slot
   logic slot_valid;
@@ -164,9 +189,8 @@ module dr_regs
   end
 
   assign slot_fire = slot_valid && slot_ready && b_free;
-  assign write_accept = s_axil_awvalid && s_axil_wvalid && s_axil_awready;
-  assign s_axil_awready = port_live && (!slot_valid || slot_fire) && s_axil_wvalid;
-  assign s_axil_wready = port_live && (!slot_valid || slot_fire) && s_axil_awvalid;
+  assign slot_free = !slot_valid || slot_fire;
+  assign write_accept = write_offer && slot_free;
   assign write_shadow = slot_fire && is_shadow(slot_sel.id);
 
   // A write with a byte strobe low is decoded as unmapped, so it answers
@@ -179,9 +203,9 @@ module dr_regs
       slot_addr  <= '0;
     end else if (write_accept) begin
       slot_valid <= 1'b1;
-      slot_sel   <= &s_axil_wstrb ? decode(s_axil_awaddr, 4'(CFG.paths)) : '0;
-      slot_data  <= s_axil_wdata;
-      slot_addr  <= s_axil_awaddr;
+      slot_sel   <= &write_strb ? decode(write_addr, 4'(CFG.paths)) : '0;
+      slot_data  <= write_data;
+      slot_addr  <= write_addr;
     end else if (slot_fire) begin
       slot_valid <= 1'b0;
     end
@@ -236,36 +260,47 @@ module dr_regs
   // Commit sequencing
   logic arm_write;
   logic arm_rise;
+  logic arm_next;
+  logic taken_next;
 
   assign arm_write = write_shadow && slot_sel.id == REG_CTRL && slot_data[0];
   assign arm_rise  = arm_write && !arm_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arm_q   <= 1'b0;
-      taken_q <= 1'b0;
-      epoch_q <= 1'b0;
-      commit  <= 1'b0;
-    end else begin
-      commit <= commit_apply;
-      if (commit_take) begin
-        taken_q <= 1'b1;
-      end else if (commit) begin
-        taken_q <= 1'b0;
-      end
-      if (commit) begin
-        arm_q   <= 1'b0;
-        epoch_q <= !epoch_q;
-      end else if (arm_write) begin
-        arm_q <= 1'b1;
-      end
+  always_comb begin
+    arm_next   = arm_q;
+    taken_next = taken_q;
+    if (commit_take) begin
+      taken_next = 1'b1;
+    end else if (commit) begin
+      taken_next = 1'b0;
+    end
+    if (commit) begin
+      arm_next = 1'b0;
+    end else if (arm_write) begin
+      arm_next = 1'b1;
     end
   end
 
   // COMMIT_ARM stays set until the apply cycle, one cycle past the strobe.
   // Mask it from the take on, or a strobe that finds the timer unsynchronized
   // would take the same commit again.
-  assign commit_armed = arm_q && !taken_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_q <= 1'b0;
+      taken_q <= 1'b0;
+      epoch_q <= 1'b0;
+      commit <= 1'b0;
+      commit_armed <= 1'b0;
+    end else begin
+      arm_q <= arm_next;
+      taken_q <= taken_next;
+      commit <= commit_apply;
+      commit_armed <= arm_next && !taken_next;
+      if (commit) begin
+        epoch_q <= !epoch_q;
+      end
+    end
+  end
 
   // Shadow registers
   logic [1:0] slot_index;
@@ -340,38 +375,48 @@ module dr_regs
 
   // Pulse builds
   logic [CFG.paths-1:0] carrier_write;
-  logic [CFG.paths-1:0][BUILD_START_DELAY-1:0] start_recent;
+  logic [CFG.paths-1:0] build_request;
 
   always_comb begin
     carrier_write = '0;
     if (write_shadow && (slot_sel.id == REG_CAR_CFG || slot_sel.id == REG_CAR_NCO)) begin
       carrier_write[slot_sel.path] = 1'b1;
     end
+    for (int p = 0; p < CFG.paths; p++) begin
+      build_request[p] = arm_rise || (arm_q && carrier_write[p]);
+    end
   end
 
-  // A start is counted as busy until the path's own busy flag has had time
-  // to come back, so a build started just before the decision cycle defers it.
+  // The busy flags come back BUSY_RETURN cycles after a request and enter
+  // builds_busy one register later. A request counts as busy until then, so
+  // the decision never takes a commit whose build has not shown up yet.
+  logic [CFG.paths-1:0][BUSY_RETURN-2:0] start_recent;
+  logic [CFG.paths-1:0] busy_paths;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      build_start  <= '0;
       start_recent <= '0;
     end else begin
       for (int p = 0; p < CFG.paths; p++) begin
-        build_start[p]  <= arm_rise || (arm_q && carrier_write[p]);
-        start_recent[p] <= {start_recent[p][BUILD_START_DELAY-2:0], build_start[p]};
+        start_recent[p] <= {start_recent[p][BUSY_RETURN-3:0], build_request[p]};
       end
     end
   end
 
-  logic [CFG.paths-1:0] busy_paths;
-
   always_comb begin
     for (int p = 0; p < CFG.paths; p++) begin
-      busy_paths[p] = build_busy[p] || build_start[p] || |start_recent[p];
+      build_start[p] = start_recent[p][0];
+      busy_paths[p]  = build_busy[p] || |start_recent[p];
     end
   end
 
-  assign builds_busy = |busy_paths;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      builds_busy <= 1'b0;
+    end else begin
+      builds_busy <= |busy_paths || |build_request;
+    end
+  end
 
   // Interrupt and event status
   logic [AXIL_DATA_W-1:0] irq_status;
@@ -415,31 +460,54 @@ module dr_regs
   logic read_valid;
   reg_sel_t read_sel;
   logic read_move;
-  logic read_free;
+  logic read_accept;
   logic [AXIL_DATA_W-1:0] read_data;
   logic [AXIL_ADDR_W-1:0] read_addr;
   logic read_engine;
+  logic read_peak;
+  logic peak_ready;
+  logic peak_prepare;
   logic engine_read_done;
   logic engine_read_error;
   logic [AXIL_DATA_W-1:0] engine_read_data;
 
+  // A peak-meter read spends one extra cycle in the address stage, in which
+  // the registered clear is sent, because the clear must reach dr_txout in
+  // the cycle that samples the meter. It prepares only when the response
+  // register will be free, so the move in the next cycle is certain.
   assign read_engine = read_sel.id == REG_ENGINE;
+  assign read_peak = read_sel.id == REG_METER_PEAK;
   assign read_move = read_valid && (!s_axil_rvalid || s_axil_rready) &&
-      (!read_engine || engine_read_done);
+      (!read_engine || engine_read_done) && (!read_peak || peak_ready);
+  assign peak_prepare = read_valid && read_peak && !peak_ready &&
+      !(s_axil_rvalid && !s_axil_rready);
   assign read_free = !read_valid || read_move;
-  assign s_axil_arready = port_live && read_free;
+  assign read_accept = read_offer && read_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid <= 1'b0;
       read_sel   <= '0;
       read_addr  <= '0;
-    end else if (s_axil_arvalid && s_axil_arready) begin
+    end else if (read_accept) begin
       read_valid <= 1'b1;
-      read_sel   <= decode(s_axil_araddr, 4'(CFG.paths));
-      read_addr  <= s_axil_araddr;
+      read_sel   <= decode(read_offer_addr, 4'(CFG.paths));
+      read_addr  <= read_offer_addr;
     end else if (read_move) begin
       read_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_ready <= 1'b0;
+      meter_peak_clear <= '0;
+    end else begin
+      peak_ready <= peak_prepare;
+      meter_peak_clear <= '0;
+      if (peak_prepare) begin
+        meter_peak_clear[read_sel.path] <= 1'b1;
+      end
     end
   end
 
@@ -545,15 +613,6 @@ module dr_regs
     end
   end
 
-  // The peak meter clears in the cycle the read samples it, so a peak arriving
-  // in that cycle is kept for the next read.
-  always_comb begin
-    meter_peak_clear = '0;
-    if (read_move && read_sel.id == REG_METER_PEAK) begin
-      meter_peak_clear[rp] = 1'b1;
-    end
-  end
-
   // Counters
   for (genvar p = 0; p < CFG.paths; p++) begin : g_path_counters
     logic [COUNTERS-1:0] events;
@@ -623,6 +682,18 @@ module dr_regs
       s_axil_awaddr
   ));
 
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ));
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
+
   a_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
@@ -635,9 +706,54 @@ module dr_regs
       s_axil_rdata
   ));
 
-  a_aw_w_together :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready ||
-      !(s_axil_awvalid && s_axil_wvalid));
+  // Ready and valid outputs come from flops (the readies in dr_regs_port).
+  // Each output is compared with a registered copy of its next value.
+  logic commit_armed_copy;
+  logic builds_busy_copy;
+  logic [CFG.paths-1:0] peak_clear_copy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_armed_copy <= 1'b0;
+      builds_busy_copy  <= 1'b0;
+      peak_clear_copy   <= '0;
+    end else begin
+      commit_armed_copy <= arm_next && !taken_next;
+      builds_busy_copy  <= |busy_paths || |build_request;
+      peak_clear_copy   <= peak_prepare ? CFG.paths'(1) << read_sel.path : '0;
+    end
+  end
+
+  a_commit_armed_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_armed == commit_armed_copy &&
+      commit_armed == (arm_q && !taken_q));
+
+  a_builds_busy_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) builds_busy == builds_busy_copy);
+
+  a_peak_clear_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) meter_peak_clear == peak_clear_copy);
+
+  // The peak clear reaches dr_txout in the cycle in which the read samples
+  // the meter, and a prepared read always moves
+  a_peak_clear_with_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |meter_peak_clear |-> read_move && read_peak && meter_peak_clear[read_sel.path]);
+
+  a_peak_ready_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) peak_ready |-> read_move);
+
+  // A build request is busy from the next cycle until its flag is back, so
+  // a commit is never taken before its build has started and finished
+  a_request_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) |build_request |=> builds_busy);
+
+  a_in_flight_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) |start_recent |=> builds_busy);
+
+  a_take_without_build :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_take |-> !(|build_busy) && !(|start_recent));
 
   // One response per request
   a_write_response :
@@ -645,6 +761,9 @@ module dr_regs
 
   a_no_accept_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) write_accept |-> !slot_valid || slot_fire);
+
+  a_no_read_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) read_accept |-> !read_valid || read_move);
 
   a_read_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) read_move |-> read_valid);

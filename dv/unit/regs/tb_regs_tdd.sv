@@ -27,10 +27,11 @@ module tb_regs_tdd;
       rx_chains: 0
   };
   localparam int P = CFG.paths;
-  localparam int CYCLES = 50000;
+  localparam int CYCLES = 150000;
   localparam int SIDE_LEAD = 1 + DR_LAT_DUC_TO_DAC;
   localparam int FRAME = 3000;
   localparam int BUILD_CYCLES = 40;
+  localparam int BUILD_SEEN = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -185,18 +186,29 @@ module tb_regs_tdd;
       .side              (side)
   );
 
-  // Pulse builds take build_cycles cycles
+  // Pulse builds as dr_path makes them: the path registers build_start, the
+  // builder is busy from that copy for build_cycles more cycles, and the
+  // path registers the busy flag on its way back
   int build_left[P];
+  int build_length[P];
   int build_cycles = BUILD_CYCLES;
+  logic [P-1:0] start_copy;
 
-  always @(posedge clk) begin
-    for (int p = 0; p < P; p++) begin
-      if (build_start[p]) build_left[p] <= build_cycles;
-      else if (build_left[p] > 0) build_left[p] <= build_left[p] - 1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_copy <= '0;
+      build_busy <= '0;
+      for (int p = 0; p < P; p++) build_left[p] <= 0;
+    end else begin
+      for (int p = 0; p < P; p++) begin
+        start_copy[p] <= build_start[p];
+        if (build_start[p]) build_length[p] <= build_cycles;
+        if (start_copy[p]) build_left[p] <= build_length[p];
+        else if (build_left[p] > 0) build_left[p] <= build_left[p] - 1;
+        build_busy[p] <= start_copy[p] || build_left[p] > 0;
+      end
     end
   end
-
-  always_comb for (int p = 0; p < P; p++) build_busy[p] = build_left[p] > 0;
 
   // Actuator stand-in: refuses bank 1, answers three cycles after the request
   int rsp_wait[P];
@@ -358,8 +370,9 @@ module tb_regs_tdd;
   endfunction
 
   // Arm with stand-in builds of build_length cycles. COMMIT_ARMED reads 1 from
-  // the cycle in which bvalid rose, dr_regs raises build_start in that cycle,
-  // and the stand-in reports the build finished build_length + 1 cycles later.
+  // the cycle in which bvalid rose and dr_regs raises build_start in that
+  // cycle. The decision sees the build busy for build_length + 4 cycles from
+  // there: two registers to the builder, one back and one into builds_busy.
   task automatic arm(input int build_length, input int expected_arm = -1);
     logic [1:0] resp;
     int done_cycle;
@@ -371,7 +384,7 @@ module tb_regs_tdd;
     end
     regs.write(18'h00008, 1);
     tdd.arm(done_cycle);
-    tdd.start_build(done_cycle, build_length + 1);
+    tdd.start_build(done_cycle, build_length + BUILD_SEEN);
     build_cycles = BUILD_CYCLES;
     if (resp != 2'b00) begin
       $display("ERROR arm write answered %0d", resp);
@@ -388,8 +401,70 @@ module tb_regs_tdd;
     @(negedge clk);
     arm_cycle = cycle + 3;
     decision = cycle + int'(tdd.timer_table.table_.frame_length) - 1 - int'(tdd.count);
-    arm(decision + offset - arm_cycle, arm_cycle);
+    arm(decision + offset + 1 - BUILD_SEEN - arm_cycle, arm_cycle);
   endtask
+
+  // A build request placed a few cycles before a decision
+  class near_request;
+    rand int unsigned lead;
+    rand int unsigned length;
+    rand bit carrier;
+    rand int unsigned path;
+    rand bit [15:0] gain;
+
+    constraint c_lead {lead inside {[1 : 8]};}
+    constraint c_length {
+      length dist {
+        [0 : 4] :/ 1,
+        [5 : 60] :/ 1
+      };
+    }
+    constraint c_path {path < P;}
+  endclass
+
+  // The request write takes effect lead cycles before the coming decision,
+  // so the decision sees it in cycle D with D - w = lead. A carrier write
+  // needs the commit armed, so the arm goes first and its own build ends
+  // long before the decision.
+  task automatic request_before_decision(input near_request r);
+    int decision;
+    int done_cycle;
+    logic [1:0] resp;
+    logic [17:0] addr;
+    logic [31:0] data;
+    @(negedge clk);
+    decision = cycle + int'(tdd.timer_table.table_.frame_length) - 1 - int'(tdd.count);
+    if (r.carrier) arm(BUILD_CYCLES);
+    while (cycle + 2 < decision - int'(r.lead)) @(negedge clk);
+    if (cycle + 2 != decision - int'(r.lead)) begin
+      $display("ERROR request for lead %0d started late", r.lead);
+      errors++;
+    end
+    build_cycles = int'(r.length);
+    if (r.carrier) begin
+      addr = 18'h01010 + 18'h01000 * 18'(r.path);
+      data = {r.gain, 16'h0001};
+    end else begin
+      addr = 18'h00008;
+      data = 32'h1;
+    end
+    model_request_cycle = decision - int'(r.lead) + 1;
+    model_request_arm = !r.carrier;
+    model_request_length = int'(r.length) + BUILD_SEEN;
+    axil_write(addr, data, resp, done_cycle);
+    regs.write(addr, data);
+    build_cycles = BUILD_CYCLES;
+    if (done_cycle != model_request_cycle || resp != 2'b00) begin
+      $display("ERROR request for lead %0d answered %0d in cycle %0d, expected cycle %0d", r.lead,
+               resp, done_cycle, model_request_cycle);
+      errors++;
+    end
+  endtask
+
+  // A near-decision request reaches the models before they step its cycle
+  int model_request_cycle = -1;
+  bit model_request_arm;
+  int model_request_length;
 
   // Strobe schedule
   bit strobe_at[CYCLES];
@@ -408,6 +483,10 @@ module tb_regs_tdd;
     if (stepping) begin
       bit taken;
       bit applied;
+      if (cycle == model_request_cycle) begin
+        if (model_request_arm) tdd.arm(cycle);
+        tdd.start_build(cycle, model_request_length);
+      end
       tdd.cycle(cycle, frame_strobe, shadow_table_model, taken, applied);
       if (applied) regs.commit_applied();
 
@@ -449,8 +528,9 @@ module tb_regs_tdd;
     tdd.clear_events(4'hF);
   endtask
 
+  // BUILD_BUSY counts a build from the request until its flag is back
   task automatic check_status();
-    expect_read(18'h0000C, {20'd0, 8'(build_busy), tdd.status()}, 2'b00);
+    expect_read(18'h0000C, {20'd0, 8'(build_busy | build_start | start_copy), tdd.status()}, 2'b00);
   endtask
 
   logic [1:0] resp;
@@ -458,6 +538,7 @@ module tb_regs_tdd;
   timer_table_t t2;
   timer_table_t t3;
   int first_strobe;
+  int deferrals_intended;
 
   initial begin
     for (int i = 0; i < CYCLES; i++) strobe_at[i] = 0;
@@ -669,8 +750,50 @@ module tb_regs_tdd;
     check_events(4'b0000);
     check_status();
 
+    // Arms and carrier writes in each of the last cycles before a decision.
+    // Up to four cycles before it the request must defer the commit whatever
+    // the build length, because its busy flag cannot have come back yet.
+    deferrals_intended = 0;
+    for (int lead_wanted = 1; lead_wanted <= 8; lead_wanted++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        near_request r;
+        int frame_index;
+        bit deferred;
+        frame_index = 13 + 2 * ((lead_wanted - 1) * 2 + kind);
+        r = new();
+        if (!r.randomize() with {
+              lead == lead_wanted;
+              carrier == (kind == 1);
+            }) begin
+          $display("ERROR randomize near_request");
+          errors++;
+        end
+        wait (cycle == first_strobe + frame_index * FRAME + 300);
+        request_before_decision(r);
+        wait (cycle == first_strobe + (frame_index + 2) * FRAME + 100);
+        deferred = tdd.events[0];
+        if (deferred) deferrals_intended++;
+        $display("lead %0d %s build %0d: %s", r.lead, r.carrier ? "carrier" : "arm", r.length,
+                 deferred ? "deferred" : "taken");
+        if (r.lead <= BUILD_SEEN && !deferred) begin
+          $display("ERROR a request %0d cycles before the decision did not defer it", r.lead);
+          errors++;
+        end
+        if (tdd.decisions.size() == 0 || !tdd.decisions[$].taken || tdd.armed) begin
+          $display("ERROR commit of lead %0d not taken by the following boundary", r.lead);
+          errors++;
+        end
+        check_events({3'b000, deferred});
+        check_status();
+      end
+    end
+    if (deferrals_intended < 8) begin
+      $display("ERROR only %0d near-decision requests deferred", deferrals_intended);
+      errors++;
+    end
+
     wait (cycle == CYCLES - 1);
-    if (tdd.deferrals != 2 || tdd.late_arms != 1 || tdd.mismatches < 1 ||
+    if (tdd.deferrals != 2 + deferrals_intended || tdd.late_arms != 1 || tdd.mismatches < 1 ||
         tdd.missing_strobes < 1) begin
       $display("ERROR model event counts %0d %0d %0d %0d", tdd.deferrals, tdd.late_arms,
                tdd.mismatches, tdd.missing_strobes);

@@ -1,6 +1,6 @@
 # dr_regs and dr_tdd together against dr_tdd_model and dr_regs_model
 REGS_DIR := dv/unit/regs
-REGS_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_pkg.sv rtl/regs/dr_regs_counter.sv rtl/regs/dr_regs_forward.sv rtl/regs/dr_regs_actuator.sv rtl/regs/dr_regs_irq.sv rtl/regs/dr_regs.sv rtl/tdd/dr_tdd.sv
+REGS_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_pkg.sv rtl/regs/dr_regs_counter.sv rtl/regs/dr_regs_forward.sv rtl/regs/dr_regs_actuator.sv rtl/regs/dr_regs_irq.sv rtl/regs/dr_regs_port.sv rtl/regs/dr_regs.sv rtl/tdd/dr_tdd.sv
 REGS_TB := dv/model/dr_model_pkg.sv
 
 TESTS += regs_tdd
