@@ -6,6 +6,7 @@ package dr_model_pkg;
   `include "dr_duc_model.svh"
   `include "dr_rx_agc_model.svh"
   `include "dr_ddc_model.svh"
+  `include "dr_rx_path_model.svh"
   `include "dr_cfr_model.svh"
   `include "dr_dpd_model.svh"
   `include "dr_txout_model.svh"

@@ -1,6 +1,7 @@
 // dr_rx_path on a NumPy stimulus, writing every carrier beat for the measurement
 module tb_rx_numpy;
   import dr_pkg::*;
+  import dr_model_pkg::*;
 
   localparam dr_cfg_t CFG = DR_CFG_DEFAULT;
   localparam int unsigned CARRIERS = CFG.carriers;
@@ -147,6 +148,51 @@ module tb_rx_numpy;
     return dr_saturate(64'(rounded));
   endfunction
 
+  // Every output against the receive path model, when asked for
+  dr_rx_path_model model;
+  bit              check_model;
+  longint          mismatches;
+
+  function automatic void compare(longint k);
+    dr_iq_t adc[DR_LANES];
+    logic [31:0] sync[DR_MAX_CARRIERS];
+    bit ready[DR_MAX_CARRIERS];
+    logic [DR_ATTEN_W-1:0] atten;
+    bit valid[DR_MAX_CARRIERS];
+    logic [31:0] data[DR_MAX_CARRIERS];
+    logic [DR_RX_TUSER_W-1:0] user[DR_MAX_CARRIERS];
+    dr_rx_event_t expected_events;
+    dr_rx_status_t expected_status;
+    logic [31:0] phase[DR_MAX_CARRIERS];
+    string seen;
+    for (int lane = 0; lane < DR_LANES; lane++) adc[lane] = adc_data[lane];
+    for (int c = 0; c < DR_MAX_CARRIERS; c++) begin
+      sync[c] = nco_sync_phase[c];
+      ready[c] = (c < CARRIERS) ? m_axis_tready[c] : 1'b0;
+    end
+    model.step(cfg, rx_switch, side, adc, adc_valid, adc_overrange, sync, ready, atten, valid, data,
+               user, expected_events, expected_status, phase);
+    seen = "";
+    if (atten != rx_atten) seen = {seen, $sformatf(" rx_atten %0d, model %0d", rx_atten, atten)};
+    if (expected_events != events)
+      seen = {seen, $sformatf(" events %h, model %h", events, expected_events)};
+    if (expected_status != status)
+      seen = {seen, $sformatf(" status %h, model %h", status, expected_status)};
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (valid[c] != m_axis_tvalid[c] ||
+          (valid[c] && (data[c] != m_axis_tdata[c] || user[c] != m_axis_tuser[c])))
+        seen = {seen, $sformatf(" carrier %0d valid %0d %h user %0d, model %0d %h %0d", c,
+                                m_axis_tvalid[c], m_axis_tdata[c], m_axis_tuser[c], valid[c],
+                                data[c], user[c])};
+      if (phase[c] != nco_phase[c])
+        seen = {seen, $sformatf(" nco %0d %h, model %h", c, nco_phase[c], phase[c])};
+    end
+    if (seen != "") begin
+      mismatches++;
+      if (mismatches <= 10) $display("cycle %0d:%s", k, seen);
+    end
+  endfunction
+
   initial begin
     rx_numpy_settings settings;
     string stimulus;
@@ -178,6 +224,9 @@ module tb_rx_numpy;
     end
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    check_model = $test$plusargs("model");
+    mismatches = 0;
+    model = new(CARRIERS);
     settings = new();
     void'(settings.srandom(seed));
     if (!settings.randomize() with {agc.manual == 1;}) begin
@@ -208,16 +257,13 @@ module tb_rx_numpy;
     // value read belongs to the cycle being driven
     repeat (4) @(negedge clk);
     rst_n = 1;
-    repeat (START_CYCLE) begin
-      @(negedge clk);
-      atten_history.push_front(rx_atten);
-    end
 
-    for (longint k = 0; k < cycles + DRAIN_CYCLES; k++) begin
+    // Cycle -START_CYCLE is the first with rst_n high
+    for (longint k = -longint'(START_CYCLE); k < cycles + longint'(DRAIN_CYCLES); k++) begin
       int unsigned code;
       bit clipped;
       bit switching;
-      @(negedge clk);
+      if (k > -longint'(START_CYCLE)) @(negedge clk);
 
       // Switch point with the next manual code
       switching = switches.size() > 0 && switches[0].cycle == k;
@@ -231,7 +277,7 @@ module tb_rx_numpy;
 
       cfg = loaded;
       rx_switch = switching;
-      side.window = 1;
+      side.window = k >= 0;
       side.frame_start = switching;
       if (switching) side.epoch = !side.epoch;
       adc_valid = 1;
@@ -241,8 +287,8 @@ module tb_rx_numpy;
         bit clipped_q;
         int i_value;
         int q_value;
-        i_value = (k < cycles) ? samples[k][2*lane] : 0;
-        q_value = (k < cycles) ? samples[k][2*lane+1] : 0;
+        i_value = (k >= 0 && k < cycles) ? samples[k][2*lane] : 0;
+        q_value = (k >= 0 && k < cycles) ? samples[k][2*lane+1] : 0;
         adc_data[lane].i = attenuate(i_value, code, clipped_i);
         adc_data[lane].q = attenuate(q_value, code, clipped_q);
         clipped |= clipped_i || clipped_q;
@@ -264,12 +310,17 @@ module tb_rx_numpy;
         if (events.fifo_drop[c]) drops++;
         if (events.saturation[c]) saturations++;
       end
+      if (check_model) compare(k);
     end
     $fclose(out);
 
     $display("beats %0d %0d %0d %0d, drops %0d, saturations %0d", beats[0], beats[1], beats[2],
              beats[3], drops, saturations);
     if (drops != 0 || saturations != 0) failed = 1;
+    if (check_model) begin
+      $display("%0d cycles differ from the receive path model", mismatches);
+      if (mismatches != 0) failed = 1;
+    end
     foreach (beats[c]) if (loaded.ddc.carrier[c].enable && beats[c] == 0) failed = 1;
     if (failed) $display("FAIL");
     else $display("PASS");

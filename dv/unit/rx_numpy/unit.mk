@@ -1,23 +1,31 @@
-# dr_rx_path on NumPy carriers: EVM, alias rejection and level across attenuation steps
+# dr_rx_path on NumPy carriers: EVM, alias rejection and level across attenuation
+# steps (rx_numpy), and the same carriers beat by beat against the model
+# (rx_path_model)
 RX_NUMPY_DIR := dv/unit/rx_numpy
 RX_NUMPY_OUT = $(BUILD)/rx_numpy
+RX_NUMPY_BIN = $(RX_NUMPY_OUT)/obj/tb_rx_numpy
 RX_NUMPY_RUNS := carriers tones0 tones1 tones2 tones3
 
-TESTS += rx_numpy
+TESTS += rx_numpy rx_path_model
 
-.PHONY: test-rx_numpy
+.PHONY: test-rx_numpy test-rx_path_model rx-numpy-build
 
-test-rx_numpy:
-	@test -f rtl/rx/rx.f || { echo "rx_numpy: rtl/rx/rx.f is missing"; echo FAIL; exit 1; }
+# Both tests share the build, serialized with a lock
+rx-numpy-build:
+	@test -f rtl/rx/rx.f || { echo "rtl/rx/rx.f is missing"; echo FAIL; exit 1; }
 	@mkdir -p $(RX_NUMPY_OUT)
+	flock $(RX_NUMPY_OUT)/build.lock $(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_numpy \
+	  -Mdir $(RX_NUMPY_OUT)/obj -o tb_rx_numpy -Idv/model \
+	  -f rtl/common/common.f -f rtl/sim/sim.f -f rtl/duc/dr_duc.f -f rtl/rx/rx.f dv/model/dr_model_pkg.sv \
+	  $(RX_NUMPY_DIR)/tb_rx_numpy.sv >$(RX_NUMPY_OUT)/build.log 2>&1 \
+	  || { tail -n 40 $(RX_NUMPY_OUT)/build.log; echo FAIL; exit 1; }
+
+test-rx_numpy: rx-numpy-build
 	$(PYTHON) dv/py/rx.py selfcheck --seed $(SEED) >$(RX_NUMPY_OUT)/selfcheck.log 2>&1 \
 	  || { cat $(RX_NUMPY_OUT)/selfcheck.log; echo FAIL; exit 1; }
 	$(PYTHON) dv/py/rx.py generate $(RX_NUMPY_OUT) --seed $(SEED)
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_numpy -Mdir $(RX_NUMPY_OUT)/obj -o tb_rx_numpy \
-	  -f rtl/common/common.f -f rtl/sim/sim.f -f rtl/rx/rx.f $(RX_NUMPY_DIR)/tb_rx_numpy.sv \
-	  >$(RX_NUMPY_OUT)/build.log 2>&1 || { tail -n 40 $(RX_NUMPY_OUT)/build.log; echo FAIL; exit 1; }
 	@for run in $(RX_NUMPY_RUNS); do \
-	  $(RX_NUMPY_OUT)/obj/tb_rx_numpy $(VL_RUN_FLAGS) +seed=$(SEED) \
+	  $(RX_NUMPY_BIN) $(VL_RUN_FLAGS) +seed=$(SEED) \
 	    +stimulus=$(RX_NUMPY_OUT)/rx_$$run.txt +output=$(RX_NUMPY_OUT)/rx_$${run}_out.txt \
 	    >$(RX_NUMPY_OUT)/$$run.log 2>&1; status=$$?; \
 	  echo "$$run: $$(grep -E '^beats' $(RX_NUMPY_OUT)/$$run.log)"; \
@@ -25,3 +33,9 @@ test-rx_numpy:
 	    tail -n 20 $(RX_NUMPY_OUT)/$$run.log; echo FAIL; exit 1; fi; \
 	done
 	$(PYTHON) dv/py/rx.py measure $(RX_NUMPY_OUT)
+
+test-rx_path_model: rx-numpy-build
+	@mkdir -p $(BUILD)/rx_path_model
+	$(PYTHON) dv/py/rx.py generate $(BUILD)/rx_path_model --seed $(SEED)
+	$(RX_NUMPY_BIN) $(VL_RUN_FLAGS) +seed=$(SEED) +model \
+	  +stimulus=$(BUILD)/rx_path_model/rx_carriers.txt +output=$(BUILD)/rx_path_model/rx_carriers_out.txt
