@@ -418,6 +418,18 @@ module dr_model_selftest;
     expect_equal(seen[622].lane[0].i, dr_rx_agc_model::compensate(5, 18), "new code after the latency");
     expect_equal(seen[5].lane[1].q, 4, "code 0 is unity, 5 cycles after the input");
     expect_true(seen[4] == '0, "output zero before the first input arrives");
+
+    // A commit of manual mode in the first cycle after reset shows in the second
+    agc.reset();
+    cfg.manual = 1;
+    for (longint t = 0; t < 3; t++) begin
+      dr_rx_pair_t out;
+      logic [DR_ATTEN_W-1:0] atten;
+      dr_rx_event_t events;
+      dr_rx_status_t status;
+      agc.step(cfg, 1, 1, t == 0, side, adc, 1, 0, out, atten, events, status);
+      expect_equal(atten, (t == 0) ? 0 : 20, $sformatf("manual code in cycle %0d after reset", t));
+    end
   endtask
 
   // One DDC cycle with every carrier's tready alike

@@ -124,7 +124,9 @@ class dr_rx_agc_model;
     return inputs.exists(t) && inputs[t].side.window && inputs[t].valid;
   endfunction
 
+  // Input cycles before the end of reset are never live
   local function bit live(longint t);
+    if (t < 0) return 0;
     for (longint k = t + 1; k <= t + DECISION_DELAY; k++)
       if (commit_at.exists(k) && commit_at[k]) return 0;
     return 1;
@@ -252,7 +254,8 @@ class dr_rx_agc_model;
   endfunction
 
   // One cycle: the outputs of the cycle from the state it starts with, then
-  // the inputs of the cycle and the decision of input cycle now - 6
+  // the inputs of the cycle and the decision of input cycle now - 6, which
+  // lies before the end of reset in the first six cycles
   function void step(dr_agc_cfg_t cfg, bit enable, bit continuous, bit commit, dr_rx_side_t side,
                      dr_iq_t adc[DR_LANES], bit adc_valid, bit adc_overrange,
                      output dr_rx_pair_t out, output logic [DR_ATTEN_W-1:0] atten,
@@ -275,8 +278,7 @@ class dr_rx_agc_model;
     latency_at[u] = cfg.analog_latency;
 
     out = (u >= OUT_DELAY) ? output_of(u - OUT_DELAY) : '0;
-    if (u >= DECISION_DELAY) decide(u - DECISION_DELAY, cfg, enable, continuous, commit);
-    else if (commit) discard_block();
+    decide(u - DECISION_DELAY, cfg, enable, continuous, commit);
 
     if (inputs.exists(u - HISTORY)) inputs.delete(u - HISTORY);
     if (commit_at.exists(u - HISTORY)) commit_at.delete(u - HISTORY);
