@@ -37,12 +37,10 @@ class dr_rand_agc extends dr_rand_item;
 
   constraint c_latency {analog_latency <= LATENCY_MAX;}
 
-  constraint c_manual {
-    manual dist {
-      0 := 3,
-      1 := 1
-    };
-  }
+  // One draw in four is manual. A selector stands in for dist, which
+  // the solver here cannot combine with an inline equality.
+  rand bit [1:0] mode_draw;
+  constraint c_manual {manual == (mode_draw == 0);}
 
   function new(string name = "agc");
     super.new(name);
@@ -97,12 +95,8 @@ class dr_rand_rx_timing extends dr_rand_item;
 
   constraint c_offset {offset inside {[-OFFSET_LIMIT : OFFSET_LIMIT]};}
 
-  constraint c_continuous {
-    continuous dist {
-      0 := 3,
-      1 := 1
-    };
-  }
+  rand bit [1:0] mode_draw;
+  constraint c_continuous {continuous == (mode_draw == 0);}
 
   function new(string name = "rx timing");
     super.new(name);
@@ -156,12 +150,11 @@ class dr_rand_rx_path extends dr_rand_item;
     rate[c] inside {DR_RATE_122M88, DR_RATE_61M44, DR_RATE_30M72};
   }
 
+  rand bit [2:0] sync_draw;
   constraint c_sync {
     sync_path < paths;
-    sync_enable dist {
-      0 := 4,
-      1 := 1
-    };
+    sync_draw < 5;
+    sync_enable == (sync_draw == 0);
   }
 
   constraint c_count {carrier_enable != 0;}
@@ -275,12 +268,12 @@ class dr_rand_ready extends dr_rand_item;
   rand int unsigned    stall_percent;
   rand int unsigned    stall_max;
 
+  rand bit [2:0] mode_draw;
   constraint c_mode {
-    mode dist {
-      DR_READY_ALWAYS := 1,
-      DR_READY_RANDOM := 2,
-      DR_READY_BURSTY := 2
-    };
+    mode_draw < 5;
+    mode_draw == 0 -> mode == DR_READY_ALWAYS;
+    mode_draw inside {[1 : 2]} -> mode == DR_READY_RANDOM;
+    mode_draw inside {[3 : 4]} -> mode == DR_READY_BURSTY;
   }
 
   // A consumer slower than its carrier on average would only measure the

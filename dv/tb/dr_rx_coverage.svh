@@ -31,12 +31,19 @@ typedef enum int {
 } dr_rx_drop_e;
 
 class dr_rx_coverage;
+  localparam int ATTACK_OPEN = 0;
+  localparam int ATTACK_CONTINUOUS = 1;
+  localparam int RELEASE_CLOSE = 2;
+  localparam int RELEASE_CONTINUOUS = 3;
+  localparam int STEP_ELSEWHERE = 4;
+
   int            path;
   dr_rx_mix_e    mix;
   int            carrier_count;
   bit            manual;
   bit            continuous;
   dr_rx_step_e   step_kind;
+  int            step_case;
   dr_rx_window_e window_state;
   int            carrier;
   dr_rx_drop_e   drop_cause;
@@ -65,18 +72,15 @@ class dr_rx_coverage;
   endgroup
 
   // An attack lands inside an open window or in continuous reception, and a
-  // release at the window close or at a block boundary with it held open
+  // release at the window close or at a block boundary with it held open.
+  // The other pairs cannot happen, and the model comparison would catch one.
   covergroup cg_agc_steps;
-    cp_kind: coverpoint step_kind {
-      bins attack = {DR_RX_STEP_ATTACK}; bins release_step = {DR_RX_STEP_RELEASE};
+    cp_case: coverpoint step_case {
+      bins attack_open = {ATTACK_OPEN};
+      bins attack_continuous = {ATTACK_CONTINUOUS};
+      bins release_close = {RELEASE_CLOSE};
+      bins release_continuous = {RELEASE_CONTINUOUS};
     }
-    cp_window: coverpoint window_state {
-      bins open = {DR_RX_WINDOW_OPEN};
-      bins closing = {DR_RX_WINDOW_CLOSING};
-      bins closed = {DR_RX_WINDOW_CLOSED};
-      bins continuous = {DR_RX_WINDOW_CONTINUOUS};
-    }
-    x_kind_window: cross cp_kind, cp_window;
   endgroup
 
   covergroup cg_fifo_drops;
@@ -86,10 +90,9 @@ class dr_rx_coverage;
       bins disabled = {DR_RX_DROP_DISABLED};
       bins rerated = {DR_RX_DROP_RERATED};
     }
-    cp_rate: coverpoint rate {
+    cp_full_rate: coverpoint rate iff (drop_cause == DR_RX_DROP_FULL) {
       bins fast = {DR_RATE_122M88}; bins middle = {DR_RATE_61M44}; bins slow = {DR_RATE_30M72};
     }
-    x_cause_rate: cross cp_cause, cp_rate;
   endgroup
 
   covergroup cg_valid_drops;
@@ -145,6 +148,13 @@ class dr_rx_coverage;
   function void sample_step(dr_rx_step_e kind, dr_rx_window_e state);
     step_kind = kind;
     window_state = state;
+    if (kind == DR_RX_STEP_ATTACK && state == DR_RX_WINDOW_OPEN) step_case = ATTACK_OPEN;
+    else if (kind == DR_RX_STEP_ATTACK && state == DR_RX_WINDOW_CONTINUOUS)
+      step_case = ATTACK_CONTINUOUS;
+    else if (kind == DR_RX_STEP_RELEASE && state == DR_RX_WINDOW_CLOSING) step_case = RELEASE_CLOSE;
+    else if (kind == DR_RX_STEP_RELEASE && state == DR_RX_WINDOW_CONTINUOUS)
+      step_case = RELEASE_CONTINUOUS;
+    else step_case = STEP_ELSEWHERE;
     cg_agc_steps.sample();
   endfunction
 

@@ -1,0 +1,462 @@
+// Top-level receive tests
+
+// Random carrier mixes, gain control and windows on every path, with a
+// second commit that re-rates and retunes them
+class dr_rx_basic_test extends dr_rx_test_base;
+  int unsigned frames = 6;
+
+  function new();
+    cycle_limit = 150_000;
+  endfunction
+
+  function dr_rand_rx_path draw_free(int p);
+    dr_rand_rx_path cfg;
+    cfg = new($sformatf("rx path %0d", p));
+    cfg.index = p;
+    cfg.paths = env.paths;
+    cfg.require(cfg.randomize() with {enable == 1;});
+    return cfg;
+  endfunction
+
+  task configure(int round);
+    rx_cfg.delete();
+    for (int p = 0; p < env.paths; p++) begin
+      dr_rand_rx_path cfg;
+      dr_rand_adc stimulus;
+      cfg = draw_free(p);
+      cfg.print();
+      rx_cfg.push_back(cfg);
+      apply_rx(p, cfg.pack());
+      stimulus = draw_stimulus($sformatf("path %0d adc, round %0d", p, round));
+      stimulate(p, cfg, stimulus);
+    end
+    rx.draw_sinks(70, 100);
+  endtask
+
+  virtual task run();
+    apply_tdd(draw_tdd(2));
+    configure(0);
+    arm_commit();
+    start_strobes(2000);
+    wait_until(strobe_cycle(2) + 100);
+    configure(1);
+    commit_between(2);
+    wait_until(strobe_cycle(frames - 1));
+    quiesce(frames - 1);
+    for (int p = 0; p < env.paths; p++) begin
+      compare_counters(p);
+      check_status(p);
+    end
+  endtask
+endclass
+
+// All eight paths with the receive chains on
+class dr_rx_p8_test extends dr_rx_basic_test;
+  function new();
+    cycle_limit = 60_000;
+    frame_length = 2048;
+    frames = 5;
+    minimum_beats = 2000;
+  endfunction
+endclass
+
+// Transmit leakage overranges the ADC of path 0 in every transmit window,
+// outside its receive window, and must never attack. Path 1 receives
+// continuously while a blocker comes and goes, so it must attack and then
+// release at block boundaries. The code sequence of both paths is compared
+// with the model cycle by cycle, and then path 0 gets a blocker inside its
+// windows, whose releases wait for the window close.
+class dr_rx_agc_leakage_test extends dr_rx_test_base;
+  localparam longint PERIOD = 2048;
+  localparam longint TX_START = 400;
+  localparam longint TX_STOP = 1000;
+
+  function new();
+    cycle_limit = 120_000;
+  endfunction
+
+  function dr_rand_rx_path draw_path(int p, bit continuous_on);
+    dr_rand_rx_path cfg;
+    cfg = new($sformatf("rx path %0d", p));
+    cfg.index = p;
+    cfg.paths = env.paths;
+    cfg.require(cfg.randomize() with {
+                enable == 1;
+                carrier_enable inside {4'b0011, 4'b0101, 4'b1001, 4'b0111};
+                });
+    cfg.timing.require(cfg.timing.randomize() with {
+                       continuous == continuous_on;
+                       guard_tx_rx inside {[16 : 64]};
+                       guard_rx_tx inside {[16 : 64]};
+                       offset inside {[20 : 120]};
+                       });
+    cfg.agc.require(cfg.agc.randomize() with {
+                    manual == 0;
+                    block_log2 inside {[5 : 7]};
+                    high_threshold inside {[32'h1000_0000 : 32'h2000_0000]};
+                    low_threshold inside {[32'h0080_0000 : 32'h0100_0000]};
+                    attack_step inside {[4 : 8]};
+                    release_step inside {[1 : 3]};
+                    quiet_blocks inside {[1 : 4]};
+                    analog_latency inside {[4 : 24]};
+                    });
+    cfg.print();
+    return cfg;
+  endfunction
+
+  virtual task run();
+    dr_rand_rx_path tdd_path;
+    dr_rand_rx_path continuous_path;
+    dr_rand_adc stimulus;
+    longint attacks_before;
+    longint releases_before;
+
+    frame_length = 2 * PERIOD;
+    set_table(PERIOD, TX_START, TX_STOP);
+    tdd_path = draw_path(0, 0);
+    continuous_path = draw_path(1, 1);
+    rx_cfg = '{tdd_path, continuous_path};
+    apply_rx(0, tdd_path.pack());
+    apply_rx(1, continuous_path.pack());
+
+    // Path 0 transmits, and its ADC sees the DAC six times over, delayed by
+    // the path's offset so that it lands in the transmit window in ADC time
+    transmit_carrier(0, 0, DR_RATE_122M88, dr_rand_carrier::khz_to_step(20_000, 0), 12000);
+    set_path_enable_tx();
+    stimulus = draw_stimulus("path 0 adc");
+    stimulus.require(stimulus.randomize() with {
+                     wanted_amplitude inside {[500 : 2000]};
+                     blocker_enable == 0;
+                     leakage_percent == 600;
+                     drop_per_mille == 0;
+                     });
+    stimulate(0, tdd_path, stimulus);
+    rx.adcs[0].leakage_delay = tdd_path.timing.offset;
+
+    stimulus = draw_stimulus("path 1 adc");
+    stimulus.require(stimulus.randomize() with {
+                     wanted_amplitude inside {[500 : 2000]};
+                     blocker_enable == 1;
+                     blocker_amplitude inside {[40_000 : 60_000]};
+                     blocker_on_cycles inside {[4_000 : 6_000]};
+                     blocker_off_cycles inside {[6_000 : 8_000]};
+                     leakage_percent == 0;
+                     drop_per_mille == 0;
+                     });
+    stimulate(1, continuous_path, stimulus);
+    rx.draw_sinks(90, 100);
+
+    arm_commit();
+    start_strobes(2000);
+    wait_until(strobe_cycle(1) + 2);
+    env.sources[0][0].start();
+    wait_until(strobe_cycle(7));
+
+    check(listener.overrange_outside[0] > 100, $sformatf(
+          "path 0: only %0d leakage overranges outside the receive window",
+          listener.overrange_outside[0]
+          ));
+    check(model.attacks[0] == 0 && listener.code_changes[0] == 0, $sformatf(
+          "path 0: %0d attacks and %0d code changes on leakage alone",
+          model.attacks[0],
+          listener.code_changes[0]
+          ));
+    check(model.attacks[1] >= 2 && model.releases[1] >= 2, $sformatf(
+          "path 1: %0d attacks and %0d releases, expected at least two each",
+          model.attacks[1],
+          model.releases[1]
+          ));
+    check(listener.overrange_inside[0] == 0, $sformatf(
+          "path 0: %0d overranges inside the receive window from leakage alone",
+          listener.overrange_inside[0]
+          ));
+
+    // A blocker inside path 0's receive windows
+    attacks_before  = model.attacks[0];
+    releases_before = model.releases[0];
+    rx.adcs[0].set_blocker(1, 60_000, 50_000.0, 700, 3400);
+    wait_until(strobe_cycle(12));
+    check(model.attacks[0] > attacks_before && model.releases[0] > releases_before, $sformatf(
+          "path 0: %0d attacks and %0d releases with a blocker in the window",
+          model.attacks[0] - attacks_before,
+          model.releases[0] - releases_before
+          ));
+
+    env.sources[0][0].stop();
+    quiesce(12);
+    for (int p = 0; p < env.paths; p++) begin
+      compare_counters(p);
+      check_status(p);
+    end
+  endtask
+
+  task set_path_enable_tx();
+    reg_write("PATH_ENABLE", 32'((1 << env.paths) - 1));
+  endtask
+endclass
+
+// A new window table and new receive NCOs committed across a frame whose
+// boundary falls inside an uplink slot, on a positive and a negative offset
+class dr_rx_frame_switch_test extends dr_rx_test_base;
+  function new();
+    cycle_limit = 80_000;
+  endfunction
+
+  virtual task run();
+    int unsigned frame_starts[DR_MAX_PATHS][DR_MAX_CARRIERS];
+    longint switch_frame_start;
+
+    // Transmit in the middle of the frame, so that the receive window holds
+    // the boundary
+    set_table(frame_length, 1500, 2500);
+    for (int p = 0; p < env.paths; p++) begin
+      dr_rand_rx_path cfg;
+      int low;
+      int high;
+      low = (p == 0) ? 40 : -300;
+      high = (p == 0) ? 300 : -40;
+      cfg = new($sformatf("rx path %0d", p));
+      cfg.index = p;
+      cfg.paths = env.paths;
+      cfg.require(
+      cfg.randomize() with {
+      enable == 1;
+      sync_enable == 0;
+      });
+      cfg.timing.require(
+      cfg.timing.randomize() with {
+      continuous == 0;
+      offset inside {[low : high]};
+                         });
+      cfg.agc.require(
+      cfg.agc.randomize() with {
+      manual == 1;
+      manual_code inside {[0 : 8]};
+      });
+      cfg.print();
+      rx_cfg.push_back(cfg);
+      apply_rx(p, cfg.pack());
+      begin
+        dr_rand_adc stimulus;
+        stimulus = draw_stimulus($sformatf("path %0d adc", p));
+        stimulus.require(stimulus.randomize() with {
+                         blocker_enable == 0;
+                         drop_per_mille == 0;
+                         leakage_percent == 0;
+                         });
+        stimulate(p, cfg, stimulus);
+        foreach (cfg.carriers[c])
+        if (cfg.carriers[c].enable)
+          rx.adcs[p].add_tone(cfg.carriers[c].retune_khz + 1500, real'(stimulus.wanted_amplitude));
+      end
+    end
+    rx.draw_sinks(80, 100);
+    arm_commit();
+    start_strobes(2000);
+
+    // Both changes are taken at the boundary of strobe 3
+    wait_until(strobe_cycle(2) + 100);
+    reg_write("WIN_START", {1'b1, 9'd0, 22'd900}, 0, 0);
+    reg_write("WIN_STOP", 32'd1700, 0, 0);
+    for (int p = 0; p < env.paths; p++)
+      foreach (rx_cfg[p].carriers[c])
+        if (rx_cfg[p].carriers[c].enable)
+          set_rx_carrier(p, c, 1, rx_cfg[p].carriers[c].rate, rx_cfg[p].carriers[c].retune_gain,
+                         rx_cfg[p].carriers[c].retune_step());
+    commit_between(2);
+    switch_frame_start = scoreboard.frame_start_beats;
+    wait_until(strobe_cycle(5));
+
+    for (int p = 0; p < env.paths; p++)
+      check(model.switches[p] >= 2, $sformatf(
+            "path %0d: %0d receive switch points with new settings", p, model.switches[p]));
+    check(scoreboard.frame_start_beats - switch_frame_start >= 2 * env.paths, $sformatf(
+          "only %0d frame-start beats after the switch",
+          scoreboard.frame_start_beats - switch_frame_start
+          ));
+    check(scoreboard.window_beats != 0 && scoreboard.window_beats < scoreboard.beats, $sformatf(
+          "%0d of %0d beats in the window, expected some in and some out",
+          scoreboard.window_beats,
+          scoreboard.beats
+          ));
+  endtask
+endclass
+
+// Carriers disabled and re-rated while their consumer holds tready low: the
+// presented beat must stay until taken, the rest is dropped and counted, and
+// the neighbouring carriers go on untouched
+class dr_rx_disable_held_test extends dr_rx_test_base;
+  function new();
+    cycle_limit = 80_000;
+  endfunction
+
+  virtual task run();
+    dr_rand_rx_path cfg;
+    longint beats_at_release[DR_MAX_CARRIERS];
+    longint drops_at_hold[DR_MAX_CARRIERS];
+
+    set_table(frame_length, 1000, 1400);
+    for (int p = 0; p < env.paths; p++) begin
+      dr_rand_adc stimulus;
+      cfg = new($sformatf("rx path %0d", p));
+      cfg.index = p;
+      cfg.paths = env.paths;
+      cfg.require(cfg.randomize() with {
+                  enable == 1;
+                  carrier_enable == 4'hF;
+                  rate[0] == DR_RATE_122M88;
+                  rate[1] == DR_RATE_61M44;
+                  sync_enable == 0;
+                  });
+      cfg.timing.require(cfg.timing.randomize() with {continuous == 1;});
+      cfg.agc.require(cfg.agc.randomize() with {manual == 1;});
+      cfg.print();
+      rx_cfg.push_back(cfg);
+      apply_rx(p, cfg.pack());
+      stimulus = draw_stimulus($sformatf("path %0d adc", p));
+      stimulus.require(stimulus.randomize() with {
+                       blocker_enable == 0;
+                       leakage_percent == 0;
+                       drop_per_mille == 0;
+                       });
+      stimulate(p, cfg, stimulus);
+    end
+    rx.draw_sinks(90, 100);
+    foreach (rx.sinks[0][c]) rx.sinks[0][c].always_ready();
+    arm_commit();
+    start_strobes(2000);
+    wait_until(strobe_cycle(1) + 1000);
+
+    // A slow carrier overflows under a hold of its own first
+    rx.sinks[0][2].hold = 1;
+    env.wait_cycles(400);
+    rx.sinks[0][2].hold = 0;
+    check(model.fifo_drops[0][2] != 0, "carrier 2 dropped nothing under a hold of 400 cycles");
+    wait_until(strobe_cycle(2) + 100);
+
+    // Hold carriers 0 and 1 of path 0 until their queues overflow, then
+    // disable carrier 0 and move carrier 1 to 30.72 MS/s under the hold
+    for (int c = 0; c < 2; c++) begin
+      rx.sinks[0][c].hold = 1;
+      drops_at_hold[c] = model.fifo_drops[0][c];
+    end
+    set_rx_carrier(0, 0, 0, DR_RATE_122M88, rx_cfg[0].carriers[0].gain,
+                   rx_cfg[0].carriers[0].step());
+    set_rx_carrier(0, 1, 1, DR_RATE_30M72, rx_cfg[0].carriers[1].gain,
+                   rx_cfg[0].carriers[1].step());
+    commit_between(2);
+    wait_until(strobe_cycle(3) + 1500);
+    check(
+        model.fifo_drops[0][0] - drops_at_hold[0] >= 9 &&
+          model.fifo_drops[0][1] - drops_at_hold[1] >= 9,
+        $sformatf(
+        "carriers 0 and 1 dropped %0d and %0d samples under the hold",
+        model.fifo_drops[0][0] - drops_at_hold[0],
+        model.fifo_drops[0][1] - drops_at_hold[1]
+        ));
+    check(rx.sinks[0][0].vif.tvalid === 1'b1 && rx.sinks[0][1].vif.tvalid === 1'b1,
+          "the beats presented before the switch are no longer valid under the hold");
+    for (int c = 0; c < 2; c++) begin
+      beats_at_release[c] = rx.sinks[0][c].beats;
+      rx.sinks[0][c].hold = 0;
+    end
+    wait_until(strobe_cycle(4));
+
+    // The disabled carrier gives exactly its presented beat, the re-rated
+    // one its beat and then the new run
+    check(rx.sinks[0][0].beats == beats_at_release[0] + 1, $sformatf(
+          "disabled carrier 0 gave %0d beats after the release, expected 1",
+          rx.sinks[0][0].beats - beats_at_release[0]
+          ));
+    check(rx.sinks[0][1].beats > beats_at_release[1] + 10, $sformatf(
+          "re-rated carrier 1 gave only %0d beats after the release",
+          rx.sinks[0][1].beats - beats_at_release[1]
+          ));
+    quiesce(4);
+    for (int p = 0; p < env.paths; p++) compare_counters(p);
+  endtask
+endclass
+
+// Reset in mid-traffic on every stream, and a receive-page access and ready
+// consumers in the first cycle after it
+class dr_rx_reset_test extends dr_rx_test_base;
+  function new();
+    cycle_limit = 100_000;
+  endfunction
+
+  task configure(int round);
+    set_table(frame_length, 600, 1200);
+    rx_cfg.delete();
+    for (int p = 0; p < env.paths; p++) begin
+      dr_rand_rx_path cfg;
+      dr_rand_adc stimulus;
+      cfg = new($sformatf("rx path %0d round %0d", p, round));
+      cfg.index = p;
+      cfg.paths = env.paths;
+      cfg.require(
+      cfg.randomize() with {
+      enable == 1;
+      carrier_enable == 4'hF;
+      });
+      cfg.timing.require(cfg.timing.randomize() with {continuous == 1;});
+      cfg.print();
+      rx_cfg.push_back(cfg);
+      apply_rx(p, cfg.pack());
+      stimulus = draw_stimulus($sformatf("path %0d adc round %0d", p, round));
+      stimulate(p, cfg, stimulus);
+    end
+    rx.draw_sinks(60, 100);
+    arm_commit();
+    start_strobes(1500);
+  endtask
+
+  virtual task run();
+    for (int round = 0; round < 2; round++) begin
+      longint beats_before;
+      dr_axil_item write_item;
+      dr_axil_item read_item;
+      bit [17:0] gain_address;
+
+      configure(round);
+      beats_before = scoreboard.beats;
+      wait_until(strobe_cycle(2) + $urandom_range(int'(frame_length) - 1, 0));
+      check(scoreboard.beats - beats_before >= 200, $sformatf(
+            "round %0d: only %0d beats before the reset", round, scoreboard.beats - beats_before));
+
+      // Reset with every stream, the ADCs and the consumers running
+      env.strobe.stop();
+      env.reset_assert();
+      info($sformatf("reset asserted at %0t after edge %0d", $realtime, env.sys.cycle));
+      env.wait_cycles($urandom_range(8, 2));
+      foreach (rx.sinks[p, c]) rx.sinks[p][c].always_ready();
+      env.reset_release();
+      env.wait_out_of_reset();
+
+      // First cycle in which the ports may take a transfer
+      gain_address = dr_rx_regs::address(0, dr_rx_regs::RX_CAR_CFG);
+      write_item = env.axil.post_write(gain_address, 32'h1234_0003);
+      read_item = env.axil.post_read(dr_rx_regs::address(env.paths - 1, dr_rx_regs::RX_STATUS));
+      env.axil.wait_done(write_item);
+      env.axil.wait_done(read_item);
+      check(write_item.resp == OKAY, $sformatf(
+            "write in the first cycle after reset: %s", resp_name(write_item.resp)));
+      check(read_item.resp == OKAY && read_item.data == 0, $sformatf(
+            "RX_STATUS in the first cycle after reset: %s, 0x%08h",
+            resp_name(
+                read_item.resp
+            ),
+            read_item.data
+            ));
+      begin
+        bit [31:0] value;
+        read_address(gain_address, value);
+        check(value == 32'h1234_0003, $sformatf(
+              "RX_CAR_CFG written in the first cycle after reset reads 0x%08h", value));
+      end
+    end
+    configure(2);
+    wait_until(strobe_cycle(4));
+    quiesce(4);
+    for (int p = 0; p < env.paths; p++) compare_counters(p);
+  endtask
+endclass
