@@ -37,9 +37,10 @@ class dr_tx_model;
   bit            running;
   longint        origin;
 
-  // Cycles from a build-starting write to build_busy low, 551 in the CFR
-  // section plus the register stage. Tests keep 100 cycles clear of it.
-  longint        build_cycles = 553;
+  // Cycles from a build-starting write until the decision sees the build
+  // finished: 551 in the CFR section, and two registers on the way to the
+  // builder and two on the way back. Tests keep 100 cycles clear of it.
+  longint        build_cycles = 555;
 
   function new(dr_cfg_t build_cfg);
     cfg = build_cfg;

@@ -34,6 +34,13 @@ class dr_txout_model;
   meter_update_t   avg_updates[$];
   longint unsigned meter_peak;
 
+  // Larger power of each cycle, kept only while record_peaks is set, for
+  // clearing reads in traffic. peak_from is the first index the next read
+  // covers.
+  bit              record_peaks;
+  longint unsigned cycle_peak[longint];
+  longint          peak_from;
+
   function new();
     if (!table_ready) begin
       for (int u = 0; u < RAMP_ENTRIES; u++)
@@ -62,6 +69,8 @@ class dr_txout_model;
     block_sums.delete();
     avg_updates.delete();
     meter_peak = 0;
+    cycle_peak.delete();
+    peak_from = 0;
   endfunction
 
   // METER_AVG as the meter shows it in a cycle, and whether an update falls
@@ -87,6 +96,22 @@ class dr_txout_model;
     return value;
   endfunction
 
+  // A clearing read of METER_PEAK that samples the meter at index. It sees
+  // the cycles before index back to the previous clearing read's sample, and
+  // the cycle at index counts toward the next read.
+  function longint unsigned peak_read_at(longint index);
+    longint unsigned value;
+    longint done[$];
+    value = 0;
+    foreach (cycle_peak[k]) begin
+      if (k >= peak_from && k < index && cycle_peak[k] > value) value = cycle_peak[k];
+      if (k < index) done.push_back(k);
+    end
+    foreach (done[i]) cycle_peak.delete(done[i]);
+    peak_from = index;
+    return value;
+  endfunction
+
   local function void meters(dr_pair_t out, dr_txout_cfg_t cfg);
     longint unsigned power[DR_LANES];
     if (cycle_index >= 1) begin
@@ -95,6 +120,7 @@ class dr_txout_model;
       block_cycles++;
       if (power[0] > meter_peak) meter_peak = power[0];
       if (power[1] > meter_peak) meter_peak = power[1];
+      if (record_peaks) cycle_peak[cycle_index] = (power[0] > power[1]) ? power[0] : power[1];
 
       // A full block updates the average 18 cycles later
       if (block_cycles == BLOCK_CYCLES) begin

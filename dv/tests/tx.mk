@@ -34,3 +34,8 @@ test-model_selftest:
 # A commit taken at a first strobe with a short frame, and a strobe in the next cycle
 TESTS += tx_first_strobe_take
 $(eval $(call dr_tb_test,tx_first_strobe_take,tx_first_strobe_take,tx_p2,$(DR_TX_PLUSARGS)))
+
+# Build requests just before a commit decision, and clearing peak-meter reads in traffic
+TESTS += tx_near_decision tx_peak_clear
+$(eval $(call dr_tb_test,tx_near_decision,tx_near_decision,tx_p2,$(DR_TX_PLUSARGS)))
+$(eval $(call dr_tb_test,tx_peak_clear,tx_peak_clear,tx_p2,$(DR_TX_PLUSARGS)))

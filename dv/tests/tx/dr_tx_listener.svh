@@ -18,6 +18,7 @@ class dr_tx_listener extends dr_listener;
 
   // Accepted writes in order, and actuator writes whose response is still due
   dr_axil_item      accepted[$];
+  dr_axil_item      previous_write;
   dr_axil_item      unanswered[$];
   bit [1:0]         unanswered_expected[$];
   longint           next_cycle;
@@ -84,13 +85,22 @@ class dr_tx_listener extends dr_listener;
 
   // Cycle at whose end the write takes effect, or -1 while that is unknown.
   // A local write takes effect in the cycle before its bvalid rises, which
-  // is h + 1 unless it waited. An actuator write reaches the actuator in
-  // h + 1 and its response comes later.
+  // is h + 1 unless it waited. An actuator write enters the write slot at h,
+  // or when the write before it leaves the slot (the cycle before that
+  // write's bvalid), whichever is later, and reaches the actuator in the
+  // next cycle. Its response comes later.
   local function longint effect_cycle(dr_axil_item item);
     longint handshake;
     handshake = longint'(item.addr_cycle);
     if (item.data_cycle > item.addr_cycle) handshake = longint'(item.data_cycle);
-    if (is_actuator_write(item.addr)) return handshake + 1;
+    if (is_actuator_write(item.addr)) begin
+      if (previous_write != null && !previous_write.aborted) begin
+        if (previous_write.bvalid_cycle == 0) return -1;
+        if (longint'(previous_write.bvalid_cycle) - 1 > handshake)
+          handshake = longint'(previous_write.bvalid_cycle) - 1;
+      end
+      return handshake + 1;
+    end
     if (item.bvalid_cycle == 0) return -1;
     if (longint'(item.bvalid_cycle) < handshake + 2)
       dr_report::error($sformatf(
@@ -109,16 +119,14 @@ class dr_tx_listener extends dr_listener;
       longint effect;
       bit [1:0] expected_resp;
       item = accepted[0];
-      if (item.aborted) begin
-        void'(accepted.pop_front());
-        continue;
-      end
-      if (is_forwarded(item.addr)) begin
+      if (item.aborted || is_forwarded(item.addr)) begin
+        previous_write = item;
         void'(accepted.pop_front());
         continue;
       end
       effect = effect_cycle(item);
       if (effect < 0 || effect > n) break;
+      previous_write = item;
       void'(accepted.pop_front());
       expected_resp = model.write(item.addr, item.data, effect);
       if (is_actuator_write(item.addr) && !model.actuator_from_port) begin
