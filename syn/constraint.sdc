@@ -6,13 +6,28 @@ set input_min 50
 set output_max 800
 set output_min 50
 
+# Insertion delay of the clock tree, as laid out in a dr_txout run
+set tree_latency 250
+
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set_input_delay -max $input_max -clock clk [all_inputs -no_clocks]
-set_input_delay -min $input_min -clock clk [all_inputs -no_clocks]
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+# Before clock tree synthesis the tree is ideal and takes this latency. The
+# flow propagates the real tree from then on and ignores the value.
+set_clock_latency $tree_latency [get_clocks clk]
+
+# The ports of a unit face flops of the neighbouring units, which sit on the
+# same clock tree. A virtual clock with the tree's latency as its source
+# latency launches the inputs and captures the outputs, so that a propagated
+# tree does not turn every input into a hold violation of its full latency.
+create_clock -name io_clk -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks io_clk]
+set_clock_uncertainty 50 [get_clocks io_clk]
+
+set_input_delay -max $input_max -clock io_clk [all_inputs -no_clocks]
+set_input_delay -min $input_min -clock io_clk [all_inputs -no_clocks]
+set_output_delay -max $output_max -clock io_clk [all_outputs]
+set_output_delay -min $output_min -clock io_clk [all_outputs]
 
 # rst_n only asserts the reset synchronizer asynchronously, and its release
 # reaches the logic through the synchronizer flops, which are timed
