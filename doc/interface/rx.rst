@@ -61,12 +61,14 @@ Unit interfaces
    * - ``cfg``
      - in
      - ``dr_rx_cfg_t``
-     - The committed receive settings of the path, stable in every cycle in
+     - The committed receive settings of the path, read only in a cycle in
        which ``rx_switch`` is high
    * - ``rx_switch``
      - in
      - logic
-     - The path's receive switch point, where ``cfg`` becomes active
+     - The path's receive switch point, where ``cfg`` becomes active. Two
+       pulses are at least 44 cycles apart, and ``side.frame_start`` is high
+       with each
    * - ``side``
      - in
      - ``dr_rx_side_t``
@@ -101,11 +103,36 @@ Unit interfaces
      - ``dr_rx_status_t``
      - Attenuator code and the overload status bit
 
+.. list-table:: ``dr_rx_path`` parameters
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``CFG``
+     - ``DR_CFG_DEFAULT``
+     - Build configuration, whose ``carriers`` field sets ``C``
+   * - ``ADC_PORT_DELAY``
+     - 1
+     - Registers between the converter and the ports of ``dr_rx_path``,
+       counted over the ADC inputs and ``rx_atten`` together. The product
+       registers the ADC inputs once at the top level and drives
+       ``rx_atten`` straight from the flop of ``dr_rx_agc``, so it uses 1
+
 ``dr_rx_path`` holds the active copy of ``cfg``, loaded in the
-``rx_switch`` cycle, and hands ``dr_rx_agc`` and ``dr_ddc`` their fields with
-a ``commit`` pulse in the cycle their settings change. ``dr_rx_agc`` passes
-``dr_ddc`` one ``dr_rx_pair_t`` per cycle: the compensated 22-bit samples
-(ADC full scale stays at ``2^15``) with the receive sideband of the pair.
+``rx_switch`` cycle, and hands ``dr_rx_agc`` and ``dr_ddc`` their fields,
+each with a ``commit`` pulse in the cycle in which the pair of the switch
+point reaches the unit (see "In the receive path" below). ``dr_rx_agc``
+passes ``dr_ddc`` one ``dr_rx_pair_t`` per cycle: the compensated 22-bit
+samples (ADC full scale stays at ``2^15``) with the receive sideband of the
+pair.
+
+The outputs pass through ``dr_rx_path`` without a register, so each shows
+its unit's value in the same cycle. ``rx_atten``, ``status`` and the AGC
+fields of ``events`` come from ``dr_rx_agc``. ``fifo_drop`` and
+``saturation`` of ``events``, the stream ports and ``nco_phase`` come from
+``dr_ddc``.
 
 Receive gain control (dr_rx_agc)
 --------------------------------
@@ -286,9 +313,11 @@ second.
 
 The hold-off runs out ``H`` cycles after an attack decision. After an attack
 decision in cycle ``d`` (taken or an overload) the next attack decision can
-be made in cycle ``d + H`` at the earliest. The hold-off keeps counting in
-every mode and through a commit, and has run out after reset. Because the
-code reaches the ADC ``cfg.analog_latency`` cycles after it leaves, the
+be made in cycle ``d + H`` at the earliest, with ``H`` from ``cfg`` of cycle
+``d``. The hold-off keeps counting in every mode and through a commit, and
+has run out after reset. A commit during the hold-off does not move its end,
+even when it changes ``cfg.analog_latency`` or ``cfg.block_log2``. Because
+the code reaches the ADC ``cfg.analog_latency`` cycles after it leaves, the
 hold-off covers the analog latency with the port registers, one block of
 full-rate input and the 7 cycles from input to ``rx_atten``.
 
@@ -386,24 +415,55 @@ Simultaneous events
 In the receive path
 ~~~~~~~~~~~~~~~~~~~
 
-``dr_rx_path`` loads its active copy of ``cfg`` at the end of the
-``rx_switch`` cycle ``w``, and registers ``side``, ``adc_data``,
-``adc_valid`` and ``adc_overrange`` once, so the pair of the switch point
-reaches both units in cycle ``w + 1`` together with the new settings. The
-``commit`` of ``dr_rx_agc`` is high in cycle ``w + 1`` when ``cfg.agc``,
-``cfg.enable`` or ``cfg.timing.continuous`` differs from the copy it
-replaces, and is low otherwise, so a frame whose AGC settings stay the same
-keeps its measurement. The ``commit`` of ``dr_ddc`` is high in cycle
-``w + 1`` at every switch point. ``dr_ddc`` takes the carrier settings with
-every ``enable`` bit cleared while ``cfg.enable`` is low.
+``dr_rx_path`` registers ``side``, ``adc_data``, ``adc_valid`` and
+``adc_overrange`` once and loads its active copy of ``cfg`` at the end of the
+``rx_switch`` cycle ``w``. The pair of the switch point therefore enters
+``dr_rx_agc`` in cycle ``w + 1`` and leaves it on ``out`` in cycle ``w + 6``.
+Each unit gets its ``commit`` in the cycle in which that pair reaches it, so
+the pair is the first that either unit handles with the new settings.
 
-``rx_atten`` of ``dr_rx_path`` is the flop of ``dr_rx_agc`` and reaches the
-top-level port without a register, and the top level registers the ADC
-inputs once. ``dr_rx_path`` therefore builds ``dr_rx_agc`` with ``D = 2``.
-At the top-level ports this means that the pair on ``adc_data`` in cycle
-``k`` is compensated with the code on ``rx_atten`` in cycle ``k - L``, that
-it reaches ``dr_ddc`` in cycle ``k + 7``, and that an attack it causes shows
-on ``rx_atten`` in cycle ``k + 9``.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 40 34
+
+   * - Unit
+     - Commit cycle
+     - Settings
+     - ``commit`` is high
+   * - ``dr_rx_agc``
+     - ``w + 1``
+     - ``cfg.agc``, ``cfg.enable`` and ``cfg.timing.continuous``
+     - When one of them differs from the copy it replaces
+   * - ``dr_ddc``
+     - ``w + 6``
+     - ``cfg.ddc``, with every carrier ``enable`` cleared while
+       ``cfg.enable`` is low
+     - At every switch point
+
+A frame whose AGC settings stay the same therefore keeps its measurement.
+The carrier settings of cycle ``w`` wait in a staging register of
+``dr_rx_path``, which loads ``cfg`` of ``dr_ddc`` at the end of ``w + 5``.
+The committed copy in ``dr_regs`` is never read after ``w``, because it may
+change again before ``w + 6``, and the staging register is free again long
+before the next ``rx_switch``. In cycles ``w + 1`` to ``w + 5`` ``dr_ddc``
+still handles the last five pairs before the switch point with the old
+carrier settings.
+
+With ``E = w + 6`` in the rules of the downconverter, the new ``nco_step``
+is first used for lane 1 of the switch-point pair, a carrier that starts
+begins its run with that pair and marks its first written sample with the
+frame-start bit, and a carrier that stops writes nothing from cycle
+``w + 6`` on. For example, a 122.88 MS/s carrier enabled at the switch point
+of a path with ``w = 1000`` has its run start in cycle 1006, and its first
+sample has a reference cycle of 1006 or later.
+
+``rx_atten`` of ``dr_rx_path`` is the flop of ``dr_rx_agc``, and
+``dr_rx_path`` builds ``dr_rx_agc`` with ``D = ADC_PORT_DELAY + 1``, which
+adds its own input register. In the product ``D`` is 2. At the top-level
+ports this means that the pair on ``adc_data`` in cycle ``k`` is compensated
+with the code on ``rx_atten`` in cycle ``k - L``, that it reaches ``dr_ddc``
+in cycle ``k + 7``, and that an attack it causes shows on ``rx_atten`` in
+cycle ``k + 9``.
 
 Downconverter (dr_ddc)
 ----------------------
@@ -632,10 +692,12 @@ When the carrier stops in cycle ``E`` its queue stops taking the old run's
 samples. A beat presented in ``E`` stays presented, unchanged, until it is
 taken. Every other sample in the queue is discarded, one per cycle from
 ``E`` on in queue order, with ``fifo_drop[c]`` high in each cycle that
-discards one. The queue holds at most 8 such samples, and the first sample
-of a new run arrives at least ``D - 2 = 20`` cycles after the start, so a
-drain and a write never meet. ``m_axis_tvalid`` stays low once the old beat
-is taken, until the first sample of a new run is presented behind it.
+discards one. This includes a sample written in ``E - 1``, which is not yet
+presented in ``E`` even when no other beat is. The queue holds at most 8
+such samples, and the first sample of a new run arrives at least
+``D - 2 = 20`` cycles after the start, so a drain and a write never meet.
+``m_axis_tvalid`` stays low once the old beat is taken, until the first
+sample of a new run is presented behind it.
 
 Latency
 ~~~~~~~

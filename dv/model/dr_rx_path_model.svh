@@ -8,8 +8,16 @@ class dr_rx_path_model;
   dr_rx_agc_model agc;
   dr_ddc_model    ddc;
 
+  // Cycles from the input of dr_rx_agc to its compensated pair
+  localparam int unsigned AGC_LATENCY = dr_rx_agc_model::OUT_DELAY;
+
   dr_rx_cfg_t     active;
   bit             agc_commit;
+
+  // Carrier settings wait until the switch-point pair reaches dr_ddc
+  dr_ddc_cfg_t    carriers_staged;
+  dr_ddc_cfg_t    carriers;
+  bit             switch_delayed[AGC_LATENCY];
   bit             ddc_commit;
 
   // Input register
@@ -29,6 +37,9 @@ class dr_rx_path_model;
     ddc.reset();
     active = '0;
     agc_commit = 0;
+    carriers_staged = '0;
+    carriers = '0;
+    foreach (switch_delayed[k]) switch_delayed[k] = 0;
     ddc_commit = 0;
     side_held = '0;
     foreach (adc_held[lane]) adc_held[lane] = '0;
@@ -60,7 +71,7 @@ class dr_rx_path_model;
 
     agc.step(active.agc, active.enable, active.timing.continuous, agc_commit, side_held, adc_held,
              valid_held, overrange_held, compensated, atten, agc_events, status);
-    ddc.step(carriers_of(active), ddc_commit, compensated, sync_phase, tready, tvalid, tdata, tuser,
+    ddc.step(carriers, ddc_commit, compensated, sync_phase, tready, tvalid, tdata, tuser,
              fifo_drop, saturation, nco_phase);
     events = agc_events;
     for (int c = 0; c < DR_MAX_CARRIERS; c++) begin
@@ -68,14 +79,19 @@ class dr_rx_path_model;
       events.saturation[c] = saturation[c];
     end
 
-    // Active copy at the end of the switch cycle, commits in the next
+    // Active copy at the end of the switch cycle and the AGC commit in the
+    // next. The carrier commit follows AGC_LATENCY cycles after that, when
+    // the switch-point pair leaves dr_rx_agc.
+    ddc_commit = switch_delayed[AGC_LATENCY-1];
+    if (ddc_commit) carriers = carriers_staged;
+    for (int k = AGC_LATENCY - 1; k > 0; k--) switch_delayed[k] = switch_delayed[k-1];
+    switch_delayed[0] = rx_switch;
     agc_commit = 0;
-    ddc_commit = 0;
     if (rx_switch) begin
       agc_commit = cfg.agc != active.agc || cfg.enable != active.enable ||
                    cfg.timing.continuous != active.timing.continuous;
-      ddc_commit = 1;
       active = cfg;
+      carriers_staged = carriers_of(cfg);
     end
     side_held = side;
     adc_held = adc;

@@ -1,7 +1,8 @@
 // Receive chain of one path: gain control and compensation, then the
 // downconverter. We take the committed settings at the receive switch point
-// and register the ADC pair once, so the pair of the switch point is the
-// first that both units handle with the new settings.
+// and register the ADC pair once. dr_rx_agc commits on the switch-point pair
+// as it enters, and dr_ddc commits when the same pair leaves dr_rx_agc, so
+// each unit handles that pair first with the new settings.
 module dr_rx_path
   import dr_pkg::*;
 #(
@@ -31,13 +32,14 @@ module dr_rx_path
   // The path's own input register comes on top of those in front of it
   localparam int unsigned AGC_PORT_DELAY = ADC_PORT_DELAY + 1;
 
+  // Cycles from the input of dr_rx_agc to its compensated pair
+  localparam int unsigned AGC_LATENCY = 5;
+
   // Active settings, carriers switched off while the chain is disabled
   dr_agc_cfg_t agc_cfg;
-  dr_ddc_cfg_t ddc_cfg;
   logic        enable;
   logic        continuous;
   logic        agc_commit;
-  logic        ddc_commit;
   dr_ddc_cfg_t ddc_next;
 
   always_comb begin
@@ -50,20 +52,42 @@ module dr_rx_path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agc_cfg    <= '0;
-      ddc_cfg    <= '0;
       enable     <= 1'b0;
       continuous <= 1'b0;
       agc_commit <= 1'b0;
-      ddc_commit <= 1'b0;
     end else begin
       agc_commit <= rx_switch && ((cfg.agc != agc_cfg) || (cfg.enable != enable) ||
           (cfg.timing.continuous != continuous));
-      ddc_commit <= rx_switch;
       if (rx_switch) begin
         agc_cfg    <= cfg.agc;
-        ddc_cfg    <= ddc_next;
         enable     <= cfg.enable;
         continuous <= cfg.timing.continuous;
+      end
+    end
+  end
+
+  // Carrier settings, staged until the switch-point pair leaves dr_rx_agc.
+  // The staging copy is taken in the switch cycle because the committed copy
+  // in dr_regs may change again before the pair reaches dr_ddc.
+  dr_ddc_cfg_t                   ddc_staged;
+  dr_ddc_cfg_t                   ddc_cfg;
+  logic        [AGC_LATENCY-1:0] ddc_load;
+  logic                          ddc_commit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ddc_staged <= '0;
+      ddc_cfg    <= '0;
+      ddc_load   <= '0;
+      ddc_commit <= 1'b0;
+    end else begin
+      ddc_load   <= {ddc_load[AGC_LATENCY-2:0], rx_switch};
+      ddc_commit <= ddc_load[AGC_LATENCY-1];
+      if (rx_switch) begin
+        ddc_staged <= ddc_next;
+      end
+      if (ddc_load[AGC_LATENCY-1]) begin
+        ddc_cfg <= ddc_staged;
       end
     end
   end
@@ -140,8 +164,17 @@ module dr_rx_path
   end
 
 `ifndef SYNTHESIS
+  a_switch_on_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_switch |-> side.frame_start);
+
   a_agc_commit_at_switch :
   assert property (@(posedge clk) disable iff (!rst_n) agc_commit |-> $past(rx_switch));
+
+  a_ddc_commit_on_switch_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) ddc_commit |-> compensated.side.frame_start);
+
+  a_switch_not_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_switch |-> ddc_load == '0);
 
   a_settings_steady :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
@@ -149,17 +182,20 @@ module dr_rx_path
   ) |-> $stable(
       agc_cfg
   ) && $stable(
-      ddc_cfg
+      ddc_staged
   ) && $stable(
       enable
   ) && $stable(
       continuous
   ));
 
+  a_carriers_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) !ddc_commit |-> $stable(ddc_cfg));
+
   a_disabled_carriers :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |->
-      ddc_cfg.carrier[0].enable == 1'b0 && ddc_cfg.carrier[1].enable == 1'b0 &&
-      ddc_cfg.carrier[2].enable == 1'b0 && ddc_cfg.carrier[3].enable == 1'b0);
+      ddc_staged.carrier[0].enable == 1'b0 && ddc_staged.carrier[1].enable == 1'b0 &&
+      ddc_staged.carrier[2].enable == 1'b0 && ddc_staged.carrier[3].enable == 1'b0);
 
   a_atten_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rx_atten));
