@@ -16,3 +16,4 @@ the interface specification, and this document does not repeat them.
 .. include:: design/dpd.rst
 .. include:: design/txout.rst
 .. include:: design/adapt.rst
+.. include:: design/ddc.rst

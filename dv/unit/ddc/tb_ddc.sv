@@ -162,7 +162,8 @@ module tb_ddc;
   longint             drops = 0;
   longint             saturations = 0;
   longint             frame_flags = 0;
-  longint             held_stops = 0;
+  longint             held_disables = 0;
+  longint             held_rerates = 0;
   real                tone_phase                  [CARRIERS];
   real                tone_step                   [CARRIERS];
   int                 tone_amplitude              [CARRIERS];
@@ -287,6 +288,7 @@ module tb_ddc;
     for (int c = 0; c < CARRIERS; c++) begin
       dr_carrier_cfg_t previous;
       bit ok;
+      bit rerate;
       previous = cfg.carrier[c];
       case (mode)
         "disable":
@@ -305,12 +307,15 @@ module tb_ddc;
         $display("randomize failed for carrier %0d", c);
       end
       next.carrier[c] = carrier_rand[c].settings();
-      commit_cover.sample(
-          c, next.carrier[c].enable, int'(next.carrier[c].rate),
-          previous.enable && (!next.carrier[c].enable || next.carrier[c].rate != previous.rate),
-          force_low[c] || !m_axis_tready[c]);
-      if (previous.enable && !next.carrier[c].enable && m_axis_tvalid[c] && force_low[c])
-        held_stops++;
+      rerate = next.carrier[c].enable && previous.enable &&
+          dr_ddc_model::rate_of(next.carrier[c]) != dr_ddc_model::rate_of(previous);
+      commit_cover.sample(c, next.carrier[c].enable, int'(next.carrier[c].rate),
+                          rerate || (previous.enable && !next.carrier[c].enable),
+                          force_low[c] || !m_axis_tready[c]);
+      if (m_axis_tvalid[c] && force_low[c]) begin
+        if (previous.enable && !next.carrier[c].enable) held_disables++;
+        if (rerate) held_rerates++;
+      end
     end
     cycle(1'b1, next);
     draw_input();
@@ -387,9 +392,10 @@ module tb_ddc;
         run(400);
         for (int c = 0; c < CARRIERS; c++) force_low[c] = 1'b0;
         run(800);
-        if (drops == 0) begin
+        if (drops == 0 || held_disables == 0 || held_rerates == 0) begin
           errors++;
-          $display("no sample was dropped under held tready");
+          $display("held tready not exercised: %0d drops, %0d disables and %0d re-rates held",
+                   drops, held_disables, held_rerates);
         end
       end
       "reset": begin
@@ -410,9 +416,10 @@ module tb_ddc;
       errors++;
       $display("too few beats compared: %0d, %0d nonzero", beats, nonzero_beats);
     end
-    $display(
-        "ddc_%s: %0d beats compared (%0d nonzero), %0d drops, %0d saturations, %0d frame flags",
-        test_name, beats, nonzero_beats, drops, saturations, frame_flags);
+    $display("ddc_%s: %0d beats compared (%0d nonzero), %0d drops, %0d saturations", test_name,
+             beats, nonzero_beats, drops, saturations);
+    $display("ddc_%s: %0d frame flags, %0d disables and %0d re-rates with a beat held", test_name,
+             frame_flags, held_disables, held_rerates);
     if (errors == 0) begin
       $display("PASS");
       $finish;
