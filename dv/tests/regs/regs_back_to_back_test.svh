@@ -2,6 +2,9 @@
 class regs_back_to_back_test extends dr_regs_test_base;
   int unsigned batch_size = 64;
 
+  // Writes whose address and data were taken in different cycles
+  int unsigned split_writes;
+
   virtual task run();
     // Full rate, then random valid delays and response stalls
     env.axil.max_valid_delay = 0;
@@ -13,6 +16,8 @@ class regs_back_to_back_test extends dr_regs_test_base;
     env.axil.max_valid_delay = 1;
     env.axil.ready_percent   = 80;
     run_batches(8, 0);
+    info($sformatf("%0d writes had address and data taken in different cycles", split_writes));
+    check(split_writes >= 16, "too few writes with address and data in different cycles");
   endtask
 
   // Registers that hold what is written and have no side effect
@@ -92,6 +97,7 @@ class regs_back_to_back_test extends dr_regs_test_base;
 
       foreach (writes[i]) begin
         check(!writes[i].aborted, "write aborted");
+        if (writes[i].addr_cycle != writes[i].data_cycle) split_writes++;
         check_write(writes[i].addr, writes[i].data, writes[i].resp);
       end
       foreach (reads[i]) begin
@@ -116,6 +122,12 @@ class regs_back_to_back_test extends dr_regs_test_base;
       // One transfer per cycle on each channel when nothing stalls
       if (full_rate) begin
         for (int i = 1; i < writes.size(); i++) begin
+          check(writes[i].data_cycle == writes[i].addr_cycle, $sformatf(
+                "write %0d data accepted at %0d, its address at %0d",
+                i,
+                writes[i].data_cycle,
+                writes[i].addr_cycle
+                ));
           check(writes[i].addr_cycle == writes[i-1].addr_cycle + 1, $sformatf(
                 "write %0d address accepted at %0d, previous at %0d",
                 i,

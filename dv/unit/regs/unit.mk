@@ -12,3 +12,13 @@ test-regs_tdd:
 	  -Idv/tb -Idv/model -o tb_regs_tdd $(REGS_RTL) $(REGS_TB) $(REGS_DIR)/tb_regs_tdd.sv \
 	  >$(BUILD)/regs_tdd/build.log 2>&1 || { tail -n 40 $(BUILD)/regs_tdd/build.log; exit 1; }
 	$(BUILD)/regs_tdd/obj/tb_regs_tdd $(VL_RUN_FLAGS)
+
+# Every output of dr_regs from flops only, by a cone query in Yosys
+TESTS += regs_outputs
+
+.PHONY: test-regs_outputs
+test-regs_outputs:
+	@mkdir -p $(BUILD)/regs_outputs
+	yosys -q -l $(BUILD)/regs_outputs/yosys.log $(REGS_DIR)/regs_outputs.ys \
+	  >$(BUILD)/regs_outputs/run.log 2>&1 && echo PASS \
+	  || { tail -n 20 $(BUILD)/regs_outputs/run.log; echo FAIL; exit 1; }
