@@ -258,6 +258,72 @@
 #define DR_COEFF_LOAD_WRITE          0x00000001u
 #define DR_COEFF_LOAD_APPLY          0x00000002u
 
+/* Receive pages, shadowed except status, interrupts and counters. With
+   no receive chains the range reads zero and ignores writes. */
+#define DR_RX_BASE(p)                (0x0A000u + 0x100u * (p))
+
+#define DR_RX_CTRL                   0x000u
+#define DR_RX_CTRL_ENABLE            0x00000001u
+#define DR_RX_CTRL_CONTINUOUS        0x00000002u
+#define DR_RX_CTRL_NCO_SYNC_ENABLE   0x00000010u
+#define DR_RX_CTRL_NCO_SYNC_PATH_SHIFT 5
+#define DR_RX_CTRL_NCO_SYNC_PATH_MASK 0x000000E0u
+
+#define DR_RX_GUARD                  0x004u
+#define DR_RX_GUARD_TX_RX_SHIFT      0
+#define DR_RX_GUARD_TX_RX_MASK       0x000003FFu
+#define DR_RX_GUARD_RX_TX_SHIFT      16
+#define DR_RX_GUARD_RX_TX_MASK       0x03FF0000u
+
+/* Signed, -512 to 468, values 469 to 511 act as 468 */
+#define DR_RX_OFFSET                 0x008u
+#define DR_RX_OFFSET_MASK            0x000003FFu
+#define DR_RX_OFFSET_MAX             468
+
+#define DR_RX_CAR_CFG(c)             (0x010u + 0x10u * (c))
+#define DR_RX_CAR_NCO(c)             (0x014u + 0x10u * (c))
+
+#define DR_AGC_CTRL                  0x050u
+#define DR_AGC_CTRL_MANUAL           0x00000001u
+#define DR_AGC_CTRL_MANUAL_CODE_SHIFT 8
+#define DR_AGC_CTRL_MANUAL_CODE_MASK 0x00003F00u
+#define DR_AGC_CTRL_BLOCK_LOG2_SHIFT 16
+#define DR_AGC_CTRL_BLOCK_LOG2_MASK  0x000F0000u
+#define DR_AGC_CTRL_LATENCY_SHIFT    24
+#define DR_AGC_CTRL_LATENCY_MASK     0xFF000000u
+#define DR_AGC_HIGH                  0x054u
+#define DR_AGC_LOW                   0x058u
+#define DR_AGC_STEP                  0x05Cu
+#define DR_AGC_STEP_ATTACK_SHIFT     0
+#define DR_AGC_STEP_ATTACK_MASK      0x0000003Fu
+#define DR_AGC_STEP_RELEASE_SHIFT    8
+#define DR_AGC_STEP_RELEASE_MASK     0x00003F00u
+#define DR_AGC_STEP_QUIET_SHIFT      16
+#define DR_AGC_STEP_QUIET_MASK       0x00FF0000u
+
+#define DR_RX_STATUS                 0x080u
+#define DR_RX_STATUS_ATTEN_MASK      0x0000003Fu
+#define DR_RX_STATUS_OVERLOAD        0x00000100u
+#define DR_RX_STATUS_EPOCH           0x00000200u
+
+#define DR_RX_IRQ_STATUS             0x084u
+#define DR_RX_IRQ_ENABLE             0x088u
+#define DR_RX_IRQ_VALID_DROP         0x00000001u
+#define DR_RX_IRQ_OVERLOAD           0x00000002u
+#define DR_RX_IRQ_OVERRANGE          0x00000004u
+#define DR_RX_IRQ_ATTACK             0x00000008u
+#define DR_RX_IRQ_RELEASE            0x00000010u
+#define DR_RX_IRQ_FIFO_DROP(c)       (0x00000100u << (c))
+#define DR_RX_IRQ_SATURATION(c)      (0x00001000u << (c))
+
+#define DR_CNT_RX_OVERRANGE          0x0C0u
+#define DR_CNT_RX_VALID_DROP         0x0C4u
+#define DR_CNT_RX_ATTACK             0x0C8u
+#define DR_CNT_RX_RELEASE            0x0CCu
+#define DR_CNT_RX_OVERLOAD           0x0D0u
+#define DR_CNT_RX_FIFO_DROP(c)       (0x0E0u + 4u * (c))
+#define DR_CNT_RX_SAT(c)             (0x0F0u + 4u * (c))
+
 /* Capture buffers, read only, sample n of 8,192. A read answers SLVERR
    while ADAPT_STATUS shows phase 2, 3 or 4. */
 #define DR_CAP_REF_BASE              0x10000u

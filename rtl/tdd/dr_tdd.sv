@@ -29,7 +29,12 @@ module dr_tdd
     output logic strobe_mismatch,
     output logic strobe_missing,
 
-    output dr_side_t [CFG.paths-1:0] side
+    output dr_side_t [CFG.paths-1:0] side,
+
+    // Receive side, in ADC time
+    input  dr_rx_timing_t [CFG.paths-1:0] rx_timing,
+    output dr_rx_side_t   [CFG.paths-1:0] rx_side,
+    output logic          [CFG.paths-1:0] rx_switch
 );
 
   localparam int unsigned RAMP_LOG2_MAX = 8;
@@ -397,6 +402,34 @@ module dr_tdd
         side[p].ramp_step <= step_next;
       end
     end
+  end
+
+  // Receive windows and switch points
+  if (CFG.rx_chains != 0) begin : g_rx
+    logic rx_resync;
+
+    assign rx_resync = first_strobe || resync || (take_sync && !shadow_frame_ok);
+
+    dr_tdd_rx #(
+        .CFG(CFG)
+    ) u_rx (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .boundary   (boundary_q),
+        .resync     (rx_resync),
+        .take       (load_table),
+        .timer_table(table_q),
+        .path_enable(path_enable_q),
+        .timing     (rx_timing),
+        .rx_side    (rx_side),
+        .rx_switch  (rx_switch)
+    );
+  end else begin : g_no_rx
+    assign rx_side   = '0;
+    assign rx_switch = '0;
+
+    logic unused_rx;
+    assign unused_rx = ^rx_timing;
   end
 
   // The near end takes ramp_log2 from its own pending copy

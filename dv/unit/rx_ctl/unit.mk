@@ -1,0 +1,14 @@
+# Receive window, switch point and receive register pages: dr_tdd with dr_regs_rx
+RX_CTL_DIR := dv/unit/rx_ctl
+RX_CTL_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_counter.sv rtl/regs/dr_regs_rx.sv \
+  rtl/tdd/dr_tdd_rx.sv rtl/tdd/dr_tdd.sv
+
+TESTS += rx_ctl
+
+.PHONY: test-rx_ctl
+test-rx_ctl:
+	@mkdir -p $(BUILD)/rx_ctl
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_ctl -Mdir $(BUILD)/rx_ctl/obj \
+	  -Idv/model -o tb_rx_ctl $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv \
+	  >$(BUILD)/rx_ctl/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_ctl/build.log; exit 1; }
+	$(BUILD)/rx_ctl/obj/tb_rx_ctl $(VL_RUN_FLAGS)
