@@ -529,6 +529,10 @@ in ``syn/synth_timing.tcl``. That step was finished by
 The per-unit table of that report does not attribute the kept
 hierarchical modules to their parents, so only the totals are given.
 
+These runs came before ``dr_dpd_arb`` moved into ``dr_path``. The sums above
+count its eight copies with the shared blocks, and the whole-path run does
+not contain it (278 cells per path in its own run).
+
 The ``dr_txout``, ``dr_loop``, ``dr_corr`` and ``dr_path`` rows were run
 on commit ``df5de7f``. Since then ``dr_corr`` was split into ``dr_corr`` and
 ``dr_corr_mac`` by moving its lines unchanged, and that split was not run

@@ -47,8 +47,8 @@ rtl/regs/dr_regs_actuator.sv
 rtl/regs/dr_regs_irq.sv
 rtl/regs/dr_regs.sv
 rtl/tdd/dr_tdd.sv
-rtl/top/dr_path.sv
 rtl/top/dr_dpd_arb.sv
+rtl/top/dr_path.sv
 rtl/top/dr_dfe.sv
 rtl/adapt/dr_fp_round.sv
 rtl/adapt/dr_fp_mul.sv

@@ -2,11 +2,10 @@ Top level, registers and TDD timer
 ==================================
 
 ``dr_dfe`` is a thin shell. It synchronizes the reset, holds one register
-file (``dr_regs``), one TDD timer (``dr_tdd``), one ``dr_path`` and one
-actuator arbiter per transmit path and the adaptation engine ``dr_adapt``,
-and routes the NCO phases between paths for NCO synchronization. Everything
-runs on ``clk``, and every block below the reset synchronizer is reset by
-its output.
+file (``dr_regs``), one TDD timer (``dr_tdd``), one ``dr_path`` per transmit
+path and the adaptation engine ``dr_adapt``, and routes the NCO phases
+between paths for NCO synchronization. Everything runs on ``clk``, and every
+block below the reset synchronizer is reset by its output.
 
 .. code-block:: text
 
@@ -42,7 +41,7 @@ The top-level ports are given in the interface specification, section
      - Shadow carrier settings and the build pulse, also re-registered
    * - ``build_busy``
      - out
-     - ``dr_cfr`` pulse build running, not registered
+     - ``dr_cfr`` pulse build running, delayed by one register
    * - ``side``
      - in
      - Sideband from ``dr_tdd``, straight into ``dr_duc``
@@ -52,9 +51,13 @@ The top-level ports are given in the interface specification, section
    * - ``capture_tap``
      - out
      - The actuator input pair, the reference for the capture buffer
-   * - ``req_*``, ``rsp_*``
+   * - ``sw_req_*``, ``sw_rsp_*``
      - in, out
-     - Actuator request port, passed to ``dr_dpd_act``
+     - Actuator requests of ``dr_regs``, through the path's ``dr_dpd_arb``
+   * - ``lock``, ``loop_req_*``, ``loop_rsp_*``
+     - in, in, out
+     - ``dpd_lock`` and the actuator requests of the loop, through the same
+       arbiter
    * - ``underflow`` to ``protect_event``
      - out
      - Unit event flags, each delayed by one register
@@ -139,10 +142,10 @@ Pulse builds
 ``dr_regs`` raises ``build_start`` for every path when ``COMMIT_ARM`` goes
 from 0 to 1, and for one path when its ``CAR_CFG`` or ``CAR_NCO`` is written
 while the commit is armed. The pulse reaches ``dr_cfr`` two registers later,
-and its ``build_busy`` comes back combinationally. A path counts as busy
-from the ``build_start`` cycle and for three more cycles, which covers the
-round trip. So a build started just before a boundary always defers the
-commit.
+and its ``build_busy`` comes back through one register at the edge of
+``dr_path``. A path counts as busy from the ``build_start`` cycle and for
+three more cycles, which covers the round trip. So a build started just
+before a boundary always defers the commit.
 
 Register file
 -------------
@@ -243,18 +246,22 @@ previous cycle. A source path that the build does not have gives zero.
 Actuator arbiter
 ----------------
 
-Each path has a ``dr_dpd_arb`` in front of its actuator port. It is purely
-combinational on the request side. The loop's request goes to the actuator
-whenever it is valid, and a software request goes only when the loop offers
-nothing and ``dpd_lock`` is low. While the lock is high a software request
-is taken at once and answered in the next cycle with ``refused`` set,
-without touching the actuator, so ``dr_regs`` answers ``SLVERR`` and sets
-its ``DPD_REFUSED`` bit as for a refusal by the actuator itself.
+Each path has a ``dr_dpd_arb`` in front of its actuator, placed inside
+``dr_path``. It is purely combinational on the request side. The loop's
+request goes to the actuator whenever it is valid, and a software request
+goes only when the loop offers nothing and ``dpd_lock`` is low. While the
+lock is high a software request is taken at once and answered in the next
+cycle with ``refused`` set, without touching the actuator, so ``dr_regs``
+answers ``SLVERR`` and sets its ``DPD_REFUSED`` bit as for a refusal by the
+actuator itself.
 
 The actuator answers exactly one cycle after it accepts, so one flop that
 remembers whether the accepted request was the software one is enough to
 route the answer. We did not put a register slice between the arbiter and
-the actuator, because the loop counts on that one-cycle answer.
+the actuator, because the loop counts on that one-cycle answer. Instead the
+arbiter sits in ``dr_path``, so the flow run of the path times the request
+from the ports of ``dr_regs`` and ``dr_adapt`` through the arbiter into the
+bank logic of the actuator.
 
 Adaptation engine
 -----------------
@@ -372,27 +379,25 @@ which covers all outputs of ``dr_dpd_act`` and ``dr_txout``.
      - Wire from ``solve_cycles``, a register of ``dr_solve``
      - Acceptable
 
-The one path that crosses units combinationally is the build check of a
-commit. ``build_start`` leaves a register in ``dr_regs``, becomes
-``build_busy`` in ``dr_cfr``, is ORed over the eight paths into
-``builds_busy`` in ``dr_regs``, gates ``commit_take`` in ``dr_tdd`` and
-then holds the write channel of ``dr_regs`` (``s_axil_awready`` and
-``s_axil_wready``). The path runs out to every ``dr_path`` and back, so it
-is timed only in a run of the whole product. A register on any step would
-let the decision see the end of a build one cycle late, which changes the
-specified outcome for a build that ends in the cycle before the decision.
-We therefore keep the path, and ``dr_regs``, ``dr_tdd`` and ``dr_path``
-must be timed together.
+The build check of a commit runs out to every path and back.
+``build_start`` leaves a register in ``dr_regs`` and is registered again
+at the input of ``dr_path``, and ``build_busy`` leaves ``dr_path`` from a
+register of its own (``cfr_build_busy`` delayed by one cycle). No
+combinational path therefore runs from ``dr_regs`` into a path and back, and
+each side is timed in its own run. The register moves the end of a build, as
+the commit decision sees it, one cycle later. ``dr_regs`` must cover the
+start of a build the same way, by treating the builds as busy from its own
+request until the registered flag can show it (see "Pulse builds").
 
-Two outputs of the shared blocks reach a path later than 800 ps in their
-own runs (``make synth-units``, see "Build and flow", section "Synthesis
+Two outputs that feed a path arrived later than 800 ps in their own unit
+runs (``make synth-units``, see "Build and flow", section "Synthesis
 results").
 ``meter_peak_clear`` of ``dr_regs`` is decoded from ``s_axil_rready`` and
 arrives at 1,195 ps, input delay included, so it must be timed with the
 peak meter of ``dr_txout``. ``act_req`` of ``dr_dpd_arb`` passes the chosen
-request straight through and arrives at 927 ps. It is taken by the bank
-logic of the actuator (``dr_dpd_bank``) and must be timed with
-``dr_dpd_act``.
+request straight through and arrives at 927 ps in the arbiter's own run. It
+is taken by the bank logic of the actuator (``dr_dpd_bank``), so the
+arbiter is placed in ``dr_path`` and the path's run times the two together.
 
 Verification
 ------------

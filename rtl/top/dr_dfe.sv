@@ -218,37 +218,8 @@ module dr_dfe
   dr_dpd_req_t loop_req;
   logic [CFG.paths-1:0] loop_rsp_valid;
   dr_dpd_rsp_t [CFG.paths-1:0] loop_rsp;
-  logic [CFG.paths-1:0] act_req_valid;
-  logic [CFG.paths-1:0] act_req_ready;
-  dr_dpd_req_t [CFG.paths-1:0] act_req;
-  logic [CFG.paths-1:0] act_rsp_valid;
-  dr_dpd_rsp_t [CFG.paths-1:0] act_rsp;
 
   for (genvar p = 0; p < CFG.paths; p++) begin : g_path
-    dr_dpd_arb #(
-        .req_t(dr_dpd_req_t),
-        .rsp_t(dr_dpd_rsp_t)
-    ) u_arb (
-        .clk           (clk),
-        .rst_n         (rst_sync_n),
-        .lock          (dpd_lock[p]),
-        .sw_req_valid  (sw_req_valid[p]),
-        .sw_req_ready  (sw_req_ready[p]),
-        .sw_req        (sw_req),
-        .sw_rsp_valid  (sw_rsp_valid[p]),
-        .sw_rsp        (sw_rsp[p]),
-        .loop_req_valid(loop_req_valid[p]),
-        .loop_req_ready(loop_req_ready[p]),
-        .loop_req      (loop_req),
-        .loop_rsp_valid(loop_rsp_valid[p]),
-        .loop_rsp      (loop_rsp[p]),
-        .act_req_valid (act_req_valid[p]),
-        .act_req_ready (act_req_ready[p]),
-        .act_req       (act_req[p]),
-        .act_rsp_valid (act_rsp_valid[p]),
-        .act_rsp       (act_rsp[p])
-    );
-
     dr_path #(
         .CFG  (CFG),
         .req_t(dr_dpd_req_t),
@@ -271,11 +242,17 @@ module dr_dfe
         .dac_data        (dac_data[p]),
         .dac_valid       (dac_valid[p]),
         .capture_tap     (capture_tap[p]),
-        .req_valid       (act_req_valid[p]),
-        .req_ready       (act_req_ready[p]),
-        .req             (act_req[p]),
-        .rsp_valid       (act_rsp_valid[p]),
-        .rsp             (act_rsp[p]),
+        .sw_req_valid    (sw_req_valid[p]),
+        .sw_req_ready    (sw_req_ready[p]),
+        .sw_req          (sw_req),
+        .sw_rsp_valid    (sw_rsp_valid[p]),
+        .sw_rsp          (sw_rsp[p]),
+        .lock            (dpd_lock[p]),
+        .loop_req_valid  (loop_req_valid[p]),
+        .loop_req_ready  (loop_req_ready[p]),
+        .loop_req        (loop_req),
+        .loop_rsp_valid  (loop_rsp_valid[p]),
+        .loop_rsp        (loop_rsp[p]),
         .dpd_status      (dpd_status[p]),
         .protect         (protect[p]),
         .pulse_valid     (pulse_valid[p]),

@@ -1,7 +1,9 @@
 // One transmit path: dr_duc, dr_cfr, dr_dpd_act and dr_txout in series.
 // The path takes its own copy of the active configuration, the commit pulse and
 // the pulse-build controls one cycle after dr_regs, so the copy changes in the
-// cycle after the strobe. Event flags to the counters leave through registers.
+// cycle after the strobe. Event flags to the counters and the pulse-build busy
+// flag leave through registers. The actuator is shared between software and
+// the loop through dr_dpd_arb, kept here so that the path run times it.
 module dr_path
   import dr_pkg::*;
 #(
@@ -39,12 +41,20 @@ module dr_path
     // Actuator input, the capture reference tap
     output dr_pair_t capture_tap,
 
-    // Actuator requests
-    input  logic req_valid,
-    output logic req_ready,
-    input  req_t req,
-    output logic rsp_valid,
-    output rsp_t rsp,
+    // Actuator requests from dr_regs
+    input  logic sw_req_valid,
+    output logic sw_req_ready,
+    input  req_t sw_req,
+    output logic sw_rsp_valid,
+    output rsp_t sw_rsp,
+
+    // Actuator requests from the loop
+    input  logic lock,
+    input  logic loop_req_valid,
+    output logic loop_req_ready,
+    input  req_t loop_req,
+    output logic loop_rsp_valid,
+    output rsp_t loop_rsp,
 
     // Status and events
     output dr_dpd_status_t                     dpd_status,
@@ -140,6 +150,37 @@ module dr_path
     end
   end
 
+  // Actuator arbiter
+  logic act_req_valid;
+  logic act_req_ready;
+  req_t act_req;
+  logic act_rsp_valid;
+  rsp_t act_rsp;
+
+  dr_dpd_arb #(
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_arb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lock          (lock),
+      .sw_req_valid  (sw_req_valid),
+      .sw_req_ready  (sw_req_ready),
+      .sw_req        (sw_req),
+      .sw_rsp_valid  (sw_rsp_valid),
+      .sw_rsp        (sw_rsp),
+      .loop_req_valid(loop_req_valid),
+      .loop_req_ready(loop_req_ready),
+      .loop_req      (loop_req),
+      .loop_rsp_valid(loop_rsp_valid),
+      .loop_rsp      (loop_rsp),
+      .act_req_valid (act_req_valid),
+      .act_req_ready (act_req_ready),
+      .act_req       (act_req),
+      .act_rsp_valid (act_rsp_valid),
+      .act_rsp       (act_rsp)
+  );
+
   // Predistortion
   dr_pair_t dpd_out;
   logic dpd_saturation;
@@ -155,11 +196,11 @@ module dr_path
       .frame_strobe(frame_strobe),
       .in          (cfr_out),
       .out         (dpd_out),
-      .req_valid   (req_valid),
-      .req_ready   (req_ready),
-      .req         (req),
-      .rsp_valid   (rsp_valid),
-      .rsp         (rsp),
+      .req_valid   (act_req_valid),
+      .req_ready   (act_req_ready),
+      .req         (act_req),
+      .rsp_valid   (act_rsp_valid),
+      .rsp         (act_rsp),
       .status      (dpd_status),
       .saturation  (dpd_saturation)
   );

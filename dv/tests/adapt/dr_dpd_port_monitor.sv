@@ -78,9 +78,9 @@ endmodule
 bind dr_path dr_dpd_port_monitor dpd_port_monitor (
     .clk      (clk),
     .rst_n    (rst_n),
-    .req_valid(req_valid),
-    .req_ready(req_ready),
-    .req      (req),
-    .rsp_valid(rsp_valid),
-    .rsp      (rsp)
+    .req_valid(act_req_valid),
+    .req_ready(act_req_ready),
+    .req      (act_req),
+    .rsp_valid(act_rsp_valid),
+    .rsp      (act_rsp)
 );
