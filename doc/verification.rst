@@ -220,6 +220,11 @@ log of a failing seed shows what was running.
        and backoff gain, DPD enable and the two CFR half windows over the
        whole 6-bit field (0 to 63), so a test can draw codes that the
        specification clamps.
+   * - ``dr_rand_dpd_op``
+     - One operation of ``tx_dpd_random``, declared with that test: its kind
+       (LUT writes, structure, structure and commit, immediate commit in a
+       window gap, commit at the strobe, DPD enable change, weighted 4, 2,
+       1, 1, 1 and 1), path, bank, LUT address and up to 128 entries.
    * - ``dr_rand_engine``
      - Capture length (``length_log2`` 10 to 13), trigger offset, loop
        delay, power floor, retries, settle time, ``mu`` (0 to 1), NMSE target
@@ -242,13 +247,18 @@ not return 1. Verilator drops the weights of a ``dist`` in an inline
 constraint (it acts as ``inside``) and holds a ``dist`` of a class
 constraint as a hard choice that an inline constraint cannot override, so
 the classes carry no ``dist`` and ``tx_random`` draws its weighted enables
-with ``$urandom`` and holds them inline. Verilator solves constraints with the SMT solver ``z3``, which
+with ``$urandom`` and holds them inline. The one exception is the kind of
+``dr_rand_dpd_op``, whose ``c_kind`` is turned off with
+``constraint_mode(0)`` where a test needs one kind. Verilator solves constraints with the SMT solver ``z3``, which
 must be on ``PATH`` at run time, and it manages about 100 calls a second at
 best (a path with its four carriers takes a few tenths of a second), so tests
 draw once per frame or per visit. Verilator also mishandles constraints on
 array sizes, so the classes size and fill their queues in
 ``post_randomize`` and never constrain a size. Sample payloads (carrier
-samples, LUT entries) stay plain ``$urandom`` values.
+samples, and the LUT entries of most tests) stay plain ``$urandom`` values.
+``dr_rand_dpd_op`` draws its LUT entries as free 16-bit fields and folds
+them into range, because ``z3`` returns sparse bit patterns, mostly near
+zero or all ones, for a field under a range constraint.
 
 Values that software can write but that the specification clamps or
 rejects lie outside these classes, except the meter window and the CFR half

@@ -33,22 +33,6 @@ virtual class dr_tx_actuator_base extends dr_tx_test_base;
     write_structure(p, bank, 8'h01, 32'(sample_delay), 0);
   endtask
 
-  // Every branch of a bank, so no enabled branch can read an unwritten entry
-  task load_full_set(int p, bit bank, int spread);
-    for (int k = 0; k < DR_MAX_BRANCHES; k++) begin
-      bit [31:0] entries[128];
-      foreach (entries[b]) begin
-        int re;
-        int im;
-        re = $urandom_range(2 * spread, 0) - spread + ((k == 0) ? 16384 : 0);
-        im = $urandom_range(2 * spread, 0) - spread;
-        entries[b] = {16'(im), 16'(re)};
-      end
-      load_lut(p, bank, k, entries);
-    end
-    write_structure(p, bank, 8'h01, 0, 0);
-  endtask
-
   // A structure of random enables (branch 0 always on) and delays
   task random_structure(int p, bit bank);
     dr_rand_dpd dpd;
@@ -267,87 +251,6 @@ class dr_tx_dpd_strobe_commit_test extends dr_tx_actuator_base;
     end
     check(landed > 0, "no commit reached the actuator in a strobe cycle");
     wait_until(env.strobe.next_strobe() + 400);
-  endtask
-
-endclass
-
-// Random LUT, structure and commit traffic with DPD enables changing at the
-// commits, scored at the DAC and on every actuator response
-class dr_tx_dpd_random_test extends dr_tx_actuator_base;
-
-  int unsigned operations = 250;
-
-  function new();
-    cycle_limit = 900_000;
-  endfunction
-
-  // An immediate swap only in the gap between the two windows of a frame
-  task commit_now_in_gap(int p, bit bank);
-    longint gap;
-    gap = longint'(env.strobe.next_strobe()) - frame_length / 2;
-    if (gap < longint'(env.sys.cycle) + 20) gap += frame_length;
-    wait_until(gap - 20);
-    dpd_commit(p, bank, 0);
-  endtask
-
-  virtual task run();
-    int refused_before;
-    dr_rand_path cfgs[$];
-    apply_tdd(draw_table(frame_length / 2, 256, frame_length / 2 - 256, 3));
-    for (int p = 0; p < env.paths; p++) begin
-      cfgs.push_back(draw_path(p, 0, 0, 0, 0, 0, 1));
-      apply_path(p, cfgs[p]);
-      fill_sources(p, cfgs[p], 4096);
-      load_full_set(p, 1, 1200);
-      dpd_commit(p, 1, 0);
-      load_full_set(p, 0, 1200);
-    end
-    write_path_enables(cfgs);
-    arm_commit();
-    start_strobes(3000);
-    wait_until(first_strobe + 2);
-    start_all_sources();
-
-    for (int n = 0; n < operations; n++) begin
-      int p;
-      p = $urandom_range(env.paths - 1, 0);
-      wait_clear_of_strobe();
-      case ($urandom_range(
-          9, 0
-      ))
-        0, 1, 2, 3: begin
-          reg_write("LUT_ADDR", {19'd0, 1'($urandom), 1'b0, 3'($urandom), 1'b0, 7'($urandom)}, p);
-          repeat ($urandom_range(
-              4, 1
-          )) begin
-            wait_clear_of_strobe();
-            raw_write(reg_addr("LUT_DATA", p), {
-                      16'($urandom_range(2400, 0) - 1200), 16'($urandom_range(2400, 0) - 1200)});
-          end
-        end
-        4, 5: random_structure(p, 1'($urandom));
-        6: begin
-          // A structure write again makes a bank valid after LUT writes
-          bit bank;
-          bank = !model.path[p].dpd.active_bank;
-          random_structure(p, bank);
-          dpd_commit(p, bank, 1);
-        end
-        7: commit_now_in_gap(p, 1'($urandom));
-        8: dpd_commit(p, 1'($urandom), 1);
-        default: begin
-          dr_rand_txout settings;
-          settings = new($sformatf("path %0d output", p));
-          settings.require(settings.randomize());
-          wait_early_in_frame();
-          set_path_ctrl(p, settings.dpd_enable, 0);
-          arm_commit();
-        end
-      endcase
-    end
-    wait_until(env.strobe.next_strobe() + frame_length + 400);
-    check(listener.checked_responses >= env.paths * 2 * 1025 + operations,
-          "actuator responses checked");
   endtask
 
 endclass

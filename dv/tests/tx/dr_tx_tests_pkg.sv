@@ -13,6 +13,7 @@ package dr_tx_tests_pkg;
   `include "dr_tx_random_tests.svh"
   `include "dr_tx_bin_tests.svh"
   `include "dr_tx_actuator_tests.svh"
+  `include "dr_tx_dpd_random_test.svh"
   `include "dr_tx_output_tests.svh"
   `include "dr_tx_clamp_tests.svh"
   `include "dr_tx_corner_tests.svh"

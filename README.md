@@ -279,7 +279,6 @@ open.
 | Row m014 of the fault table names `clear` and `!clear` in `dr_corr_mac` since the split of `dr_corr`, an operator the draw script does not produce | The statement it faults moved into `dr_corr_mac`, where the parent's `state == S_SETUP` arrives as the port `clear`. The fault still inverts the same energy clear |
 | Some checks rest on seed 1 or on one setting. `adapt_drift` needs the drift to push the last good set past the margin, `adapt_structure` needs the old basis to fit more than 0.5 dB worse than the new one, and `tx_cfr_burst` predicts its counts from peaks at the centre of each impulse, which was worked out from the filter and pulse taps and holds on seeds 1 to 7 but is not proved for every allowed setting | The tests fail, rather than pass, when their premise does not hold. None of them is in `make regress` |
 | `adapt_gain_step` counts divergences, rollbacks and identity reloads from 1,000 cycles after the step's strobe, and `regs_access` sees only two read-to-clear counters nonzero (the rest have no event source in that test and are preset only in `regs_saturation`). The scoreboard's floor of nonzero window samples uses the model's own window flag | An event in the first 1,000 cycles would not be counted. The counters' counting is checked by `regs_counters` and the transmit tests |
-| `tx_dpd_random` still draws its operation, LUT data and bank choices with `$urandom` | Only its configuration comes from the constrained classes |
 | `loop_unit` cannot see a skipped load of a branch of order 0 | Its LUT copy starts at zero. `adapt_engine_clamp` catches it at the top level |
 | The drain time of an abandoned loop load (about 144 cycles per power of every enabled branch) has no test | A refused load keeps `dpd_lock` high for that time. The figure is derived from the writer's schedule |
 | `make regress` runs `tx_random_p8` over five seeds only, and runs no adaptation test | The eight-path build is several times slower, and each adaptation run takes minutes |
