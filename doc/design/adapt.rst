@@ -50,7 +50,7 @@ specification lists them and adds only flops and one multiplexer.
        or 4, so it moves in the same cycle as the phase that
        ``ADAPT_STATUS`` reads. An assertion checks that the two agree.
 
-The loop's actuator port goes straight out to the arbiters in ``dr_dfe``.
+The loop's actuator port goes straight out to the arbiters in ``dr_path``.
 We put no register slice on it, because the loop relies on the answer
 coming exactly one cycle after acceptance.
 

@@ -366,7 +366,7 @@ Software and the loop on one actuator
 -------------------------------------
 
 Software requests (``LUT_DATA``, ``STRUCT_WRITE``, ``DPD_COMMIT``) and the
-loop's requests reach a path's actuator through one arbiter in ``dr_dfe``.
+loop's requests reach a path's actuator through one arbiter in ``dr_path``.
 
 .. list-table::
    :header-rows: 1
