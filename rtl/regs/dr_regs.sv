@@ -76,6 +76,13 @@ module dr_regs
     input  reg_rsp_t        reg_rsp,
     input  dr_adapt_event_t event_pulse,
 
+    // Receive pages
+    output logic     rx_req_valid,
+    input  logic     rx_req_ready,
+    output reg_req_t rx_req,
+    input  logic     rx_rsp_valid,
+    input  reg_rsp_t rx_rsp,
+
     // Path status and events
     input  dr_dpd_status_t [CFG.paths-1:0]                    dpd_status,
     input  logic           [CFG.paths-1:0]                    protect,
@@ -169,6 +176,8 @@ module dr_regs
   logic [AXIL_ADDR_W-1:0] slot_addr;
   logic engine_write_done;
   logic engine_write_error;
+  logic rx_write_done;
+  logic rx_write_error;
 
   assign b_free = !s_axil_bvalid || s_axil_bready;
 
@@ -180,6 +189,9 @@ module dr_regs
     end else if (slot_sel.id == REG_ENGINE) begin
       slot_ready = engine_write_done;
       slot_resp  = engine_write_error ? RESP_SLVERR : RESP_OKAY;
+    end else if (slot_sel.id == REG_RX) begin
+      slot_ready = rx_write_done;
+      slot_resp  = rx_write_error ? RESP_SLVERR : RESP_OKAY;
     end else if (is_actuator(slot_sel.id)) begin
       slot_ready = act_done;
       slot_resp  = act_refused ? RESP_SLVERR : RESP_OKAY;
@@ -470,6 +482,10 @@ module dr_regs
   logic engine_read_done;
   logic engine_read_error;
   logic [AXIL_DATA_W-1:0] engine_read_data;
+  logic read_rx;
+  logic rx_read_done;
+  logic rx_read_error;
+  logic [AXIL_DATA_W-1:0] rx_read_data;
 
   // A peak-meter read spends one extra cycle in the address stage, in which
   // the registered clear is sent, because the clear must reach dr_txout in
@@ -477,8 +493,10 @@ module dr_regs
   // register will be free, so the move in the next cycle is certain.
   assign read_engine = read_sel.id == REG_ENGINE;
   assign read_peak = read_sel.id == REG_METER_PEAK;
+  assign read_rx = read_sel.id == REG_RX;
   assign read_move = read_valid && (!s_axil_rvalid || s_axil_rready) &&
-      (!read_engine || engine_read_done) && (!read_peak || peak_ready);
+      (!read_engine || engine_read_done) && (!read_rx || rx_read_done) &&
+      (!read_peak || peak_ready);
   assign peak_prepare = read_valid && read_peak && !peak_ready &&
       !(s_axil_rvalid && !s_axil_rready);
   assign read_free = !read_valid || read_move;
@@ -594,6 +612,7 @@ module dr_regs
       REG_METER_AVG: read_data = meter_avg[rp];
       REG_METER_PEAK: read_data = meter_peak[rp];
       REG_ENGINE: read_data = engine_read_data;
+      REG_RX: read_data = rx_read_data;
       default: read_data = '0;
     endcase
   end
@@ -606,8 +625,8 @@ module dr_regs
     end else if (read_move) begin
       s_axil_rvalid <= 1'b1;
       s_axil_rdata <= read_data;
-      s_axil_rresp  <= (read_sel.id == REG_NONE || (read_engine && engine_read_error)) ?
-          RESP_SLVERR : RESP_OKAY;
+      s_axil_rresp  <= (read_sel.id == REG_NONE || (read_engine && engine_read_error) ||
+          (read_rx && rx_read_error)) ? RESP_SLVERR : RESP_OKAY;
     end else if (s_axil_rready) begin
       s_axil_rvalid <= 1'b0;
     end
@@ -669,6 +688,32 @@ module dr_regs
       .reg_req      (reg_req),
       .reg_rsp_valid(reg_rsp_valid),
       .reg_rsp      (reg_rsp)
+  );
+
+  // Receive pages
+  dr_regs_forward #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_forward_rx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_valid  (slot_valid && slot_sel.id == REG_RX),
+      .write_addr   (slot_addr),
+      .write_data   (slot_data),
+      .write_done   (rx_write_done),
+      .write_error  (rx_write_error),
+      .write_release(slot_fire && slot_sel.id == REG_RX),
+      .read_valid   (read_valid && read_rx),
+      .read_addr    (read_addr),
+      .read_done    (rx_read_done),
+      .read_error   (rx_read_error),
+      .read_data    (rx_read_data),
+      .read_release (read_move && read_rx),
+      .reg_req_valid(rx_req_valid),
+      .reg_req_ready(rx_req_ready),
+      .reg_req      (rx_req),
+      .reg_rsp_valid(rx_rsp_valid),
+      .reg_rsp      (rx_rsp)
   );
 
   logic unused;

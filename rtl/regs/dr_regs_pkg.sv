@@ -5,6 +5,7 @@ package dr_regs_pkg;
 
   localparam int unsigned AXIL_ADDR_W = 18;
   localparam logic [3:0] ENGINE_BLOCK = 4'h9;
+  localparam logic [3:0] RX_BLOCK = 4'hA;
 
   typedef enum logic [5:0] {
     REG_NONE,
@@ -41,7 +42,8 @@ package dr_regs_pkg;
     REG_COUNTER,
     REG_METER_AVG,
     REG_METER_PEAK,
-    REG_ENGINE
+    REG_ENGINE,
+    REG_RX
   } reg_e;
 
   typedef struct packed {
@@ -63,6 +65,8 @@ package dr_regs_pkg;
     end else if (addr[AXIL_ADDR_W-1:16] == '0 && addr[1:0] == 2'b00) begin
       if (block == ENGINE_BLOCK) begin
         sel.id = REG_ENGINE;
+      end else if (block == RX_BLOCK) begin
+        sel.id = REG_RX;
       end else if (block == 4'd0) begin
         unique case (offset)
           12'h000: sel.id = REG_ID;
