@@ -639,8 +639,10 @@ reference index ``n = 2r + 1`` (lane 1 of its *reference cycle* ``r``):
 
 The chain's gain at DC before the gain stage is ``98368 / 2^17``, about
 0.7505, set by the x3 shift. A full-scale compensated carrier therefore
-passes every stage without a clip. In the half-band passes the clip can act
-only on out-of-band energy far above full scale.
+passes every stage without a clip. The half-band clips are there for
+arbitrary inputs, because the sum of the magnitudes of a half-band's taps
+is 2.74 times its gain, so a waveform shaped against the taps can exceed the
+22-bit range even when every sample of it is inside.
 
 The x3 prototype attenuates every band that folds onto a carrier's band by
 81.8 dB and the half-band by 78.3 dB, with ripple below 0.01 dB, which

@@ -203,7 +203,7 @@ module tb_ddc;
     end
     re += real'($urandom_range(2 * input_rand.noise)) - real'(input_rand.noise);
     im += real'($urandom_range(2 * input_rand.noise)) - real'(input_rand.noise);
-    if (input_rand.wild && $urandom_range(99) == 0) begin
+    if (input_rand.wild && $urandom_range(99) < 5) begin
       re = ($urandom_range(1) != 0) ? real'(WIDE_MAX) : -real'(WIDE_MAX) - 1.0;
       im = ($urandom_range(1) != 0) ? real'(WIDE_MAX) : -real'(WIDE_MAX) - 1.0;
     end
