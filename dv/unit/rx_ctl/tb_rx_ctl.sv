@@ -321,6 +321,47 @@ module tb_rx_ctl;
       .irq         (irq)
   );
 
+  // A page block built without receive chains answers every request with
+  // zero and OKAY in the next cycle
+  localparam dr_cfg_t CFG_NONE = '{
+      paths: PATHS,
+      carriers: 4,
+      generators: 6,
+      pulse_taps: 255,
+      branches: 8,
+      lut_bins: 128,
+      coeffs: 32,
+      capture_depth: 8192,
+      memory_depth: 16,
+      rx_chains: 0
+  };
+
+  logic none_req_ready;
+  logic none_rsp_valid;
+  dr_reg_rsp_t none_rsp;
+  dr_rx_cfg_t [P-1:0] none_cfg;
+  logic none_irq;
+  logic req_valid_prior = 1'b0;
+
+  dr_regs_rx #(
+      .CFG(CFG_NONE)
+  ) u_regs_none (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (req_valid),
+      .req_ready   (none_req_ready),
+      .req         (req),
+      .rsp_valid   (none_rsp_valid),
+      .rsp         (none_rsp),
+      .commit_take (commit_take),
+      .commit_apply(commit_apply),
+      .cfg         (none_cfg),
+      .events      (events),
+      .status      (status),
+      .epoch       (rx_epoch),
+      .irq         (none_irq)
+  );
+
   // Reference state
   dr_tdd_model timer;
   rx_path_ref paths[P];
@@ -492,6 +533,13 @@ module tb_rx_ctl;
         if (rx_side[p].window) window_cycles[p]++;
       end
     end
+
+    // The block without receive chains
+    if (none_req_ready !== 1'b1 || none_rsp_valid !== req_valid_prior || none_rsp !== '0 ||
+        none_cfg !== '0 || none_irq !== 1'b0) begin
+      fail("the page block without receive chains answered other than zero in the next cycle");
+    end
+    req_valid_prior = req_valid;
 
     // Committed settings of cycle t
     for (int p = 0; p < P; p++) begin
