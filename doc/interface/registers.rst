@@ -474,7 +474,8 @@ write takes effect at the end of that cycle, and a read samples its register
 in it (a read that clears takes effect at the end of it). A write to a
 shadowed page register is not taken while the commit holds shadow writes,
 from the decision cycle to the apply cycle, so it lands after the apply
-cycle and belongs to the next commit, as other shadow writes do.
+cycle and belongs to the next commit, as other shadow writes do. The page
+takes one request at a time, so a page read waits behind a held page write.
 
 A build without receive chains (``CFG.rx_chains = 0``) answers every address
 from ``0x0A000`` to ``0x0AFFF`` with ``OKAY``. Reads return zero and writes

@@ -361,10 +361,10 @@ Receive commit
 
 The receive pages (``dr_regs_rx``, behind ``dr_regs``) hold a committed
 copy of each path's receive settings (``dr_rx_cfg_t``) beside the shadow
-copy. They copy the shadow at the end
-of every cycle in which a commit is taken (the decision cycle ``D``, or a
-first strobe that takes it), and this copy drives ``cfg`` of
-``dr_rx_path`` and the receive timing input of the timer. ``cfg`` therefore
+copy. They copy the shadow at the end of every cycle in which a commit is
+taken (the decision cycle ``D``, or a first strobe that takes it), and this
+copy drives ``cfg`` of ``dr_rx_path`` and the receive timing input of the
+timer. ``cfg`` therefore
 changes only at the end of a taking cycle, so it is stable from ``D + 1``
 until the next take, which comes no earlier than the next boundary.
 
