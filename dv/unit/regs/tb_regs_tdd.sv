@@ -92,12 +92,19 @@ module tb_regs_tdd;
   dr_reg_req_t engine_req;
   logic engine_rsp_valid;
 
-  // Engine window stand-in, every access answers SLVERR a cycle later
+  logic rx_req_valid;
+  dr_reg_req_t rx_req;
+  logic rx_rsp_valid;
+
+  // Engine window and receive page stand-ins, every access answers SLVERR
+  // a cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_rsp_valid <= 1'b0;
+      rx_rsp_valid <= 1'b0;
     end else begin
       engine_rsp_valid <= engine_req_valid;
+      rx_rsp_valid <= rx_req_valid;
     end
   end
 
@@ -151,6 +158,11 @@ module tb_regs_tdd;
       .reg_rsp_valid     (engine_rsp_valid),
       .reg_rsp           ('{error: 1'b1, rdata: '0}),
       .event_pulse       ('0),
+      .rx_req_valid      (rx_req_valid),
+      .rx_req_ready      (1'b1),
+      .rx_req            (rx_req),
+      .rx_rsp_valid      (rx_rsp_valid),
+      .rx_rsp            ('{error: 1'b1, rdata: '0}),
       .dpd_status        ('0),
       .protect           ('0),
       .pulse_valid       ('0),
