@@ -29,8 +29,8 @@ ready is low exactly while its register is full. ``awready`` and ``wready``
 are independent, so the address and the data of a write can be taken in
 different cycles. An address taken before its data, or data before its
 address, waits in its holding register, and that channel's ready stays low
-until the pair moves on. In what follows ``h`` is the cycle of the later of the two
-write handshakes, or of the read handshake.
+until the pair moves on. In what follows ``h`` is the cycle of the later of
+the two write handshakes, or of the read handshake.
 
 A write goes straight into the write slot when the slot is empty in cycle
 ``h`` or empties in it. It then takes effect at the end of cycle ``h + 1``
@@ -46,17 +46,18 @@ were accepted.
 A read goes straight into the address stage when the stage is empty in
 cycle ``h`` or empties in it. It samples its register in ``h + 1`` (a read
 that clears takes effect at the end of that cycle) and ``rvalid`` rises in
-``h + 2``. A read that finds the stage occupied waits in the holding
-register and enters the stage in the cycle in which the read ahead moves on.
+``h + 2``. Otherwise the read waits in the holding register, enters the
+stage in the cycle in which the read ahead moves on, and ``arready`` is low
+from ``h + 1`` to that cycle.
 When ``rready`` is low the read waits, and the register is sampled in the
 cycle in which the read moves to the response.
 
 A ``METER_PEAK`` read spends one more cycle in the address stage, because
 the clear that it sends to the path must leave a register and still reach
-the meter in the cycle that samples it. The read prepares in the first cycle
-from ``h + 1`` on in which the response register is empty or its response is
-taken, and samples the meter in the next cycle, ``h + 2`` at the earliest,
-with ``rvalid`` in ``h + 3``. Back-to-back ``METER_PEAK`` reads therefore
+the meter in the cycle that samples it. The read prepares in the first cycle in
+the stage (``h + 1`` when it went straight in) in which the response
+register is empty or its response is taken, and samples the meter in the
+next cycle, ``h + 2`` at the earliest, with ``rvalid`` in ``h + 3``. Back-to-back ``METER_PEAK`` reads therefore
 move one every two cycles, and the reads behind one wait a cycle.
 
 Accesses to the adaptation engine range and the capture buffers are
