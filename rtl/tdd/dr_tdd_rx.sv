@@ -31,10 +31,6 @@ module dr_tdd_rx
   localparam int signed OFFSET_MAX = 468;
   localparam int unsigned COUNT_W = 11;
   localparam int unsigned WINDOW_W = $clog2(DR_WINDOWS);
-  // Cycles from a change of the table or timing until every staged window
-  // has been recomputed: a full turn of the window index and the pipeline
-  localparam int unsigned SETTLE = DR_WINDOWS + 6;
-  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
 
   typedef logic [DR_TIME_W-1:0] time_t;
   typedef logic signed [DR_TIME_W+1:0] wide_t;
@@ -112,6 +108,12 @@ module dr_tdd_rx
     end
   end
 
+`ifndef SYNTHESIS
+  // Cycles from a change of the table or timing until every staged window
+  // has been recomputed: a full turn of the window index and the pipeline
+  localparam int unsigned SETTLE = DR_WINDOWS + 6;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+
   // Settle count of the shared inputs
   logic [SETTLE_W-1:0] table_settle;
 
@@ -124,6 +126,7 @@ module dr_tdd_rx
       table_settle <= table_settle + 1'b1;
     end
   end
+`endif
 
   logic unused;
   assign unused = ^timer_table.ramp_log2;
@@ -344,6 +347,7 @@ module dr_tdd_rx
       end
     end
 
+`ifndef SYNTHESIS
     // Settle count of the path's timing
     logic [SETTLE_W-1:0] timing_settle;
     dr_rx_timing_t timing_prev;
@@ -362,7 +366,6 @@ module dr_tdd_rx
       end
     end
 
-`ifndef SYNTHESIS
     // The staged windows were recomputed since the last table or timing
     // change, which the offset range guarantees
     a_settled_at_switch :
