@@ -12,3 +12,19 @@ test-rx_ctl:
 	  -Idv/model -o tb_rx_ctl $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv \
 	  >$(BUILD)/rx_ctl/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_ctl/build.log; exit 1; }
 	$(BUILD)/rx_ctl/obj/tb_rx_ctl $(VL_RUN_FLAGS)
+
+# The receive pages over AXI4-Lite through dr_regs, with and without receive chains
+RX_REGS_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_pkg.sv rtl/regs/dr_regs_counter.sv \
+  rtl/regs/dr_regs_forward.sv rtl/regs/dr_regs_actuator.sv rtl/regs/dr_regs_irq.sv \
+  rtl/regs/dr_regs_port.sv rtl/regs/dr_regs.sv rtl/regs/dr_regs_rx.sv rtl/tdd/dr_tdd_rx.sv \
+  rtl/tdd/dr_tdd.sv
+
+TESTS += rx_regs_axi
+
+.PHONY: test-rx_regs_axi
+test-rx_regs_axi:
+	@mkdir -p $(BUILD)/rx_regs_axi
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_regs_axi -Mdir $(BUILD)/rx_regs_axi/obj \
+	  -o tb_rx_regs_axi $(RX_REGS_RTL) $(RX_CTL_DIR)/tb_rx_regs_axi.sv \
+	  >$(BUILD)/rx_regs_axi/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_regs_axi/build.log; exit 1; }
+	$(BUILD)/rx_regs_axi/obj/tb_rx_regs_axi $(VL_RUN_FLAGS)
