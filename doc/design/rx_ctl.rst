@@ -112,5 +112,7 @@ frames that drop the timer out of sync, and checks of every cycle's side
 and switch, and of ``cfg`` at each switch point. The page part writes and
 reads back every field, checks the commit hold, counter saturation and
 clear on read, W1C against a set in the same cycle, the interrupt output
-and the responder built without receive chains. The path through
-``dr_regs`` is covered by the top-level receive tests.
+and the responder built without receive chains. ``rx_regs_axi`` reaches
+the pages over AXI4-Lite through ``dr_regs``, built with and without
+receive chains, and checks the answers, the byte-strobe rule, a page write
+held by a taken commit, and a counter and interrupt bit.
