@@ -11,9 +11,14 @@ interface dr_rx_axis_if (
   logic [ 1:0] tuser;
 
 `ifndef SYNTHESIS
+  // The first edge can come before the reset edge has reached the flops
+  bit started;
+  initial started = 0;
+  always @(posedge clk) started <= 1'b1;
+
   // AXI4-Stream handshake, and no beat offered in reset
   a_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !tvalid);
+  assert property (@(posedge clk) started && !rst_n |-> !tvalid);
 
   a_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid);

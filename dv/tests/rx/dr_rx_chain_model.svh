@@ -116,7 +116,7 @@ class dr_rx_chain_model;
     if (dr_rx_regs::is_page(address)) begin
       int p;
       p = int'((address - dr_rx_regs::PAGE_BASE) / dr_rx_regs::PAGE_STRIDE);
-      if (p < paths) dr_rx_regs::write(shadow[p], address[11:0], data);
+      if (p < paths) dr_rx_regs::write(shadow[p], 12'(address[7:0]), data);
       return;
     end
     void'(tx.write(address, data, n));

@@ -29,6 +29,11 @@ class dr_rx_model_listener extends dr_rx_listener;
 
   bit                                overrange_pending[DR_MAX_PATHS];
 
+  // +RX_TRACE_PATH, +RX_TRACE_FROM and +RX_TRACE_TO print the cycles of a path
+  int                                trace_path;
+  longint                            trace_from;
+  longint                            trace_to;
+
   // Counts the tests look at
   longint                            overrange_outside[DR_MAX_PATHS];
   longint                            overrange_inside [DR_MAX_PATHS];
@@ -44,6 +49,46 @@ class dr_rx_model_listener extends dr_rx_listener;
     this.carriers = carriers;
     next_cycle = -1;
     score_from = 0;
+    trace_path = -1;
+    void'($value$plusargs("RX_TRACE_PATH=%d", trace_path));
+    void'($value$plusargs("RX_TRACE_FROM=%d", trace_from));
+    void'($value$plusargs("RX_TRACE_TO=%d", trace_to));
+  endfunction
+
+  // One line per cycle of a path, for handing a mismatch on
+  local function void trace(int p, longint n, dr_rx_ports_t now);
+    string text;
+    text = $sformatf(
+        "rx trace path %0d cycle %0d: adc %08h %08h valid %0b overrange %0b, side window %0b epoch %0b frame %0b, unit side window %0b, rx_atten %0d model %0d",
+        p,
+        n,
+        now.adc_data[p][0],
+        now.adc_data[p][1],
+        now.adc_valid[p],
+        now.adc_overrange[p],
+        model.side_at[p][n].window,
+        model.side_at[p][n].epoch,
+        model.side_at[p][n].frame_start,
+        model.unit_side[p].window,
+        now.rx_atten[p],
+        model.atten[p]
+    );
+    for (int c = 0; c < carriers; c++)
+    text = {
+      text,
+      $sformatf(
+          ", c%0d %0b%0b %08h/%02b model %0b %08h/%02b",
+          c,
+          now.tvalid[p][c],
+          now.tready[p][c],
+          now.tdata[p][c],
+          now.tuser[p][c],
+          model.tvalid[p][c],
+          model.tdata[p][c],
+          model.tuser[p][c]
+      )
+    };
+    $display("%s", text);
   endfunction
 
   virtual function void rx_ports(const ref dr_rx_ports_t ports);
@@ -160,6 +205,7 @@ class dr_rx_model_listener extends dr_rx_listener;
         model.step(n, strobes.exists(n), ports[n]);
         for (int p = 0; p < paths; p++) begin
           sample (p, n, ports[n]);
+          if (p == trace_path && n >= trace_from && n <= trace_to) trace(p, n, ports[n]);
           if (n >= score_from)
             scoreboard.compare(p, n, model.atten[p], model.tvalid[p], model.tdata[p],
                                model.tuser[p], ports[n], carriers);

@@ -90,7 +90,7 @@ class dr_rx_regs;
   endfunction
 
   // A write into a shadow copy, as the page takes it
-  static function void write(inout dr_rx_cfg_t cfg, bit [11:0] offset, bit [31:0] data);
+  static function void write(inout dr_rx_cfg_t cfg, input bit [11:0] offset, input bit [31:0] data);
     case (offset) inside
       RX_CTRL: begin
         cfg.enable = data[0];

@@ -1,6 +1,6 @@
 // Receive port scoreboard: attenuator code and every stream, cycle by cycle
 class dr_rx_scoreboard;
-  int unsigned     report_limit                                       = 10;
+  int unsigned     report_limit                                            = 10;
   string           name;
 
   longint unsigned cycles;
@@ -10,8 +10,9 @@ class dr_rx_scoreboard;
   longint unsigned frame_start_beats;
   longint unsigned mismatches;
   longint unsigned atten_mismatches;
-  longint unsigned beats_per_stream  [DR_MAX_PATHS][DR_MAX_CARRIERS];
-  longint unsigned offered_cycles    [DR_MAX_PATHS][DR_MAX_CARRIERS];
+  longint unsigned beats_per_stream       [DR_MAX_PATHS][DR_MAX_CARRIERS];
+  longint unsigned offered_cycles         [DR_MAX_PATHS][DR_MAX_CARRIERS];
+  longint unsigned frame_starts_per_stream[DR_MAX_PATHS][DR_MAX_CARRIERS];
 
   function new(string report_name = "rx scoreboard");
     name = report_name;
@@ -76,7 +77,10 @@ class dr_rx_scoreboard;
       beats_per_stream[p][c]++;
       if (tdata[c] != 0) nonzero_beats++;
       if (tuser[c][DR_RX_TUSER_WINDOW]) window_beats++;
-      if (tuser[c][DR_RX_TUSER_FRAME_START]) frame_start_beats++;
+      if (tuser[c][DR_RX_TUSER_FRAME_START]) begin
+        frame_start_beats++;
+        frame_starts_per_stream[p][c]++;
+      end
     end
   endfunction
 

@@ -21,6 +21,7 @@ virtual class dr_rx_test_base extends dr_test_base;
     model = new(env.cfg);
     scoreboard = new();
     void'($value$plusargs("REPORT_LIMIT=%d", scoreboard.report_limit));
+    void'($value$plusargs("ERROR_LIMIT=%d", dr_report::max_printed));
     listener = new(model, scoreboard, rx.coverage, env.paths, env.carriers);
     rx.add_listener(listener);
     fork

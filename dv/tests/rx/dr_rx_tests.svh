@@ -203,8 +203,7 @@ class dr_rx_frame_switch_test extends dr_rx_test_base;
   endfunction
 
   virtual task run();
-    int unsigned frame_starts[DR_MAX_PATHS][DR_MAX_CARRIERS];
-    longint switch_frame_start;
+    longint unsigned frame_starts[DR_MAX_PATHS][DR_MAX_CARRIERS];
 
     // Transmit in the middle of the frame, so that the receive window holds
     // the boundary
@@ -264,16 +263,18 @@ class dr_rx_frame_switch_test extends dr_rx_test_base;
           set_rx_carrier(p, c, 1, rx_cfg[p].carriers[c].rate, rx_cfg[p].carriers[c].retune_gain,
                          rx_cfg[p].carriers[c].retune_step());
     commit_between(2);
-    switch_frame_start = scoreboard.frame_start_beats;
+    wait_until(strobe_cycle(3) - 100);
+    frame_starts = scoreboard.frame_starts_per_stream;
     wait_until(strobe_cycle(5));
 
     for (int p = 0; p < env.paths; p++)
       check(model.switches[p] >= 2, $sformatf(
             "path %0d: %0d receive switch points with new settings", p, model.switches[p]));
-    check(scoreboard.frame_start_beats - switch_frame_start >= 2 * env.paths, $sformatf(
-          "only %0d frame-start beats after the switch",
-          scoreboard.frame_start_beats - switch_frame_start
-          ));
+    for (int p = 0; p < env.paths; p++)
+      foreach (rx_cfg[p].carriers[c])
+        if (rx_cfg[p].carriers[c].enable)
+          check(scoreboard.frame_starts_per_stream[p][c] > frame_starts[p][c], $sformatf(
+                "path %0d carrier %0d: no frame-start beat after the switch", p, c));
     check(scoreboard.window_beats != 0 && scoreboard.window_beats < scoreboard.beats, $sformatf(
           "%0d of %0d beats in the window, expected some in and some out",
           scoreboard.window_beats,
