@@ -78,7 +78,7 @@ The top-level ports are given in the interface specification, section
    * - ``commit_armed``, ``builds_busy``
      - in
      - ``COMMIT_ARM`` masked by ``COMMIT_TAKEN``, and the OR of every path's
-       build activity
+       build activity, both flops of ``dr_regs``
    * - ``commit_take``
      - out
      - Combinational pulse in the decision cycle of a taken commit
@@ -133,19 +133,29 @@ with ``taken_q``, and the timer needs no guard of its own.
 The hold on shadow writes is ``taken_q`` OR ``commit_take``. The
 combinational term matters because a write that would take effect in the
 decision cycle must not slip into the commit after the timer has already
-loaded the table. ``builds_busy`` must not depend on the write slot, or the
-hold would form a loop through ``commit_take``.
+loaded the table. ``commit_take`` is made from flops of ``dr_regs`` and
+``dr_tdd`` and from ``frame_strobe``, and the hold ends in flops, so the
+path is one way and the AXI4-Lite readies never see it.
 
 Pulse builds
 ------------
 
 ``dr_regs`` raises ``build_start`` for every path when ``COMMIT_ARM`` goes
 from 0 to 1, and for one path when its ``CAR_CFG`` or ``CAR_NCO`` is written
-while the commit is armed. The pulse reaches ``dr_cfr`` two registers later,
-and its ``build_busy`` comes back through one register at the edge of
-``dr_path``. A path counts as busy from the ``build_start`` cycle and for
-three more cycles, which covers the round trip. So a build started just
-before a boundary always defers the commit.
+while the commit is armed. The request goes out through ``build_start``,
+``dr_path`` registers it into ``dr_cfr``, whose ``build_busy`` is high from
+that cycle, and ``dr_path`` registers the flag on its way back. So the flag
+of a request in cycle ``w`` reaches ``dr_regs`` in ``w + 3``
+(``BUSY_RETURN``), and ``builds_busy`` is the registered OR of the flags.
+
+To cover the round trip, ``dr_regs`` keeps a two-bit shift register per path
+(``start_recent``) of its own requests, whose first bit is ``build_start``.
+A path counts as busy while its flag or either bit is set, and a request
+feeds ``builds_busy`` directly in its own cycle. The decision therefore sees
+a request from ``w + 1`` on, and never finds a commit whose build has not
+started. The assertion ``a_take_without_build`` checks that no commit is
+taken while a request is in flight or a flag is set. If a register is ever
+added or removed on this loop, ``BUSY_RETURN`` must follow it.
 
 Register file
 -------------
@@ -154,19 +164,31 @@ Both channels decode the address into a small ``reg_sel_t`` (register,
 path, index) when the address is accepted, so the read data mux and the
 write decode see registered select fields.
 
-A write is accepted into a one-entry slot when both ``awvalid`` and
-``wvalid`` are high, and executes in the next cycle. It completes when the
-response register is free. An actuator write stays in the slot through the
-request handshake and the response, which keeps the order of writes. The
-slot therefore gives one write per cycle for ordinary registers and one
-actuator request at a time.
+``dr_regs_port`` holds the request side of the AXI4-Lite port. Each of the
+write address, write data and read address channels has a ready flop and
+one holding register, and the ready is the inverse of the register's next
+occupancy. A transfer whose stage is free goes straight through in its
+handshake cycle, so the latencies are those of a port without the holding
+registers, and a stalled transfer parks there. A stall costs one cycle of
+ready after it ends, which keeps full rate whenever the responses are taken.
+We did not use the usual two-entry skid buffer per channel, because the
+write slot and the read address stage already give the second entry.
+
+A write pair (address and data) moves into a one-entry slot and executes in
+the next cycle. It completes when the response register is free. An
+actuator write stays in the slot through the request handshake and the
+response, which keeps the order of writes. The slot therefore gives one
+write per cycle for ordinary registers and one actuator request at a time.
 
 A read passes an address stage and a data stage. The data stage is where a
 read-to-clear takes effect, because that is the only place where the value
-is known to reach the master. The peak meter lives in ``dr_txout``, so its
-clear leaves ``dr_regs`` combinationally and skips the path register. A
-registered clear would arrive two cycles after the sample and drop the peaks
-of those two cycles.
+is known to reach the master. The peak meter lives in ``dr_txout`` and
+``dr_path`` does not register its clear, so ``meter_peak_clear`` must be
+high in exactly the cycle the read moves to the data stage. We send it from
+a flop, one cycle ahead: a peak read waits one extra cycle in the address
+stage and prepares there only when the response register will certainly
+be free in the next cycle (it is empty, or its response is taken now). The
+move then cannot fail, which ``a_peak_ready_moves`` checks.
 
 Addresses of the engine range (``0x09000`` to ``0x09FFF``) and of the
 capture buffers decode to one select, ``REG_ENGINE``, and ``dr_regs_forward``
@@ -192,6 +214,9 @@ come out of registers in ``dr_path``.
      - Write slot and response, read pipeline and data mux, shadow and
        active sets, commit sequencing, pulse-build starts, path commands and
        the counter bank
+   * - ``dr_regs_port``
+     - Ready flops and holding registers of the write address, write data
+       and read address channels
    * - ``dr_regs_actuator``
      - Request and response of an actuator write in the slot, the per-path
        LUT address, structure delays and sticky refusal bits
@@ -389,12 +414,32 @@ the commit decision sees it, one cycle later. ``dr_regs`` must cover the
 start of a build the same way, by treating the builds as busy from its own
 request until the registered flag can show it (see "Pulse builds").
 
+Every output of ``dr_regs`` is driven from its own flops, and none depends
+on an input in the same cycle. The AXI4-Lite readies and valids,
+``builds_busy``, ``commit_armed``, ``build_start``, ``commit``,
+``meter_peak_clear``, ``protect_clear``, ``irq``, the configuration and the
+engine and receive-page requests all leave a register directly. Only
+``dpd_req`` and ``dpd_req_valid`` have logic after their registers, the
+decode of the write slot in ``dr_regs_actuator`` (path select, operation and
+the per-path LUT address, a few operators), with no input in their cone.
+Assertions at the end of ``dr_regs`` and ``dr_regs_port`` compare each
+ready, ``builds_busy``, ``commit_armed`` and ``meter_peak_clear`` with a
+registered copy of its next value, and the test ``regs_outputs`` asks Yosys
+for every input port in the cone of an output, cut at the flops, and
+requires none.
+
+``dr_regs`` registers the OR of the paths' flags once more, so the end of a
+build reaches the decision two cycles later than it did with the
+combinational check. ``commit_take`` is still combinational in ``dr_tdd``,
+from ``frame_strobe`` and flops, and it ends in flops of ``dr_regs``, so
+``dr_regs`` and ``dr_tdd`` are each timed on their own.
+
 Two outputs that feed a path arrived later than 800 ps in their own unit
 runs (``make synth-units``, see "Build and flow", section "Synthesis
-results").
-``meter_peak_clear`` of ``dr_regs`` is decoded from ``s_axil_rready`` and
-arrives at 1,195 ps, input delay included, so it must be timed with the
-peak meter of ``dr_txout``. ``act_req`` of ``dr_dpd_arb`` passes the chosen
+results"). ``meter_peak_clear`` of ``dr_regs`` was decoded from
+``s_axil_rready`` and arrived at 1,195 ps. It now leaves a flop, and a
+``METER_PEAK`` read takes one more cycle for it (see "Register file").
+``act_req`` of ``dr_dpd_arb`` passes the chosen
 request straight through and arrives at 927 ps in the arbiter's own run. It
 is taken by the bank logic of the actuator (``dr_dpd_bank``), so the
 arbiter is placed in ``dr_path`` and the path's run times the two together.
@@ -403,13 +448,17 @@ Verification
 ------------
 
 ``dv/unit/regs`` runs ``dr_regs`` and ``dr_tdd`` together with a stand-in
-actuator and pulse builder. It checks the decode, shadow read-back,
-actuator writes and refusals, counters, interrupts and back-to-back
-transfers, and compares every sideband field of two paths over 50,000
-cycles with ``dr_tdd_model`` of ``dv/model``. The run covers a commit at the
-first strobe, a taken commit, a late arm, a deferral by a long build, a
-build still busy in the decision cycle and one that ends in the cycle before,
-a missing strobe and a mismatched strobe. Ramp lengths 0, 1, 2, 3 and 9
+actuator and a stand-in pulse builder that has the registers of
+``dr_path``. It checks the decode, shadow read-back, actuator writes and
+refusals, counters, interrupts and back-to-back transfers, and compares
+``commit_take``, ``commit`` and every sideband field of two paths over
+150,000 cycles with ``dr_tdd_model`` of ``dv/model``. The run covers a
+commit at the first strobe, a taken commit, a late arm, a deferral by a long
+build, a build still busy in the decision cycle and one that ends in the
+cycle before, a missing strobe and a mismatched strobe. An arm and a carrier
+write then take effect one to eight cycles before a decision, with drawn
+build lengths from 0 to 60 cycles, and up to four cycles before it they
+must defer the commit whatever the build length. Ramp lengths 0, 1, 2, 3 and 9
 (used as 8), a window shorter than two ramps, windows spanning the period
 end, a period that does not divide the frame and a path enable change are
 included.
