@@ -5,7 +5,7 @@
 // and times the commit. This block freezes the shadows while a taken commit
 // waits and copies them to the active set on the timer's apply pulse. Engine
 // and capture-buffer addresses are forwarded to dr_adapt and wait for its answer.
-// Every output leaves a flop, so no path runs from an input to an output.
+// Every output comes from flops, and none follows an input in the same cycle.
 module dr_regs
   import dr_pkg::*;
   import dr_regs_pkg::*;
