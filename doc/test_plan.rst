@@ -353,6 +353,75 @@ nonzero values stays as well.
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 
+Receive tests
+=============
+
+These compare the receive ports of every path with the receive model in
+``dv/model``, cycle by cycle: ``rx_atten`` in every cycle, and on every
+stream ``m_axis_rx_tvalid`` in every cycle and ``tdata`` and ``tuser``
+whenever a beat is offered. They live in ``dv/tests/rx`` and run on a
+two-path build with the receive chains on (``rx_p2``), and ``rx_p8`` on the
+eight-path one. The settings come from ``dr_rand_rx_path`` (carriers placed
+without overlap as on the transmit side, ``dr_rand_agc`` and
+``dr_rand_rx_timing``), the ADC stimulus from ``dr_rand_adc`` and the pacing
+of every consumer's ``tready`` from ``dr_rand_ready``. The testbench ADC
+attenuates its input by the code that ``rx_atten`` showed the analog
+latency earlier, clips it to 16 bits with ``adc_overrange``, adds the
+path's own DAC output as transmit leakage where a test asks for it, and
+drops ``adc_valid`` now and then with garbage data. The stream assertions
+of ``dr_rx_axis_if`` (``tvalid`` low in reset, and ``tvalid`` and the beat
+held until taken) are on in every test, and the receive monitor checks
+that no stream offers a beat and ``rx_atten`` is zero over the reset span.
+
+Every receive test fails with fewer than 500 beats taken, fewer than 300
+nonzero ones, or any mismatch. The tests that end with a quiet phase turn
+every path off at a commit, silence the ADCs and then compare every
+receive counter of every path with the model's count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Test
+     - What it checks
+     - Cover points
+   * - ``rx_basic``, ``rx_p8``
+     - Random carrier mixes, gain control settings, window timing, TDD
+       pattern and ADC stimulus on every path, with a second commit that
+       draws them again (re-rates, retunes, enables and disables). The
+       counters and ``RX_STATUS`` against the model at the end
+     - Rate mix against carrier count, manual and automatic mode against
+       TDD and continuous reception, ``adc_valid`` drops
+   * - ``rx_agc_leakage``
+     - Transmit leakage overranging outside the receive window of path 0
+       causes no attack and no code change, a blocker that comes and goes
+       in continuous reception on path 1 gives at least two attacks and two
+       releases, and a blocker inside path 0's windows then attacks and
+       releases at the window close (design review R12)
+     - Attack in an open window and in continuous reception, release at a
+       window close and at a block boundary
+   * - ``rx_frame_switch``
+     - A new window table, NCO steps and gains committed across a frame
+       whose boundary lies in the receive window, with a positive offset on
+       path 0 and a negative one on path 1, checked to the sample,
+       including the frame-start and window bits (R13)
+     - Beats in and out of the window, a frame-start beat on every carrier
+   * - ``rx_disable_held``
+     - Two carriers held with ``tready`` low until their queues overflow,
+       then one disabled and one moved to 30.72 MS/s under the hold. The
+       presented beats stay until taken, the disabled carrier gives exactly
+       one beat after the release, the others carry on bit-exact, and the
+       drop counters equal the model's (R14)
+     - FIFO drops of a full queue, of a disabled carrier and of a
+       re-rated one
+   * - ``rx_reset``
+     - Reset at a random point of a cycle with every stream, the ADCs and
+       random ``tready`` running, twice. In the first cycle after each
+       reset a receive-page write and a read of ``RX_STATUS`` (zero) are
+       issued and every consumer is ready. The write must read back, and
+       the run after the reset is compared like the one before it
+     - Reset in mid-traffic on every stream
+
 Adaptation tests
 ================
 
