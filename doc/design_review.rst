@@ -262,3 +262,91 @@ Second review
        the first judgement of each path after its rescale must not roll
        back, and no divergence, rollback or identity reload may be counted
        from the step to the end of the test.
+
+Review of the receive chain
+===========================
+
+The receive chain changed the architecture, so it had the same review before
+its design work, together with the rule that no combinational path runs
+between units. R11 comes from that rule, the other rows are the receive
+chain's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R11
+     - With the pulse builders' busy flags registered on their way back to
+       ``dr_regs`` (about three cycles), software arms a commit one cycle
+       before the decision. The decision sees no build busy, takes the
+       commit, and the new carrier settings go live with an invalid or stale
+       pulse, while the builder writes the bank the generators read.
+     - high
+     - ``dr_regs`` counts the cycles since its own last build request (the
+       arm, or a carrier write while armed) and treats the builds as busy
+       until the registered OR of the paths' flags can show that request.
+     - ``regs_tdd`` (unit) arms, and writes a carrier shadow, one to eight
+       cycles before a decision with drawn build lengths, compares every
+       decision with the model and requires a deferral up to four cycles
+       before it. ``tx_near_decision`` (top level) arms, and writes a
+       carrier shadow, one to six cycles before a decision with CFR on,
+       bit-exact at the DAC, and requires the deferral, the take at the
+       next boundary and a valid pulse in both stages
+     - The path's own transmit leakage overranges the ADC in every TX slot.
+       If the gain control attacks on it, the code climbs to 31.5 dB and
+       every uplink burst is received 31.5 dB down, because a release is
+       only taken with the window closed. With the window held open for
+       continuous reception no release is ever taken.
+     - high
+     - Measurement and attacks use only samples inside the receive window.
+       A due release is taken at the window close in TDD operation, and at
+       the next block boundary when the window is held open.
+     - ``rx_agc_leakage`` (top level) overranges the ADC of one path with
+       its own DAC output, delayed into the guarded TX window, and requires
+       overranges outside the receive window with no attack and no code
+       change. A second path receives continuously while a blocker comes
+       and goes and must attack and release at least twice each. A blocker
+       inside the first path's windows then must attack and release. Both
+       codes are compared with the model in every cycle, and the attack,
+       release and overload counters at the end
+   * - R13
+     - The receive window and settings switch with the transmit side's
+       look-ahead, several hundred cycles away from the frame boundary in
+       ADC time, so the tail of an uplink symbol enters as zeros or the
+       start of a slot is mixed at the old frequency.
+     - medium
+     - The receive side has its own switch point at the frame boundary in
+       ADC time, marked by a receive epoch bit.
+     - ``rx_frame_switch`` (top level) commits a new window table and new
+       NCO steps and gains across a frame whose boundary lies inside the
+       receive window, with a positive offset on one path and a negative
+       one on the other. Every beat and ``tuser`` bit is compared with the
+       model, and the test requires a frame-start beat on every carrier
+       after the switch and beats both in and out of the window
+   * - R14
+     - Disabling a carrier whose consumer holds ``tready`` low withdraws
+       ``tvalid`` with a beat pending, which AXI4-Stream forbids.
+     - medium
+     - The presented beat stays valid until taken, and the rest of the
+       queue is dropped and counted.
+     - ``rx_disable_held`` (top level) holds ``tready`` low on two carriers
+       until their queues overflow, then disables one and moves the other
+       to 30.72 MS/s under the hold. The stream assertions of the
+       testbench interface check that ``tvalid`` and the beat stay until
+       taken. After the release the disabled carrier must give exactly one
+       beat, and the drop counters must equal the model's
+   * - R15
+     - Eight receive chains of about 185 multipliers each appear in no
+       area comparison, although the licensed block to be beaten is
+       transmit only.
+     - medium
+     - The receive chains are a configuration field, on in the product,
+       and area is reported for the transmit path and the receive path
+       separately.
+     - The flow synthesis of ``dr_rx_path`` beside that of the transmit
+       path, in the README
