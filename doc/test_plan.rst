@@ -43,7 +43,10 @@ on all eight paths.
    * - ``regs_back_to_back``
      - Batches of queued writes and reads against the model, first with no
        stalls and then with random valid delays and ready stalls. Without
-       stalls every channel must take one transfer per cycle
+       stalls every channel must take one transfer per cycle, with the
+       address and data of each write in the same cycle. With delays the
+       address and data channels are drawn apart, and at least 16 writes
+       must have them taken in different cycles
      - Back-to-back on both channels (checked), ``SLVERR`` inside a
        batch, stalled responses
    * - ``regs_commit``
@@ -350,6 +353,21 @@ nonzero values stays as well.
        nothing. A commit of the full frame length then locks the timer,
        and the DAC must match the model, which applies the new step only
        at that second commit
+   * - ``tx_near_decision``
+     - With two CFR stages on and new carrier settings before every case,
+       an arm, and a carrier write while armed, take effect one to six
+       cycles before a decision, on a path and carrier drawn by a
+       constrained class. Each must defer the commit
+       (``COMMIT_DEFERRED``), the commit must be applied at the next
+       boundary, and both stages of every path must have a valid pulse,
+       with ``PATH_STATUS`` against the model and the DAC bit-exact
+       throughout
+   * - ``tx_peak_clear``
+     - 400 ``METER_PEAK`` reads in bursts of eight with random valid gaps
+       while the signal is on. Each read must return the largest power from
+       its predecessor's sample cycle up to the cycle before its own, as the
+       model records it cycle by cycle, so a lost or doubly counted sample
+       next to a read fails
    * - ``model_selftest``
      - The reference model's own checks, without RTL
 
@@ -1206,6 +1224,11 @@ reasonable run time:
    * - ``regs_tdd``
      - ``dr_regs`` and ``dr_tdd`` together against ``dr_tdd_model`` and
        ``dr_regs_model`` (see TDD bench checks)
+   * - ``regs_outputs``
+     - A Yosys query on the flattened ``dr_regs``: the input cone of every
+       output port, cut at the flops, must hold no input port. The same
+       query fails on the earlier ``dr_regs``, whose write readies followed
+       ``wvalid``, ``awvalid`` and ``bready``
    * - ``solve_numpy``, ``solve_fp``
      - ``dr_solve`` against ``numpy.linalg.solve`` and ``lstsq``,
        near-singular and failing cases, the top of the exponent range, and
@@ -1328,7 +1351,15 @@ every check is kept.
    * - Deferral edge, with the stand-in build busy in the decision cycle
        and with it ending in the cycle before
      - Not run
-     - Deferred and taken to the cycle, 50,000 cycles in all
+     - Deferred and taken to the cycle
+   * - An arm, and a carrier write while armed, taking effect one to eight
+       cycles before a decision, with build lengths drawn from 0 to 60 by a
+       constrained class. The stand-in builder has the registers of
+       ``dr_path``
+     - Not run
+     - Every decision against the model, and a deferral required up to
+       four cycles before the decision whatever the build length, 150,000
+       cycles in all
    * - ``CTRL.COMMIT_ARM``
      - Not read
      - After the first arm and after its commit
