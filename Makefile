@@ -17,6 +17,8 @@ MULT_LIMIT ?= 56
 PRODUCT_TOP := dr_dfe
 PRODUCT_F := rtl/dr_dfe.f
 PATH_TOP := dr_path
+RX_PATH_TOP := dr_rx_path
+RX_PATH_F := rtl/rx/dr_rx_path.f
 SIM_F := rtl/sim/sim.f
 # The adaptation engine units, also linted and elaborated on their own
 ENGINE_F := rtl/adapt/dr_engine.f
@@ -117,12 +119,14 @@ lint:
 	  >$(BUILD)/lint/product.txt 2>&1 & first=$$!; \
 	bash scripts/lint.sh path $(PATH_TOP) $(BUILD)/lint/path $(PRODUCT_F) $(SIM_F) \
 	  >$(BUILD)/lint/path.txt 2>&1; second=$$?; \
+	bash scripts/lint.sh rx_path $(RX_PATH_TOP) $(BUILD)/lint/rx_path $(RX_PATH_F) \
+	  >$(BUILD)/lint/rx_path.txt 2>&1 || second=1; \
 	wait $$first; first=$$?; \
 	engine=0; for top in $(ENGINE_TOPS); do \
 	  bash scripts/lint.sh $$top $$top $(BUILD)/lint/$$top $(ENGINE_F) $(SIM_F) \
 	    >$(BUILD)/lint/$$top.txt 2>&1 || engine=1; \
 	done; \
-	cat $(BUILD)/lint/product.txt $(BUILD)/lint/path.txt \
+	cat $(BUILD)/lint/product.txt $(BUILD)/lint/path.txt $(BUILD)/lint/rx_path.txt \
 	  $(addprefix $(BUILD)/lint/,$(addsuffix .txt,$(ENGINE_TOPS))); \
 	if [ $$first -ne 0 ] || [ $$second -ne 0 ] || [ $$engine -ne 0 ]; then \
 	  echo "lint: FAILED"; exit 1; fi; \
@@ -132,15 +136,17 @@ elab:
 	@test -f $(PRODUCT_F) || { echo "elab: missing $(PRODUCT_F)"; exit 1; }
 	@mkdir -p $(BUILD)/elab
 	@bash syn/elab.sh $(PRODUCT_TOP) $(BUILD)/elab/product $(PRODUCT_F) $(PATH_TOP) \
-	  >$(BUILD)/elab/product.txt 2>&1 & first=$$!; \
+	  $(RX_PATH_TOP) >$(BUILD)/elab/product.txt 2>&1 & first=$$!; \
 	bash syn/elab.sh $(PATH_TOP) $(BUILD)/elab/path $(PRODUCT_F) \
 	  >$(BUILD)/elab/path.txt 2>&1; second=$$?; \
+	bash syn/elab.sh $(RX_PATH_TOP) $(BUILD)/elab/rx_path $(PRODUCT_F) \
+	  >$(BUILD)/elab/rx_path.txt 2>&1 || second=1; \
 	wait $$first; first=$$?; \
 	engine=0; for top in $(ENGINE_TOPS); do \
 	  bash syn/elab.sh $$top $(BUILD)/elab/$$top $(ENGINE_F) \
 	    >$(BUILD)/elab/$$top.txt 2>&1 || engine=1; \
 	done; \
-	cat $(BUILD)/elab/product.txt $(BUILD)/elab/path.txt \
+	cat $(BUILD)/elab/product.txt $(BUILD)/elab/path.txt $(BUILD)/elab/rx_path.txt \
 	  $(addprefix $(BUILD)/elab/,$(addsuffix .txt,$(ENGINE_TOPS))); \
 	if [ $$first -ne 0 ] || [ $$second -ne 0 ] || [ $$engine -ne 0 ]; then \
 	  echo "elab: FAILED"; exit 1; fi; \

@@ -21,6 +21,16 @@ rtl/duc/dr_duc_halfband.sv
 rtl/duc/dr_duc_x3.sv
 rtl/duc/dr_duc_nco.sv
 rtl/duc/dr_duc.sv
+rtl/rx/dr_ddc_pkg.sv
+rtl/rx/dr_ddc_x3.sv
+rtl/rx/dr_ddc_halfband.sv
+rtl/rx/dr_ddc_out.sv
+rtl/rx/dr_ddc.sv
+rtl/rx/dr_rx_tables_pkg.sv
+rtl/rx/dr_rx_agc_meter.sv
+rtl/rx/dr_rx_agc_comp.sv
+rtl/rx/dr_rx_agc.sv
+rtl/rx/dr_rx_path.sv
 rtl/cfr/dr_cfr_tables_pkg.sv
 rtl/cfr/dr_cfr_pkg.sv
 rtl/cfr/dr_cfr_det.sv
@@ -42,10 +52,13 @@ rtl/txout/dr_txout_meter.sv
 rtl/txout/dr_txout.sv
 rtl/regs/dr_regs_pkg.sv
 rtl/regs/dr_regs_counter.sv
+rtl/regs/dr_regs_rx.sv
 rtl/regs/dr_regs_forward.sv
 rtl/regs/dr_regs_actuator.sv
 rtl/regs/dr_regs_irq.sv
+rtl/regs/dr_regs_port.sv
 rtl/regs/dr_regs.sv
+rtl/tdd/dr_tdd_rx.sv
 rtl/tdd/dr_tdd.sv
 rtl/top/dr_dpd_arb.sv
 rtl/top/dr_path.sv

@@ -25,7 +25,7 @@ package dr_pkg;
       coeffs: 32,
       capture_depth: 8192,
       memory_depth: 16,
-      rx_chains: 0
+      rx_chains: 1
   };
 
   // Upper bounds for run-time structures

@@ -46,7 +46,19 @@ module dr_dfe
     output logic                                  obs_select_valid,
     input  logic [ DR_LANES-1:0][AXIS_DATA_W-1:0] obs_data,
     input  logic                                  obs_valid,
-    input  logic                                  obs_overrange
+    input  logic                                  obs_overrange,
+
+    // Receive ADCs
+    input  logic [CFG.paths-1:0][  DR_LANES-1:0][AXIS_DATA_W-1:0] adc_data,
+    input  logic [CFG.paths-1:0]                                  adc_valid,
+    input  logic [CFG.paths-1:0]                                  adc_overrange,
+    output logic [CFG.paths-1:0][DR_ATTEN_W-1:0]                  rx_atten,
+
+    // Receive carrier streams
+    output logic [CFG.paths-1:0][CFG.carriers-1:0]                    m_axis_rx_tvalid,
+    input  logic [CFG.paths-1:0][CFG.carriers-1:0]                    m_axis_rx_tready,
+    output logic [CFG.paths-1:0][CFG.carriers-1:0][  AXIS_DATA_W-1:0] m_axis_rx_tdata,
+    output logic [CFG.paths-1:0][CFG.carriers-1:0][DR_RX_TUSER_W-1:0] m_axis_rx_tuser
 );
 
   // Reset release
@@ -89,6 +101,13 @@ module dr_dfe
   dr_reg_rsp_t engine_rsp;
   dr_adapt_event_t event_pulse;
 
+  logic rx_req_valid;
+  logic rx_req_ready;
+  dr_reg_req_t rx_req;
+  logic rx_rsp_valid;
+  dr_reg_rsp_t rx_rsp;
+  logic regs_irq;
+
   dr_dpd_status_t [CFG.paths-1:0] dpd_status;
   logic [CFG.paths-1:0] protect;
   logic [CFG.paths-1:0][DR_CFR_STAGES-1:0] pulse_valid;
@@ -129,7 +148,7 @@ module dr_dfe
       .s_axil_rready     (s_axil_rready),
       .s_axil_rdata      (s_axil_rdata),
       .s_axil_rresp      (s_axil_rresp),
-      .irq               (irq),
+      .irq               (regs_irq),
       .path_cfg          (path_cfg),
       .shadow_carriers   (shadow_carriers),
       .commit            (commit),
@@ -157,6 +176,11 @@ module dr_dfe
       .reg_rsp_valid     (engine_rsp_valid),
       .reg_rsp           (engine_rsp),
       .event_pulse       (event_pulse),
+      .rx_req_valid      (rx_req_valid),
+      .rx_req_ready      (rx_req_ready),
+      .rx_req            (rx_req),
+      .rx_rsp_valid      (rx_rsp_valid),
+      .rx_rsp            (rx_rsp),
       .dpd_status        (dpd_status),
       .protect           (protect),
       .pulse_valid       (pulse_valid),
@@ -174,6 +198,9 @@ module dr_dfe
 
   // TDD timer
   dr_side_t [CFG.paths-1:0] side;
+  dr_rx_timing_t [CFG.paths-1:0] rx_timing;
+  dr_rx_side_t [CFG.paths-1:0] rx_side;
+  logic [CFG.paths-1:0] rx_switch;
 
   dr_tdd #(
       .CFG(CFG)
@@ -192,7 +219,10 @@ module dr_dfe
       .table_late        (table_late),
       .strobe_mismatch   (strobe_mismatch),
       .strobe_missing    (strobe_missing),
-      .side              (side)
+      .side              (side),
+      .rx_timing         (rx_timing),
+      .rx_side           (rx_side),
+      .rx_switch         (rx_switch)
   );
 
   // NCO synchronization, one register behind the source path
@@ -301,6 +331,118 @@ module dr_dfe
       .obs_overrange   (obs_overrange),
       .event_pulse     (event_pulse)
   );
+
+  // Receive pages, whose committed settings also time the receive windows
+  dr_rx_cfg_t [CFG.paths-1:0] rx_cfg;
+  dr_rx_event_t [CFG.paths-1:0] rx_events;
+  dr_rx_status_t [CFG.paths-1:0] rx_status;
+  logic [CFG.paths-1:0] rx_epoch;
+  logic rx_irq;
+
+  dr_regs_rx #(
+      .CFG      (CFG),
+      .reg_req_t(dr_reg_req_t),
+      .reg_rsp_t(dr_reg_rsp_t)
+  ) u_regs_rx (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .req_valid   (rx_req_valid),
+      .req_ready   (rx_req_ready),
+      .req         (rx_req),
+      .rsp_valid   (rx_rsp_valid),
+      .rsp         (rx_rsp),
+      .commit_take (commit_take),
+      .commit_apply(commit_apply),
+      .cfg         (rx_cfg),
+      .events      (rx_events),
+      .status      (rx_status),
+      .epoch       (rx_epoch),
+      .irq         (rx_irq)
+  );
+
+  always_comb begin
+    for (int p = 0; p < CFG.paths; p++) begin
+      rx_timing[p] = rx_cfg[p].timing;
+      rx_epoch[p]  = rx_side[p].epoch;
+    end
+  end
+
+  assign irq = regs_irq || rx_irq;
+
+  // Receive chains
+  if (CFG.rx_chains == 0) begin : g_no_rx
+    assign rx_atten = '0;
+    assign m_axis_rx_tvalid = '0;
+    assign m_axis_rx_tdata = '0;
+    assign m_axis_rx_tuser = '0;
+    assign rx_events = '0;
+    assign rx_status = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_rx_inputs;
+    assign unused_rx_inputs = ^{adc_data, adc_valid, adc_overrange, m_axis_rx_tready, rx_side,
+                                rx_switch};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_rx
+    // ADC inputs, registered once in front of the receive paths
+    dr_iq_t [CFG.paths-1:0][DR_LANES-1:0] adc_pair;
+    logic [CFG.paths-1:0] adc_valid_q;
+    logic [CFG.paths-1:0] adc_overrange_q;
+
+    always_ff @(posedge clk or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        adc_valid_q     <= '0;
+        adc_overrange_q <= '0;
+      end else begin
+        adc_valid_q     <= adc_valid;
+        adc_overrange_q <= adc_overrange;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      adc_pair <= adc_data;
+    end
+
+    // NCO synchronization between receive paths, one register behind the source
+    logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] rx_nco_phase;
+    logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] rx_nco_sync_phase;
+
+    always_ff @(posedge clk) begin
+      for (int p = 0; p < CFG.paths; p++) begin
+        rx_nco_sync_phase[p] <= '0;
+        for (int s = 0; s < CFG.paths; s++) begin
+          if (rx_cfg[p].ddc.nco_sync_path == DR_PATH_W'(s)) begin
+            rx_nco_sync_phase[p] <= rx_nco_phase[s];
+          end
+        end
+      end
+    end
+
+    for (genvar p = 0; p < CFG.paths; p++) begin : g_path
+      dr_rx_path #(
+          .CFG           (CFG),
+          .ADC_PORT_DELAY(1)
+      ) u_rx_path (
+          .clk           (clk),
+          .rst_n         (rst_sync_n),
+          .cfg           (rx_cfg[p]),
+          .rx_switch     (rx_switch[p]),
+          .side          (rx_side[p]),
+          .adc_data      (adc_pair[p]),
+          .adc_valid     (adc_valid_q[p]),
+          .adc_overrange (adc_overrange_q[p]),
+          .rx_atten      (rx_atten[p]),
+          .nco_sync_phase(rx_nco_sync_phase[p]),
+          .nco_phase     (rx_nco_phase[p]),
+          .m_axis_tvalid (m_axis_rx_tvalid[p]),
+          .m_axis_tready (m_axis_rx_tready[p]),
+          .m_axis_tdata  (m_axis_rx_tdata[p]),
+          .m_axis_tuser  (m_axis_rx_tuser[p]),
+          .events        (rx_events[p]),
+          .status        (rx_status[p])
+      );
+    end
+  end
 
 `ifndef SYNTHESIS
   // No port takes or answers a transfer while the block is in reset. The

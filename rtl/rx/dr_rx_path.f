@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/duc/dr_duc.f
+-f rtl/rx/rx.f
