@@ -19,6 +19,7 @@ package dr_tx_tests_pkg;
   `include "dr_tx_corner_tests.svh"
   `include "dr_tx_burst_tests.svh"
   `include "dr_tx_first_strobe_tests.svh"
+  `include "dr_tx_regs_timing_tests.svh"
 
   `define DR_TX_TEST(name, class_name) \
     begin \
@@ -63,6 +64,8 @@ package dr_tx_tests_pkg;
     `DR_TX_TEST("tx_corner_swaps", dr_tx_corner_swaps_test)
     `DR_TX_TEST("tx_cfr_burst", dr_tx_cfr_burst_test)
     `DR_TX_TEST("tx_first_strobe_take", dr_tx_first_strobe_take_test)
+    `DR_TX_TEST("tx_near_decision", dr_tx_near_decision_test)
+    `DR_TX_TEST("tx_peak_clear", dr_tx_peak_clear_test)
   endfunction
 
   `undef DR_TX_TEST
