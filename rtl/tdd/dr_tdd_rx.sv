@@ -39,8 +39,8 @@ module dr_tdd_rx
     logic  used;
     logic  full;
     logic  wraps;
-    time_t lo;
-    time_t hi;
+    time_t start;
+    time_t stop;
   } guarded_t;
 
   // Registered timer events
@@ -165,25 +165,25 @@ module dr_tdd_rx
     logic [WINDOW_W-1:0] index5_q;
     time_t modulus3_q;
     wide_t extent3_q;
-    wide_t lo3_q;
+    wide_t guarded_start3_q;
     logic used3_q;
-    wide_t lo_plus;
-    wide_t lo_minus;
+    wide_t start_plus;
+    wide_t start_minus;
     wide_t excess;
-    time_t lo4_q;
+    time_t guarded_start4_q;
     time_t extent4_q;
     wide_t excess4_q;
     logic full4_q;
     logic used4_q;
-    wide_t hi_plain;
-    wide_t hi_folded;
+    wide_t stop_plain;
+    wide_t stop_folded;
     guarded_t guarded5_q;
 
-    assign lo_plus = lo3_q + wide_t'(modulus3_q);
-    assign lo_minus = lo3_q - wide_t'(modulus3_q);
+    assign start_plus = guarded_start3_q + wide_t'(modulus3_q);
+    assign start_minus = guarded_start3_q - wide_t'(modulus3_q);
     assign excess = extent3_q - wide_t'(modulus3_q);
-    assign hi_plain = wide_t'(lo4_q) + wide_t'(extent4_q);
-    assign hi_folded = wide_t'(lo4_q) + excess4_q;
+    assign stop_plain = wide_t'(guarded_start4_q) + wide_t'(extent4_q);
+    assign stop_folded = wide_t'(guarded_start4_q) + excess4_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -192,9 +192,9 @@ module dr_tdd_rx
         index5_q <= '0;
         modulus3_q <= '0;
         extent3_q <= '0;
-        lo3_q <= '0;
+        guarded_start3_q <= '0;
         used3_q <= 1'b0;
-        lo4_q <= '0;
+        guarded_start4_q <= '0;
         extent4_q <= '0;
         excess4_q <= '0;
         full4_q <= 1'b0;
@@ -204,14 +204,14 @@ module dr_tdd_rx
         index3_q <= index2_q;
         modulus3_q <= modulus2_q;
         extent3_q <= length2_q + wide_t'(guard_sum_q);
-        lo3_q <= wide_t'(start2_q) - wide_t'(guard_before_q);
+        guarded_start3_q <= wide_t'(start2_q) - wide_t'(guard_before_q);
         used3_q <= used2_q && path_enable[p];
 
         // The start lies at most one modulus off, because it is at most M
         // and a guard that reaches further makes the window full anyway
         index4_q <= index3_q;
-        lo4_q <= lo3_q[DR_TIME_W+1] ? time_t'(lo_plus) :
-            (!lo_minus[DR_TIME_W+1] ? time_t'(lo_minus) : time_t'(lo3_q));
+        guarded_start4_q <= guarded_start3_q[DR_TIME_W+1] ? time_t'(start_plus) :
+            (!start_minus[DR_TIME_W+1] ? time_t'(start_minus) : time_t'(guarded_start3_q));
         extent4_q <= time_t'(extent3_q);
         excess4_q <= excess;
         full4_q <= !excess[DR_TIME_W+1];
@@ -220,15 +220,15 @@ module dr_tdd_rx
         index5_q <= index4_q;
         guarded5_q.used <= used4_q;
         guarded5_q.full <= full4_q;
-        guarded5_q.lo <= lo4_q;
-        guarded5_q.hi <= !hi_folded[DR_TIME_W+1] ? time_t'(hi_folded) : time_t'(hi_plain);
-        guarded5_q.wraps <= !hi_folded[DR_TIME_W+1];
+        guarded5_q.start <= guarded_start4_q;
+        guarded5_q.stop <= !stop_folded[DR_TIME_W+1] ? time_t'(stop_folded) : time_t'(stop_plain);
+        guarded5_q.wraps <= !stop_folded[DR_TIME_W+1];
       end
     end
 
     // Where these sums are taken they fit in DR_TIME_W bits
     logic unused_sums;
-    assign unused_sums = ^{lo_plus[DR_TIME_W+1:DR_TIME_W], hi_plain[DR_TIME_W+1:DR_TIME_W]};
+    assign unused_sums = ^{start_plus[DR_TIME_W+1:DR_TIME_W], stop_plain[DR_TIME_W+1:DR_TIME_W]};
 
     // Staged copy, one window per cycle
     guarded_t [DR_WINDOWS-1:0] staged_q;
@@ -316,9 +316,9 @@ module dr_tdd_rx
     always_comb begin
       for (int w = 0; w < DR_WINDOWS; w++) begin
         if (active_q[w].wraps) begin
-          covered[w] = position_q >= active_q[w].lo || position_q < active_q[w].hi;
+          covered[w] = position_q >= active_q[w].start || position_q < active_q[w].stop;
         end else begin
-          covered[w] = position_q >= active_q[w].lo && position_q < active_q[w].hi;
+          covered[w] = position_q >= active_q[w].start && position_q < active_q[w].stop;
         end
         covered[w] = active_q[w].used && (active_q[w].full || covered[w]);
       end
