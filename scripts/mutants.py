@@ -2,6 +2,7 @@
 """One-line RTL faults: draw rows into dv/mutants/mutants.tsv, or run them."""
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import pathlib
 import random
@@ -87,12 +88,14 @@ def test_for(relative, unit, tests):
     return ""
 
 
-def candidate_lines(units=None):
+def candidate_lines(units=None, files=None):
     """Lines an operator applies to, outside assertion blocks."""
     control = []
     datapath = []
     for relative in rtl_files():
         if units and unit_of(relative) not in units:
+            continue
+        if files and not any(fnmatch.fnmatch(str(relative), pattern) for pattern in files):
             continue
         checks = False
         for number, text in enumerate((ROOT / relative).read_text().splitlines(), start=1):
@@ -141,7 +144,7 @@ def draw(arguments):
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     tests = known_tests()
-    control, datapath = candidate_lines(set(arguments.unit))
+    control, datapath = candidate_lines(set(arguments.unit), arguments.file)
     control = [entry for entry in control if tuple(entry.split(":")) not in taken]
     datapath = [entry for entry in datapath if tuple(entry.split(":")) not in taken]
     half = arguments.count // 2
@@ -417,6 +420,9 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--unit", action="append", default=[],
                              help="draw only from these units, for units that join later")
+    draw_parser.add_argument("--file", action="append", default=[],
+                             help="draw only from files matching these patterns, for a unit "
+                                  "that shares its folder list with older files")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--ci-only", action="store_true")
