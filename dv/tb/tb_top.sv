@@ -35,11 +35,21 @@ module tb_top #(
       .rst_n(sys.rst_n)
   );
 
-  logic [PATHS-1:0][CARRIERS-1:0]       car_tvalid;
-  logic [PATHS-1:0][CARRIERS-1:0]       car_tready;
-  logic [PATHS-1:0][CARRIERS-1:0][31:0] car_tdata;
-  logic [PATHS-1:0][         1:0][31:0] dac_data;
-  logic [PATHS-1:0]                     dac_valid;
+  logic [PATHS-1:0][  CARRIERS-1:0]       car_tvalid;
+  logic [PATHS-1:0][  CARRIERS-1:0]       car_tready;
+  logic [PATHS-1:0][  CARRIERS-1:0][31:0] car_tdata;
+  logic [PATHS-1:0][           1:0][31:0] dac_data;
+  logic [PATHS-1:0]                       dac_valid;
+
+  // Receive ports, driven and taken by the receive testbench when it is built
+  logic [PATHS-1:0][           1:0][31:0] adc_data;
+  logic [PATHS-1:0]                       adc_valid;
+  logic [PATHS-1:0]                       adc_overrange;
+  logic [PATHS-1:0][DR_ATTEN_W-1:0]       rx_atten;
+  logic [PATHS-1:0][  CARRIERS-1:0]       rx_tvalid;
+  logic [PATHS-1:0][  CARRIERS-1:0]       rx_tready;
+  logic [PATHS-1:0][  CARRIERS-1:0][31:0] rx_tdata;
+  logic [PATHS-1:0][  CARRIERS-1:0][ 1:0] rx_tuser;
 
   initial begin
     sys.clk = 0;
@@ -67,6 +77,37 @@ module tb_top #(
       initial dr_tb_pkg::car_vifs[p*CARRIERS+c] = car;
     end
   end
+
+`ifdef DR_TESTS_RX
+  for (genvar p = 0; p < PATHS; p++) begin : gen_rx_path
+    dr_adc_if adc (
+        .clk  (sys.clk),
+        .rst_n(sys.rst_n)
+    );
+    assign adc_data[p]      = adc.data;
+    assign adc_valid[p]     = adc.valid;
+    assign adc_overrange[p] = adc.overrange;
+    assign adc.atten        = rx_atten[p];
+    initial dr_rx_tb_pkg::adc_vifs[p] = adc;
+
+    for (genvar c = 0; c < CARRIERS; c++) begin : gen_rx_carrier
+      dr_rx_axis_if rx (
+          .clk  (sys.clk),
+          .rst_n(sys.rst_n)
+      );
+      assign rx.tvalid       = rx_tvalid[p][c];
+      assign rx.tdata        = rx_tdata[p][c];
+      assign rx.tuser        = rx_tuser[p][c];
+      assign rx_tready[p][c] = rx.tready;
+      initial dr_rx_tb_pkg::rx_vifs[p*CARRIERS+c] = rx;
+    end
+  end
+`else
+  assign adc_data      = '0;
+  assign adc_valid     = '0;
+  assign adc_overrange = '0;
+  assign rx_tready     = '0;
+`endif
 
   dr_dfe #(
       .CFG(CFG)
@@ -101,7 +142,15 @@ module tb_top #(
       .obs_select_valid (obs.select_valid),
       .obs_data         (obs.data),
       .obs_valid        (obs.valid),
-      .obs_overrange    (obs.overrange)
+      .obs_overrange    (obs.overrange),
+      .adc_data         (adc_data),
+      .adc_valid        (adc_valid),
+      .adc_overrange    (adc_overrange),
+      .rx_atten         (rx_atten),
+      .m_axis_rx_tvalid (rx_tvalid),
+      .m_axis_rx_tready (rx_tready),
+      .m_axis_rx_tdata  (rx_tdata),
+      .m_axis_rx_tuser  (rx_tuser)
   );
 
   // Test selection and run
@@ -132,6 +181,9 @@ module tb_top #(
 `endif
 `ifdef DR_TESTS_ADAPT
     dr_adapt_tests_pkg::register_tests();
+`endif
+`ifdef DR_TESTS_RX
+    dr_rx_tests_pkg::register_tests();
 `endif
 
     if (!$value$plusargs("TEST=%s", name)) begin
