@@ -112,12 +112,16 @@ foreach path_end $path_ends {
 }
 # Latest arrival at an output port. A receiving unit is timed with an input
 # delay of 800 ps, so a later arrival needs the two units timed together.
+# The arrival counts from the clock edge at the launching flop, so the ideal
+# tree latency of the constraints is taken out.
 set output_arrival "-"
 set output_pin ""
 set output_ends [find_timing_paths -path_delay max -to [all_outputs] -sort_by_slack]
 if { [llength $output_ends] > 0 } {
-  set output_arrival [sta::format_time [[[lindex $output_ends 0] path] arrival] 1]
-  set output_pin [get_full_name [[lindex $output_ends 0] pin]]
+  set output_end [lindex $output_ends 0]
+  set output_arrival [sta::format_time \
+    [expr { [[$output_end path] arrival] - [$output_end source_clk_latency] }] 1]
+  set output_pin [get_full_name [$output_end pin]]
 }
 
 set out [open $report_file w]
