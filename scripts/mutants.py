@@ -182,9 +182,16 @@ def draw(arguments):
 
 
 def copy_tree(target):
+    """The working tree without .git and the build folders (build, and any
+    build_* at the top that BUILD named)."""
     if target.exists():
         shutil.rmtree(target)
-    ignore = shutil.ignore_patterns(".git", "build")
+
+    def ignore(folder, names):
+        top = pathlib.Path(folder) == ROOT
+        return [name for name in names
+                if name in (".git", "build") or (top and name.startswith("build_"))]
+
     shutil.copytree(ROOT, target, ignore=ignore)
 
 
