@@ -2,9 +2,7 @@
 
 // Gain control settings of one path
 class dr_rand_agc extends dr_rand_item;
-  localparam int unsigned BLOCK_LOG2_MIN = 4;
   localparam int unsigned BLOCK_LOG2_MAX = 10;
-  localparam int unsigned LATENCY_MAX = 64;
 
   rand bit                  manual;
   rand bit [DR_ATTEN_W-1:0] manual_code;
@@ -16,10 +14,11 @@ class dr_rand_agc extends dr_rand_item;
   rand bit [           7:0] quiet_blocks;
   rand bit [           7:0] analog_latency;
 
-  constraint c_block {block_log2 inside {[BLOCK_LOG2_MIN : BLOCK_LOG2_MAX]};}
+  // Codes below 4 act as 4, and are drawn to check that
+  constraint c_block {block_log2 <= BLOCK_LOG2_MAX;}
 
-  // Powers are |x|^2 in units of 2^-30 of full scale, so 2^30 is a full-scale
-  // sine. The low threshold sits well under the high one to avoid a loop that
+  // Powers are I^2 + Q^2 of the raw ADC sample, so a full-scale sine is about
+  // 2^30. The low threshold sits well under the high one to avoid a loop that
   // attacks and releases on the same level.
   constraint c_thresholds {
     high_threshold inside {[32'h0100_0000 : 32'h3000_0000]};
@@ -33,9 +32,8 @@ class dr_rand_agc extends dr_rand_item;
     release_step <= attack_step;
   }
 
-  constraint c_quiet {quiet_blocks inside {[1 : 16]};}
-
-  constraint c_latency {analog_latency <= LATENCY_MAX;}
+  // A count of 0 acts as 1
+  constraint c_quiet {quiet_blocks <= 16;}
 
   // One draw in four is manual. A selector stands in for dist, which
   // the solver here cannot combine with an inline equality.
