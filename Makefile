@@ -155,12 +155,20 @@ elab:
 formal:
 	@bash scripts/formal.sh $(BUILD)/formal
 
-# The limit applies to the actuator. Another MULT_TOP is counted without one.
+# The limit applies to the actuator. The receive path is counted beside it,
+# and another MULT_TOP on its own, without a limit.
 MULT_TOP ?= dr_dpd_act
 
 mults:
 ifeq ($(MULT_TOP),dr_dpd_act)
-	@bash syn/mults.sh $(BUILD)/mults dr_dpd_act $(MULT_LIMIT) rtl/common/common.f rtl/dpd/dr_dpd_act.f
+	@mkdir -p $(BUILD)/mults
+	@bash syn/mults.sh $(BUILD)/mults/$(RX_PATH_TOP) $(RX_PATH_TOP) 0 $(RX_PATH_F) \
+	  >$(BUILD)/mults/rx_path.txt 2>&1 & receive=$$!; \
+	bash syn/mults.sh $(BUILD)/mults dr_dpd_act $(MULT_LIMIT) rtl/common/common.f \
+	  rtl/dpd/dr_dpd_act.f; actuator=$$?; \
+	wait $$receive; receive=$$?; \
+	cat $(BUILD)/mults/rx_path.txt; \
+	[ $$actuator -eq 0 ] && [ $$receive -eq 0 ]
 else
 	@bash syn/mults.sh $(BUILD)/mults/$(MULT_TOP) $(MULT_TOP) 0 $(PRODUCT_F)
 endif
