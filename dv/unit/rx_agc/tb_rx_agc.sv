@@ -232,6 +232,7 @@ module tb_rx_agc;
   // Counts that show a run exercised what it claims to
   longint         attacks = 0;
   longint         releases = 0;
+  longint         spread_releases = 0;
   longint         overloads = 0;
   longint         hits = 0;
   longint         drops = 0;
@@ -239,6 +240,16 @@ module tb_rx_agc;
   longint         manual_codes = 0;
   longint         code_changes = 0;
   longint         resets = 0;
+
+  // Cycles of the quiet blocks that make a release due. Block sizes below
+  // 2^4 samples count as 2^4, and a quiet count of zero as one.
+  function automatic longint quiet_span(dr_agc_cfg_t setting);
+    int unsigned log2;
+    int unsigned blocks;
+    log2   = setting.block_log2 < 4 ? 4 : int'(setting.block_log2);
+    blocks = setting.quiet_blocks == 0 ? 1 : int'(setting.quiet_blocks);
+    return longint'(blocks) << (log2 - 1);
+  endfunction
 
   function void fail(string message);
     errors++;
@@ -249,12 +260,20 @@ module tb_rx_agc;
   function void draw_setting();
     bit ok;
     case (test_name)
-      "tdd":
-      ok = setting.randomize() with {
-        enable == 1;
-        manual == 0;
-        continuous == 0;
-      };
+      // Long blocks and counts, so that a release can need the quiet blocks
+      // of more than one window. The block dist is switched off for the
+      // draw, because Verilator picks a dist range before the inline limit.
+      "tdd": begin
+        setting.c_block.constraint_mode(0);
+        ok = setting.randomize() with {
+          enable == 1;
+          manual == 0;
+          continuous == 0;
+          block_log2 inside {[6 : 10]};
+          quiet_blocks inside {[2 : 8]};
+        };
+        setting.c_block.constraint_mode(1);
+      end
       "continuous":
       ok = setting.randomize() with {
         enable == 1;
@@ -287,6 +306,11 @@ module tb_rx_agc;
       };
       "overload": ok = scene.randomize() with {blocker_amplitude >= 1500000;};
       "manual": ok = scene.randomize() with {commit_gap inside {[1000 : 4000]};};
+      "tdd":
+      ok = scene.randomize() with {
+        blocker_amplitude <= 300000;
+        window_cycles <= 800;
+      };
       default: ok = scene.randomize() with {blocker_amplitude <= 300000;};
     endcase
     if (!ok) $fatal(1, "scene randomize failed");
@@ -412,6 +436,8 @@ module tb_rx_agc;
 
     attacks += events.attack;
     releases += events.release_step;
+    if (events.release_step && !continuous && quiet_span(cfg) > longint'(scene.window_cycles))
+      spread_releases++;
     overloads += events.overload;
     hits += events.adc_overrange;
     drops += events.valid_drop;
@@ -493,12 +519,14 @@ module tb_rx_agc;
              test_name, cycles, attacks, releases, overloads, hits, drops);
     $display("  %0d leakage overranges, %0d code changes, %0d manual commits, %0d resets",
              leakage_overranges, code_changes, manual_codes, resets);
+    $display("  %0d releases after quiet blocks spread over several windows", spread_releases);
 
     case (test_name)
       "tdd": begin
         require(attacks > 0, "an attack");
         require(releases > 0, "a release");
         require(leakage_overranges > 0, "leakage overrange outside the window");
+        require(spread_releases > 0, "a release after quiet blocks of several windows");
       end
       "continuous": begin
         require(attacks > 0, "an attack");
