@@ -72,7 +72,7 @@ class dr_rx_agc_leakage_test extends dr_rx_test_base;
   localparam longint TX_STOP = 1000;
 
   function new();
-    cycle_limit = 120_000;
+    cycle_limit = 150_000;
   endfunction
 
   function dr_rand_rx_path draw_path(int p, bit continuous_on);
@@ -182,8 +182,23 @@ class dr_rx_agc_leakage_test extends dr_rx_test_base;
           model.releases[0] - releases_before
           ));
 
+    // A high threshold under the wanted level drives path 1 to the largest
+    // code, where every further attack is an overload with the status bit
+    write_address(dr_rx_regs::address(1, dr_rx_regs::AGC_HIGH), 32'h0000_0010);
+    write_address(
+        dr_rx_regs::address(1, dr_rx_regs::AGC_STEP), {
+        8'd0, continuous_path.agc.quiet_blocks, 2'd0, continuous_path.agc.release_step, 8'd12});
+    commit_between(12);
+    wait_until(strobe_cycle(15));
+    check(model.overloads[1] != 0 && model.atten[1] == DR_ATTEN_MAX, $sformatf(
+          "path 1: code %0d and %0d overloads under a threshold below the signal",
+          model.atten[1],
+          model.overloads[1]
+          ));
+    check_status(1);
+
     env.sources[0][0].stop();
-    quiesce(12);
+    quiesce(15);
     for (int p = 0; p < env.paths; p++) begin
       compare_counters(p);
       check_status(p);
