@@ -415,9 +415,11 @@ receive counter of every path with the model's count.
        causes no attack and no code change, a blocker that comes and goes
        in continuous reception on path 1 gives at least two attacks and two
        releases, and a blocker inside path 0's windows then attacks and
-       releases at the window close (design review R12)
+       releases at the window close (design review R12). Last, a high
+       threshold below the signal drives path 1 to code 63, where it must
+       count overloads and set the overload bit of ``RX_STATUS``
      - Attack in an open window and in continuous reception, release at a
-       window close and at a block boundary
+       window close and at a block boundary, overload at the largest code
    * - ``rx_frame_switch``
      - A new window table, NCO steps and gains committed across a frame
        whose boundary lies in the receive window, with a positive offset on
