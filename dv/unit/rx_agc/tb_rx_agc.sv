@@ -539,8 +539,12 @@ module tb_rx_agc;
       default: require(attacks > 0 && releases > 0 && code_changes > 0, "attacks and releases");
     endcase
 
-    if (errors == 0) $display("PASS");
-    else $display("FAIL (%0d mismatches)", errors);
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("%0d mismatches", errors);
+      $display("FAIL");
+    end
     $finish;
   end
 

@@ -946,8 +946,12 @@ module tb_rx_ctl;
     for (int p = 0; p < P; p++) begin
       if (window_cycles[p] == 0) fail($sformatf("path %0d never had its receive window open", p));
     end
-    if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("%0d errors", errors);
+      $display("FAIL");
+    end
     $finish;
   end
 

@@ -483,8 +483,12 @@ module tb_rx_regs_axi;
         errors_rx++;
       end
     join_any
-    if (errors_rx + errors_none == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors_rx + errors_none);
+    if (errors_rx + errors_none == 0) begin
+      $display("PASS");
+    end else begin
+      $display("%0d errors", errors_rx + errors_none);
+      $display("FAIL");
+    end
     $finish;
   end
 
