@@ -646,9 +646,22 @@ is 2.74 times its gain, so a waveform shaped against the taps can exceed the
 
 The x3 prototype attenuates every band that folds onto a carrier's band by
 81.8 dB and the half-band by 78.3 dB, with ripple below 0.01 dB, which
-leaves margin for the customer's figures: per-carrier EVM of at most 1 %
-rms, and a tone in each alias band at least 60 dB down in the carrier's
-output.
+leaves margin for the customer's figures, which the chain must meet from
+the ADC port to each carrier's stream:
+
+.. list-table:: Receive chain figures
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Per-carrier EVM, NumPy carriers at their rates beside a blocker
+     - 1 % rms or less
+   * - A tone in each alias band of a carrier, in the carrier's output
+     - 60 dB or more below the carrier
+   * - Carrier level across an attenuation step
+     - Within 0.1 dB
+
+``make test-rx_numpy`` measures them on ``dr_rx_path``.
 
 Gain and output sample
 ~~~~~~~~~~~~~~~~~~~~~~
