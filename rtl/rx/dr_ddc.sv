@@ -138,12 +138,16 @@ module dr_ddc
   // product (Q + jI) * (C + jS) with its real and imaginary parts swapped.
   dr_rx_iq_t [CARRIERS-1:0][1:0] mixed;
 
+  // The clips assign instead of returning, because Verilator never counts a
+  // branch whose body is a return in its coverage
   function automatic wide_t mix_round(input mix_product_t value);
     mix_product_t shifted = (value + (mix_product_t'(1) <<< (DDC_MIX_SHIFT - 1))) >>> DDC_MIX_SHIFT;
+    wide_t rounded = DDC_WIDE_W'(shifted);
     if (shifted > mix_product_t'(2 ** (DDC_WIDE_W - 1) - 1))
-      return {1'b0, {(DDC_WIDE_W - 1) {1'b1}}};
-    if (shifted < -mix_product_t'(2 ** (DDC_WIDE_W - 1))) return {1'b1, {(DDC_WIDE_W - 1) {1'b0}}};
-    return DDC_WIDE_W'(shifted);
+      rounded = {1'b0, {(DDC_WIDE_W - 1) {1'b1}}};
+    if (shifted < -mix_product_t'(2 ** (DDC_WIDE_W - 1)))
+      rounded = {1'b1, {(DDC_WIDE_W - 1) {1'b0}}};
+    return rounded;
   endfunction
 
   for (genvar c = 0; c < CARRIERS; c++) begin : g_mix

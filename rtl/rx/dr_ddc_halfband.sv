@@ -49,11 +49,13 @@ module dr_ddc_halfband
   typedef logic signed [DDC_PRODUCT_W-1:0] product_t;
   typedef logic signed [DDC_SUM_W-1:0] sum_t;
 
+  // Assigned clips, so that coverage counts them (see mix_round in dr_ddc)
   function automatic wide_t clip(input sum_t value);
-    sum_t shifted = value >>> DDC_HB_SHIFT;
-    if (shifted > sum_t'(2 ** (DDC_WIDE_W - 1) - 1)) return {1'b0, {(DDC_WIDE_W - 1) {1'b1}}};
-    if (shifted < -sum_t'(2 ** (DDC_WIDE_W - 1))) return {1'b1, {(DDC_WIDE_W - 1) {1'b0}}};
-    return DDC_WIDE_W'(shifted);
+    sum_t  shifted = value >>> DDC_HB_SHIFT;
+    wide_t clipped = DDC_WIDE_W'(shifted);
+    if (shifted > sum_t'(2 ** (DDC_WIDE_W - 1) - 1)) clipped = {1'b0, {(DDC_WIDE_W - 1) {1'b1}}};
+    if (shifted < -sum_t'(2 ** (DDC_WIDE_W - 1))) clipped = {1'b1, {(DDC_WIDE_W - 1) {1'b0}}};
+    return clipped;
   endfunction
 
   // Units
