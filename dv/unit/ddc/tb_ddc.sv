@@ -171,6 +171,8 @@ module tb_ddc;
   logic        [31:0] source_accumulator = '0;
   logic        [31:0] source_step = 32'h0123_4567;
   bit                 force_low                   [CARRIERS];
+  bit                 hold_window = 1'b0;
+  dr_rx_iq_t          burst                       [       $];
 
   function int clamp_wide(real value);
     if (value > real'(WIDE_MAX)) return WIDE_MAX;
@@ -193,6 +195,7 @@ module tb_ddc;
     real       re;
     real       im;
     dr_rx_iq_t value;
+    if (burst.size() > 0) return burst.pop_front();
     re = 0.0;
     im = 0.0;
     for (int c = 0; c < CARRIERS; c++) begin
@@ -225,7 +228,7 @@ module tb_ddc;
 
     commit = commit_now;
     if (commit_now) cfg = next_cfg;
-    if ($urandom_range(input_rand.window_mean) == 0) window_level = ~window_level;
+    if (!hold_window && $urandom_range(input_rand.window_mean) == 0) window_level = ~window_level;
     in.side.window = window_level;
     in.side.epoch = 1'b0;
     in.side.frame_start = (t % input_rand.frame_period) == 17;
@@ -321,6 +324,49 @@ module tb_ddc;
     draw_input();
   endtask
 
+  // A burst whose first half-band output, for a carrier at 122.88 MS/s with
+  // its NCO at phase 0, is the sum of |c| times full scale, where c is the
+  // x3 prototype convolved with the half-band taps. That sum is about 1.34
+  // times 2^33, so the pass clips I high and Q low (or the reverse for a
+  // negative sign). The six offsets cover every phase of the decimation.
+  task automatic clip_bursts();
+    longint coeff[159];
+    longint sum_abs;
+    sum_abs = 0;
+    foreach (coeff[m]) coeff[m] = 0;
+    for (int j = 0; j < 24; j++) begin
+      for (int i = 0; i < 21; i++) begin
+        coeff[6*j+i] += longint'(dr_duc_tables_pkg::HB_COEFF[j]) *
+            longint'(dr_duc_tables_pkg::X3_COEFF[i]);
+      end
+    end
+    for (int i = 0; i < 21; i++) coeff[69+i] += longint'(dr_duc_tables_pkg::X3_COEFF[i]) <<< 15;
+    foreach (coeff[m]) sum_abs += (coeff[m] < 0) ? -coeff[m] : coeff[m];
+    if (sum_abs * longint'(WIDE_MAX) <= (64'sd1 <<< 54)) begin
+      errors++;
+      $display("clip burst cannot exceed 22 bits: sum of |c| is %0d", sum_abs);
+    end
+
+    hold_window  = 1'b1;
+    window_level = 1'b1;
+    for (int polarity = 0; polarity < 2; polarity++) begin
+      for (int offset = 0; offset < 6; offset++) begin
+        for (int k = 0; k < offset; k++) burst.push_back('0);
+        for (int m = 158; m >= 0; m--) begin
+          dr_rx_iq_t value;
+          bit high;
+          high = (coeff[m] >= 0) ^ (polarity != 0);
+          value.i = high ? dr_rx_real_t'(WIDE_MAX) : dr_rx_real_t'(-WIDE_MAX - 1);
+          value.q = high ? dr_rx_real_t'(-WIDE_MAX - 1) : dr_rx_real_t'(WIDE_MAX);
+          burst.push_back(value);
+        end
+        for (int k = 0; k < 240; k++) burst.push_back('0);
+        while (burst.size() > 0) cycle();
+      end
+    end
+    hold_window = 1'b0;
+  endtask
+
   task automatic reset_block(int cycles);
     rst_n  = 1'b0;
     commit = 1'b0;
@@ -397,6 +443,27 @@ module tb_ddc;
           $display("held tready not exercised: %0d drops, %0d disables and %0d re-rates held",
                    drops, held_disables, held_rerates);
         end
+      end
+      "clip": begin
+        // Carrier 0 alone at 122.88 MS/s with a zero NCO step, so its phase
+        // stays at the reset value of 0. The gain dist is off for the draw,
+        // because Verilator picks a dist range before the inline limit.
+        dr_ddc_cfg_t next;
+        next = '0;
+        carrier_rand[0].c_gain.constraint_mode(0);
+        if (!carrier_rand[0].randomize() with {
+              enable == 1;
+              rate == 0;
+              step == 0;
+              gain inside {[16'd8000 : 16'd16000]};
+            })
+          errors++;
+        carrier_rand[0].c_gain.constraint_mode(1);
+        next.carrier[0] = carrier_rand[0].settings();
+        cycle(1'b1, next);
+        run(200);
+        clip_bursts();
+        run(300);
       end
       "reset": begin
         // Reset in mid-traffic, then a commit in the first cycle after it

@@ -2,7 +2,7 @@
 DDC_DIR := dv/unit/ddc
 DDC_RTL := $(shell cat rtl/common/common.f rtl/duc/dr_duc.f rtl/rx/dr_ddc.f 2>/dev/null)
 DDC_BIN := $(BUILD)/ddc_tb/obj/tb_ddc
-DDC_TESTS := ddc_random ddc_held ddc_reset
+DDC_TESTS := ddc_random ddc_held ddc_reset ddc_clip
 
 TESTS += $(DDC_TESTS)
 
