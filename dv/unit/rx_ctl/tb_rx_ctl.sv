@@ -63,12 +63,6 @@ package tb_rx_ctl_pkg;
       };
       all_paths -> path_enable == '1;
       foreach (offset[p]) {
-        offset[p] dist {
-          [-512 : -1] := 4,
-          0 := 1,
-          [1 : 468] := 4,
-          [469 : 511] := 1
-        };
         guard_tx_rx[p] dist {
           [ 0 :   63] := 3,
           [64 : 1023] := 1
@@ -80,6 +74,31 @@ package tb_rx_ctl_pkg;
         continuous[p] dist {
           0 := 5,
           1 := 1
+        };
+      }
+    }
+
+    // Each offset value weighs the same, which makes 0 and the clamped
+    // offsets rare
+    constraint c_offset {
+      foreach (offset[p]) {
+        offset[p] dist {
+          [-512 : -1] := 4,
+          0 := 1,
+          [1 : 468] := 4,
+          [469 : 511] := 1
+        };
+      }
+    }
+
+    // Each range weighs the same, for rx_ctl_offsets
+    constraint c_offset_ranges {
+      foreach (offset[p]) {
+        offset[p] dist {
+          [-512 : -1] :/ 4,
+          0 := 1,
+          [1 : 468] :/ 4,
+          [469 : 511] :/ 1
         };
       }
     }
@@ -887,7 +906,11 @@ module tb_rx_ctl;
   // Receive windows and switch points over random tables and timing
   task automatic test_windows();
     rx_ctl_item item;
-    item = new();
+    bit ranges;
+    item   = new();
+    ranges = $test$plusargs("OFFSET_RANGES");
+    item.c_offset.constraint_mode(!ranges);
+    item.c_offset_ranges.constraint_mode(ranges);
     auto_strobe = 1;
     for (int n = 0; n < COMMITS; n++) begin
       int frames;

@@ -13,6 +13,19 @@ test-rx_ctl:
 	  >$(BUILD)/rx_ctl/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_ctl/build.log; exit 1; }
 	$(BUILD)/rx_ctl/obj/tb_rx_ctl $(VL_RUN_FLAGS)
 
+# The same bench with every offset range drawn alike, which reaches offset 0
+# and the clamped offsets
+TESTS += rx_ctl_offsets
+
+.PHONY: test-rx_ctl_offsets
+test-rx_ctl_offsets:
+	@mkdir -p $(BUILD)/rx_ctl_offsets
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_ctl -Mdir $(BUILD)/rx_ctl_offsets/obj \
+	  -Idv/model -o tb_rx_ctl $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv \
+	  >$(BUILD)/rx_ctl_offsets/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/rx_ctl_offsets/build.log; exit 1; }
+	$(BUILD)/rx_ctl_offsets/obj/tb_rx_ctl $(VL_RUN_FLAGS) +OFFSET_RANGES
+
 # The receive pages over AXI4-Lite through dr_regs, with and without receive chains
 RX_REGS_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_pkg.sv rtl/regs/dr_regs_counter.sv \
   rtl/regs/dr_regs_forward.sv rtl/regs/dr_regs_actuator.sv rtl/regs/dr_regs_irq.sv \
