@@ -442,6 +442,55 @@ receive counter of every path with the model's count.
        the run after the reset is compared like the one before it
      - Reset in mid-traffic on every stream
 
+The receive units also have benches of their own in ``dv/unit``, each
+comparing its unit cycle by cycle with the same model classes, except
+``rx_numpy``, which measures against NumPy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``ddc_random``, ``ddc_held``, ``ddc_reset``
+     - ``dr_ddc`` against ``dr_ddc_model``: commits that enable, re-rate
+       and disable carriers in mid-traffic with random ``tready`` and
+       samples at the 22-bit limits, a disable and a re-rate that meet a
+       held beat, and reset in mid-traffic with a commit in the first cycle
+       after it
+   * - ``ddc_clip``
+     - Bursts of full-scale samples shaped by the x3 and half-band taps, so
+       that the first half-band pass clips in both directions, bit-exact
+   * - ``rx_agc_tdd``, ``rx_agc_continuous``, ``rx_agc_manual``,
+       ``rx_agc_drops``, ``rx_agc_overload``, ``rx_agc_random``,
+       ``rx_agc_reset``
+     - ``dr_rx_agc`` against ``dr_rx_agc_model`` behind a bench ADC with
+       the attenuator after the analog latency: releases at the window
+       close with quiet blocks over several short windows, releases at a
+       block boundary in continuous reception, manual codes, ``adc_valid``
+       drops, overload at code 63, random settings and reset in mid-run.
+       Every run also checks that it saw what it claims
+   * - ``rx_ctl``, ``rx_ctl_offsets``
+     - The receive window, switch point, epoch and frame-start flag of
+       ``dr_tdd_rx`` against a reference written from the TDD section, with
+       random tables, guards, continuous reception and offsets of both
+       signs, and in ``rx_ctl_offsets`` with every offset range drawn
+       alike so that offset 0 and the clamped offsets reach a switch point.
+       ``rx_ctl`` also runs ``dr_regs_rx``: every counter against the event
+       pulses, the clearing read, saturation with an increment in the cycle
+       of the clearing read, and a write-one-to-clear against a set in the
+       same cycle
+   * - ``rx_regs_axi``
+     - The receive pages reached through ``dr_regs`` over AXI4-Lite, with
+       and without receive chains, including the ``SLVERR`` answers and the
+       zero reads of a build without them
+   * - ``rx_path_model``
+     - ``dr_rx_path`` against the composed path model on NumPy carriers,
+       every beat, ``tuser``, ``rx_atten``, event and status
+   * - ``rx_numpy``
+     - EVM, alias rejection and the level across attenuation steps of
+       ``dr_rx_path`` on NumPy carriers, against the customer's figures
+
 Adaptation tests
 ================
 
