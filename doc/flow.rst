@@ -183,7 +183,19 @@ crosses one is timed as written in the RTL. Set ``SYNTH_HIERARCHICAL=0`` on
 the make command line for a flat run. The memory macros (``fakeram7_*`` and ``fakeregfile_*``) are given by
 their LEF and liberty files, have a placement halo of 2 um and no GDS. The clock
 is 2.713 ns, and every input and output has its own minimum (50 ps) and maximum
-(800 ps) delay. The only exception is a false path from ``rst_n``, whose
+(800 ps) delay.
+
+The port delays are given against a virtual clock, ``io_clk``, whose source
+latency is the insertion delay of a laid-out clock tree (250 ps, as
+measured in a ``dr_txout`` layout), and the real clock gets the same ideal
+latency before clock tree synthesis. A unit's ports face flops of the
+neighbouring units, which sit on the same tree. With the delays given
+against the ideal clock at the port instead, a propagated tree made every
+input a hold violation of the whole insertion delay, and the resizer filled
+``dr_cap`` with over 7,000 hold buffers before it gave up. Before placement
+both clocks carry the same latency, so every slack is as it was. The latest
+output arrival in ``synth_timing.txt`` is counted from the clock edge at
+the launching flop. The only exception is a false path from ``rst_n``, whose
 assertion is asynchronous and whose release is timed through the reset
 synchronizer. The product top is ``dr_dfe`` (``SYNTH_TOP``) and the layout is
 run on one path, ``dr_path`` (``PNR_TOP``). A file list may name other lists
@@ -532,6 +544,64 @@ hierarchical modules to their parents, so only the totals are given.
 These runs came before ``dr_dpd_arb`` moved into ``dr_path``. The sums above
 count its eight copies with the shared blocks, and the whole-path run does
 not contain it (278 cells per path in its own run).
+
+Runs of the registered port and the receive chain
+-------------------------------------------------
+
+The units changed since their last runs were run again with ``make synth``,
+each on a copy of the commit named. ``dr_loop`` and ``dr_corr`` ran on
+``b977676`` with the port constraints of that commit, ``dr_regs`` on
+``956b7a2`` and ``dr_rx_path`` on ``cfd6318``, both with the virtual I/O
+clock. The machine was shared with two layouts and the simulations of the
+team, so the run times are long.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 11 10 10 15 22 14
+
+   * - ``SYNTH_TOP=``
+     - Cells
+     - Area
+     - Slack (ps)
+     - Failing endpoints
+     - Latest output (ps)
+     - Minutes
+   * - ``dr_loop``
+     - 69,716
+     - 11,913
+     - +789
+     - 0 of 11,258
+     - 821 (``status``, a wire from an input)
+     - 11
+   * - ``dr_corr``
+     - 556,938
+     - 64,541
+     - +407
+     - 0 of 23,302
+     - 272
+     - 108
+   * - ``dr_regs``
+     - 55,953
+     - 7,609
+     - +1,211
+     - 0 of 14,256
+     - 638 (``dpd_req``)
+     - 14
+   * - ``dr_rx_path``
+     - 423,154
+     - 57,831
+     - +569
+     - 0 of 47,313
+     - 453 (``events``)
+     - 106
+
+The receive path is 423,154 cells and 57,831 um2 against 132,239 um2 for
+the transmit ``dr_path``. Its largest parts are the half-band engine
+(167,954 cells, 25,039 um2, whose worst path is also the unit's), the x3
+engine (96,840 cells, 13,374 um2) and the four mixers (2,049 um2 each). The
+run came before ``dr_rx_path`` staged the downconverter's settings for its
+commit (about 210 flops) and before two clip functions of ``dr_ddc`` were
+rewritten for coverage, and was not repeated.
 
 The ``dr_txout``, ``dr_loop``, ``dr_corr`` and ``dr_path`` rows were run
 on commit ``df5de7f``. Since then ``dr_corr`` was split into ``dr_corr`` and
