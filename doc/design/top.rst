@@ -444,6 +444,23 @@ request straight through and arrives at 927 ps in the arbiter's own run. It
 is taken by the bank logic of the actuator (``dr_dpd_bank``), so the
 arbiter is placed in ``dr_path`` and the path's run times the two together.
 
+In the reruns of this release ``dr_regs`` gives its latest output, the
+actuator request ``dpd_req``, at 638 ps, and ``dr_rx_path`` its event
+pulses at 453 ps. ``dr_loop`` still passes ``solve_cycles`` of ``dr_solve``
+through to ``status`` as a wire, which its own run times as an input
+(821 ps), and ``dr_corr`` gives its latest output at 272 ps. Inside
+``dr_path`` the arbiter's software ready follows the loop's request and
+lock, which ``dr_adapt`` decodes from its sequencer state, and the software
+request, which comes from the write slot of ``dr_regs``. The path's run times that input-to-output stretch with
+both port delays, so it does not cross the product untimed.
+
+The receive side adds no chain between units. ``rx_side`` and
+``rx_switch`` leave flops of ``dr_tdd``, the committed receive settings
+leave flops of ``dr_regs_rx``, ``dr_rx_path`` registers the ADC pair once
+more behind the top level's register, and ``rx_atten`` is the flop of
+``dr_rx_agc``. The top level ORs the interrupt flops of ``dr_regs`` and
+``dr_regs_rx`` into ``irq``.
+
 Verification
 ------------
 
