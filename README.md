@@ -5,17 +5,21 @@ radio SoC, written in SystemVerilog for one 368.64 MHz clock. Each path takes
 up to four carriers as AXI4-Stream, upconverts and combines them into a
 737.28 MS/s composite, cuts its peaks in two cancellation stages and a
 clipper, predistorts it through look-up tables and gates it to the DAC at two
-samples per cycle. Software programs the block over AXI4-Lite through shadow
-registers committed at the frame strobe.
+samples per cycle. Every path also has a receive chain, which sets the ADC
+attenuator, takes the attenuation back out digitally and channelizes the ADC
+into up to four carriers as AXI4-Stream masters. Software programs the block
+over AXI4-Lite through shadow registers committed at the frame strobe.
 
-This is release 1.0. The transmit paths and the shared adaptation engine are
+Release 1.0 covers the transmit paths and the shared adaptation engine,
 complete and tested at the top level on two and eight paths. The closed loop
 meets its ACLR, NMSE and cycle targets on one path and its ACLR and NMSE
 targets on all eight paths at once, and every unit meets 368.64 MHz before
 placement in the flow's synthesis (see Measured results and Area and
-timing), as does a whole `dr_path`. The release has misses, listed under
-Known issues: neither unit layout passed sign-off, and the full-size
-eight-path closed loop did not finish.
+timing). The receive chain is the first of the later features. It runs on
+every path of the product and is bit-exact against the reference model at
+the top level on two and eight paths, and its NumPy figures meet the
+customer's targets. The known issues list what is missing or missed, among
+them the layouts and the whole-product synthesis.
 
 ```
                          AXI4-Lite          frame_strobe
@@ -39,6 +43,16 @@ eight-path closed loop did not finish.
                 |   dr_cap -> dr_align -> dr_corr -> dr_solve -> dr_loop    |--> obs_select
                 |   dr_adapt_regs (0x09000, buffers), LUT loads via arbiter |
                 +-----------------------------------------------------------+
+
+                 receive settings (dr_regs_rx)   receive window, switch point (dr_tdd)
+                             |                                |
+                +------------v--------------------------------v-------------+
+  adc_data x2   | dr_rx_path x8                                             |
+  ------------->|  dr_rx_agc ----------------------> dr_ddc ----------------|---> m_axis_rx x4
+  adc_overrange |  block meter, attack, release,     NCOs, mixers, x3 and  |     AXI4-Stream
+  <-------------|  compensation 10^(a/20)            half-band decimators, |     tuser: window,
+  rx_atten      |                                    gains, FIFOs          |     frame start
+                +-----------------------------------------------------------+
 ```
 
 ## Features
@@ -60,7 +74,43 @@ eight-path closed loop did not finish.
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, tested through the top-level engine tests |
 | Software reads of the capture buffers in a fixed 9 cycles, answered `SLVERR` while the engine captures, aligns or correlates | built, checked cycle by cycle against the loop phase (`adapt_capture_read`) |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
+| Receive chain on every path, a build option (`CFG.rx_chains`, on in the product): ADC inputs registered once, a receive window per path in ADC time with guards, a signed DAC-to-ADC offset and continuous reception, and a receive switch point at the frame boundary in ADC time where the receive settings and window table take effect with a receive epoch | built, bit-exact against the model at the top level (`rx_basic`, `rx_frame_switch`, `rx_p8`) and in the unit bench `rx_ctl` |
+| Receive gain control: peak and mean over blocks of 2^B in-window samples, attack on overrange or a high block peak with a hold-off, release after quiet blocks at the window close (or at a block boundary in continuous reception), overload at the largest code, manual mode, exact compensation 10^(a/20) switched after the programmed analog latency | built, unit bench `rx_agc_*` and top level `rx_agc_leakage` |
+| Four-carrier channelizing downconverter per path: 32-bit phase-continuous NCOs with the phase load from another path, three-multiplier mixers, one time-shared x3 decimator and one half-band engine with fixed per-carrier slots for decimation by 6, 12 or 24, gain, rounding and counted saturation, a nine-sample queue and an AXI4-Stream master per carrier | built, unit bench `ddc_*` and top level; disable and re-rate under a held beat (`rx_disable_held`), reset in mid-traffic (`rx_reset`) |
+| Receive register pages at `0x0A000 + 0x100 * p`, shadowed and committed with the rest, with saturating counters and interrupt bits | built, `rx_regs_axi` and the top-level receive tests |
 | Direct-learning loop over eight paths in round robin: damped update, NMSE judgement, rollback, identity reload, convergence and tracking, reference-gain rescale at a gain change, rollback at PA protection, software sets and structure changes between iterations | built; unit level (`loop_unit`), closed loop on one path of a two-path build, on all eight paths with eight different amplifiers (`adapt_eight`), and on the eight-path build the round robin, PA protection against the loop and every loop event (`adapt_protect_other`, `adapt_protect_captured`, `adapt_events`) |
+
+## Receive chain
+
+The receive ports sit beside the transmit ports of `dr_dfe` (interface
+specification, sections "Top-level ports" and "Receive chain"). With
+`CFG.rx_chains` at 0 they stay in place, the outputs are tied to zero and
+the receive pages read zero.
+
+| Port | Dir | Width | Description |
+|---|---|---|---|
+| `adc_data` | in | `[P-1:0][1:0][31:0]` | Two ADC samples per cycle per path, lane 0 first, I in bits 15:0 |
+| `adc_valid`, `adc_overrange` | in | `[P-1:0]` each | Sample valid, and overrange covering both samples of the cycle |
+| `rx_atten` | out | `[P-1:0][5:0]` | Attenuator code in 0.5 dB steps, from a flop |
+| `m_axis_rx_tvalid`, `m_axis_rx_tready` | out, in | `[P-1:0][C-1:0]` | One AXI4-Stream master per receive carrier per path |
+| `m_axis_rx_tdata` | out | `[P-1:0][C-1:0][31:0]` | I in bits 15:0, Q in bits 31:16 |
+| `m_axis_rx_tuser` | out | `[P-1:0][C-1:0][1:0]` | Bit 0 receive-window flag, bit 1 frame-start flag |
+
+Each path's receive page (`0x0A000 + 0x100 * p`, header `rtl/regs/dr_regs.h`)
+holds the shadowed settings (`RX_CTRL`, `RX_GUARD`, `RX_OFFSET`, per carrier
+`RX_CAR_CFG` and `RX_CAR_NCO`, and `AGC_CTRL`, `AGC_HIGH`, `AGC_LOW`,
+`AGC_STEP`), `RX_STATUS` with the attenuator code and the overload bit,
+`RX_IRQ_STATUS` and `RX_IRQ_ENABLE`, and saturating read-to-clear counters
+of ADC overrange, `adc_valid` drops, attacks, releases, overloads, and the
+FIFO drops and saturations of each carrier. The settings are committed with
+the rest and take effect at the path's receive switch point, the frame
+boundary in ADC time.
+
+A pair on `adc_data` reaches `dr_ddc` 7 cycles later. From the `dr_ddc`
+input to the first cycle a carrier sample can be presented the latency is
+22, 30 and 41 cycles at 122.88, 61.44 and 30.72 MS/s, the same on every
+carrier and path (interface specification, "Downconverter (dr_ddc)",
+section "Latency").
 
 ## Layout
 
@@ -69,7 +119,7 @@ eight-path closed loop did not finish.
 | `rtl/` | RTL, one folder per unit, `.f` file lists, `rtl/dr_dfe.f` is the product |
 | `rtl/sim/` | Simulation models of the ASAP7 memory macros |
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Class-based testbench, transaction-level reference model, top-level tests |
-| `dv/unit/` | Unit testbenches of the shared blocks, the DUC, CFR and register timer (all stepping `dv/model`), the engine units, the engine registers and the actuator arbiter |
+| `dv/unit/` | Unit testbenches of the shared blocks, the DUC, CFR and register timer (all stepping `dv/model`), the engine units, the engine registers, the actuator arbiter, and the receive units (`ddc`, `rx_agc`, `rx_ctl`, `rx_numpy`) |
 | `dv/py/` | NumPy and SciPy references and measurements |
 | `dv/gls/` | Gate-level check of `dr_txout` |
 | `dv/coverage/` | Cover points, coverage configuration and exclusions |
@@ -132,6 +182,10 @@ customer's figures.
 | Per-carrier EVM from CFR | 2.03 to 2.06 % rms | 2.5 % or less | `make cfr-metrics` |
 | ACLR from CFR alone | 56.6 dBc | 55 dBc or better | `make cfr-metrics` |
 | Real multipliers in one actuator | 52 | 56 at most | `make mults` |
+| Real multipliers in one receive path (`dr_rx_agc` 8, `dr_ddc` 170) | 178 | about 185, the plan's budget | `make mults` |
+| Per-carrier EVM through the receive chain, NumPy carriers at all three rates beside a blocker, seeds 1 and 2 | 0.078 to 0.105 % rms | 1 % or less | `make test-rx_numpy` |
+| Tone in each alias band, in the carrier's output | 75.5 dB down at worst | 60 dB or more | `make test-rx_numpy` |
+| Carrier level across an attenuation step (manual codes 0, 12, 5) | within 0.002 dB | within 0.1 dB | `make test-rx_numpy` |
 | DUC worst image or NCO spur, tones at all rates | -70.1 dBc | none set | `make test-duc_spectrum` |
 | Solver cycles for 32 unknowns | 13,902 | 60,000 budget | `make test-solve_numpy` |
 | Gram and vector accumulation, 8,192 pairs, 32 terms | 287,458 cycles | 290,000 budget | `make test-corr_numpy` |
@@ -153,6 +207,7 @@ customer's figures.
 | Residual NMSE after the first update following a structure change (16 to 20 terms), against `numpy.linalg.lstsq` on the same capture with the new basis | -59.06 dB against -59.17 dB (seed 1) | within 0.5 dB | `make test-adapt_structure` |
 | Line and branch coverage of `rtl/` over the whole suite, the 100 tests of CI and the seven slow tests, exclusions in `dv/coverage/exclusions.tsv`. The suite ran on `c6494db` in 42 minutes on five cores (170 CPU-minutes), and the four tests changed after it (`tx_nco_sync_p8`, `tx_corner_swaps`, `tx_corner_tables`, `adapt_path_rejects`) were rerun alone in the same build folder on `c3653d8`, where `make coverage`'s judgement passed | 99.6% of lines (6,556 of 6,584), 97.8% of branches (1,432 of 1,464) | 90% each | `make coverage` |
 | Cover points of the test plan in the same run | 35 of 35 | all 35 | `make coverage` |
+| Line and branch coverage of the receive files (`rtl/rx/*.sv`, `dr_tdd_rx`, `dr_regs_rx`) over the 16 receive unit tests and the five two-path receive tests, read per file from the coverage data of `make coverage COVERAGE_TESTS="..."` on `6884ce5`. The whole-suite `make coverage` was not run again, and that run's own verdict failed because it judges all of `rtl/` | 100% of lines and branches in every receive file (804 lines, 212 branches), with no exclusion | 90% each | `make coverage` |
 | Covergroup bins in the same run | all 313 bins hit, and 3 more excluded as impossible in `dv/coverage/bin_exclusions.tsv` | every bin | `make coverage` |
 | Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5, on `e4d6282` | 450 passed, 0 failed (42 minutes on two cores), and 5 passed, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the nine tests, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
 
@@ -178,16 +233,17 @@ commit and the latest output arrival of each unit.
 | `dr_clip` (one per path) | 28,920 | 4,247 | +422 | 0 of 3,931 |
 | `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 144,163 | 23,094 | +1,263 | 0 of 12,273 |
 | `dr_txout` (one per path) | 29,157 | 3,723 | +463 | 0 of 2,235 |
-| `dr_regs` | 54,391 | 7,494 | +668 | 0 of 14,037 |
+| `dr_regs` | 55,953 | 7,609 | +1,211 | 0 of 14,256 |
 | `dr_tdd` | 8,553 | 1,444 | +771 | 0 of 2,699 |
 | `dr_dpd_arb` (one per path) | 278 | 27 | +936 | 0 of 127 |
 | `dr_cap` (eight `fakeram7_2048x39`) | 12,644 | 28,440 | +1,273 | 0 of 1,486 |
 | `dr_align` | 211,328 | 27,005 | +676 | 0 of 14,661 |
 | `dr_adapt_regs` | 16,295 | 2,329 | +1,381 | 0 of 4,063 |
 | `dr_solve` | 61,955 | 10,785 | +1,004 | 0 of 6,718 |
-| `dr_loop` | 69,720 | 11,919 | +797 | 0 of 11,258 |
-| `dr_corr` | 554,278 | 64,264 | +388 | 0 of 23,242 |
+| `dr_loop` | 69,716 | 11,913 | +789 | 0 of 11,258 |
+| `dr_corr` | 556,938 | 64,541 | +407 | 0 of 23,302 |
 | `dr_path`, a whole path | 961,664 | 132,239 | +933 | 0 of 92,534 |
+| `dr_rx_path`, a whole receive path (one per path) | 423,154 | 57,831 | +569 | 0 of 47,313 |
 
 Every unit meets 2,713 ps before placement. One path, as a sum of the unit
 runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`, `dr_cfr_pulse`,
@@ -198,11 +254,11 @@ the shared units, comes to about 8.7 million cells and 1.21 mm2, a sum of
 the `dr_path` run and the shared unit runs. `dr_dfe` was not run through
 the flow.
 
-Two signal chains cross units without a register and are timed only in a
-whole-product run (design description, section "Outputs between units"):
-the commit build check from `dr_regs` through `dr_cfr` and `dr_tdd` back to
-the AXI4-Lite ready signals, and the peak-meter clear from `dr_regs` into
-`dr_txout`.
+Every output of `dr_regs` leaves a flop, and the pulse builders' busy flags
+are registered in each path, so no signal chain runs from one unit into
+another and back (design description, section "Outputs between units").
+`dr_regs` and `dr_tdd` were not run through the flow again after that
+change.
 
 `make area AREA_TOP=<unit>` maps with Yosys and ABC without buffering, so a
 net with a large fanout is timed as one small gate. It is a quick estimate
@@ -215,7 +271,10 @@ meets with +835 ps in the flow.
 |---|---|---|
 | `dr_txout` layout, first run | Routed with no DRC violation, core 9,110 um2 at 43.6% utilization. Setup +378.5 ps (WC) and +1,195 ps (BC), hold +47.8 ps (WC) and -3.2 ps, TNS -68.5 ps (BC). Power 14.66 mW (WC), 24.49 mW (BC) | `make pnr PNR_TOP=dr_txout` |
 | `dr_txout` layout with a 20 ps hold margin | Stopped unfinished after its first detailed-routing pass (5,411 violations left) | `make pnr PNR_TOP=dr_txout` |
-| `dr_dpd_branch` layout (two `fakeregfile_128x64`) | First run stopped in clock tree synthesis at the resizer's buffer limit. The second, with the limit raised, placed and locked both macros and reached global routing at +749.8 ps setup (WC), and was stopped in detailed routing with 834 violations left | `make pnr PNR_TOP=dr_dpd_branch` |
+| `dr_txout` layout, third run, on `d7f4b24` (its RTL is unchanged since) | The first try was killed by the machine's memory at 70% of the first detailed-routing pass, while the team's simulations ran beside it. The second, with the port delays on the virtual I/O clock, needed 4,127 hold buffers in clock tree synthesis (5,189 before), reached +173.8 ps setup after global routing, and ended its first detailed-routing pass with 5,634 violations. It was stopped at 60% of the second pass (2,674 violations), because it could not finish before the session's end and its 8.5 GB put the final CI run at risk | `make pnr PNR_TOP=dr_txout` |
+| `dr_dpd_branch` layout (two `fakeregfile_128x64`), first two runs | The first stopped in clock tree synthesis at the resizer's buffer limit. The second, with the limit raised, placed and locked both macros and reached global routing at +749.8 ps setup (WC), and was stopped in detailed routing with 834 violations left | `make pnr PNR_TOP=dr_dpd_branch` |
+| `dr_dpd_branch` layout, third run, on `d7f4b24` (its RTL is unchanged since), with the port constraints of that commit | Passed: every net routed with no router DRC violation, both macros placed in the core, core 6,327 um2 at 45.6% utilization. Setup +740.7 ps (WC) and +1,340.7 ps (BC), hold +79.7 ps (WC) and +8.1 ps (BC), no negative slack. Power 5.32 mW (WC), 5.94 mW (BC). 87 minutes on two threads of a loaded machine | `make pnr PNR_TOP=dr_dpd_branch` |
+| `dr_cap` layout (eight `fakeram7_2048x39`), on `74a6d7c` | The first run stopped in clock tree synthesis at the resizer's buffer limit, with 7,299 hold buffers and a hold slack still at -306 ps, nearly all at input ports timed against the ideal clock at the port. The second, with the port delays on the virtual I/O clock, closed hold in clock tree synthesis with 5,484 buffers and reached +638.2 ps setup (WC) after global routing. Its detailed routing was killed twice by the machine's memory, at 12.4 GB, while other runs shared the machine | `make pnr PNR_TOP=dr_cap FLOW_F=rtl/adapt/dr_engine.f` |
 | Gate-level check of the synthesized `dr_txout` netlist in Icarus, from X, against the RTL, on commit `df5de7f` | Every output known after reset and equal to the RTL's on all 3,996 cycles. The routed netlist of the first layout passed the same check on its older RTL, and was not run again | `make gls` |
 
 The whole product is not laid out on this machine. At about 8.5 million
@@ -237,11 +296,17 @@ concurrent SVA, which the simulations check.
 | The clipper's scale and output products round down | `dr_clip`, full width | bounded, depth 15, every input |
 | The clipper's output never leaves the circle of its threshold (y.i^2 + y.q^2 <= C^2 for every nonzero C), with the reciprocal bound assumed | `dr_clip`, samples up to 32 in magnitude and thresholds below 64 | bounded, depth 15, every input of that size |
 
-`make mutants` applies each of the 34 one-line faults in
+`make mutants` applies each of the 42 one-line faults in
 `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named in its
-row. Thirty-six rows were drawn. One left the table when the unused function
+row. Forty-four rows were drawn. One left the table when the unused function
 that held its line was removed, and one (m015) when the actuator's LUT write
-enable became a single line.
+enable became a single line. Rows m036 to m043 are the receive chain's,
+drawn from its files only (`scripts/mutants.py draw --file`, seeds 41 and
+43), four of them in control logic. m036 (`dr_tdd_rx`), m037 and m038
+(`dr_ddc`) and m042 (`dr_rx_agc`) are killed by their unit benches. m042
+survived its first run, because every drawn TDD window held enough quiet
+blocks, and `rx_agc_tdd` now draws windows short enough that a release must
+count quiet blocks over several of them.
 
 The rows below cannot change the design. They are proved equal to the
 original instead of tested, with the settings in `dv/mutants/equivalent.tsv`.
@@ -258,6 +323,10 @@ has the method).
 | m026 | `dr_cfr_pulse` | `> DR_RATE_30M72` and `>= DR_RATE_30M72` both give `DR_RATE_30M72` for that code, so the rate is the same for every input | sby, depth 1 |
 | m027 | `dr_delay` | The extra pass of the shift loop writes past the end of the delay line | eqy |
 | m033 | `dr_loop_regen` | The reset value of `build_read_source` is read only while `build_read_valid` is high, and reset clears that flag, so the register is overwritten before it is read | sby, depth 2, from the all-zero state, with `build_read_source` left unmatched and the MAC, RAMs and entry FIFO cut out |
+| m039 | `dr_ddc_x3` | The extra pass of the loop writes `result` past the end of the array | sby, depth 1 |
+| m040 | `dr_ddc_halfband` | The extra pass of the loop over the carriers writes past the end of its arrays | sby, depth 1 |
+| m041 | `dr_ddc_halfband` | The extra pass of the clear loop clears `even_line` past the end of the array | sby, depth 1 |
+| m043 | `dr_rx_agc` | `<` and `<=` against the smallest block size both give that size for it, so the clamped block size is the same for every input | sby, depth 1, with the meter and compensation cut out |
 
 Row m017 is waived in `dv/mutants/waivers.tsv`, with its reason. No row is
 open.
@@ -266,11 +335,18 @@ open.
 
 | Issue | Reason |
 |---|---|
-| No layout passed sign-off. The first `dr_txout` layout routed with no DRC violation but misses hold at the fast corner by 3.2 ps (TNS -68.5 ps), and its second run, with a 20 ps hold margin, was stopped unfinished in detailed routing. `dr_dpd_branch` stopped in clock tree synthesis at the resizer's buffer limit, and with the limit raised it reached +749.8 ps setup after global routing and was stopped in detailed routing with 834 violations left. The whole product was not laid out | Two attempts each, so the layouts are listed as misses with their best figures (see Layout and gate level). The product is about 8.5 million cells, some 280 hours of routing here |
-| `dr_corr` was split into `dr_corr` and `dr_corr_mac`, and `dr_regs` into `dr_regs`, `dr_regs_actuator` and `dr_regs_irq`, after their flow runs, and `dr_loop_visit` and `dr_loop_regen` gained the capture-length clamp and the order-0 load after theirs. `dr_corr`, `dr_regs` and `dr_loop` were not run through the flow again | The splits moved lines unchanged, and the loop changes add a clamp and one select. All of them ran their unit and top-level tests |
-| The commit build check (`dr_regs` to `dr_cfr` to `dr_tdd` and back to `awready` and `wready`) and the peak-meter clear (`dr_regs` to `dr_txout`) cross units without a register | They are timed only in a whole-product run. A register in the build check would move the specified commit outcome by a cycle |
+| Two of the three unit layouts asked for have not passed. `dr_dpd_branch` passed on its third run. `dr_txout` had three runs: its best is still the first (routed with no DRC violation, hold -3.2 ps at the fast corner), and the third was stopped in its second detailed-routing pass with 2,674 violations left. `dr_cap` had two runs: the second reached +638.2 ps setup after global routing and its detailed routing was killed twice by the machine's memory. The whole product was not laid out | Listed as misses with their best figures after the attempts the work allowed (see Layout and gate level). Each detailed routing takes 8.5 GB (`dr_txout`) and 12.4 GB (`dr_cap`) and about an hour, which did not fit beside the simulations of the session. The product is about 8.5 million cells, some 280 hours of routing here |
+| `make synth` was not run on the whole product, neither at full size nor with two paths. `dr_tdd` (which gained the receive window) and `dr_path` after the arbiter moved into it were not run either, unless Area and timing gives a figure | A full-size run needs an idle machine for hours, and the whole-path and engine runs alone took 106 to 108 minutes each on the shared machine. The unit runs cover every chain between units, because each output now leaves a register or arrives within its budget in its own run (design description, section "Outputs between units") |
+| `make gls` was not run on a routed `dr_txout` netlist of the current RTL | No `dr_txout` layout of this RTL finished |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The one whole two-core run of `.ci/run` (on `e4d6282`, 66 minutes and 117.5 CPU-minutes) failed `make mutants` on row m017, which is waived. With four rows at once on two cores its test rebuilt the eight-path transmit binary for longer than the 600 seconds a row then had, so it timed out instead of surviving. Rows now get 1,800 seconds and run one per two cores. With that change `make mutants` alone was rerun on two cores in the same clone, with its compiler cache warm as it is in CI, and passed in 20 minutes and 27 CPU-minutes (26 killed, 7 equivalent, m017 survived and waived). The whole `.ci/run` was not repeated on the last commit | The fix came after that run, and a second whole run did not fit in the session. The commits after `e4d6282` changed three tests and the testbench package (about 7 CPU-seconds more in CI), the fault runner and the documents |
+| The receive chain is new and has not been through `make regress`, the whole-suite `make coverage` or the layout flow. Its top-level tests ran on seed 1 in CI and on seeds 2 to 5 before their last changes. `rx_agc_tdd` fails on seed 8 (not a CI seed) in its leakage-overrange check, not yet analysed. The covergroup bin `rx_switch_cg.cp_guard.none` is no longer reached after the offset weighting of `rx_ctl` changed | Found late in the work that built the chain |
+| A probe of `rx_ctl` with two mismatching frame strobes in consecutive cycles (paths with offsets -37 and -19, continuous reception on path 0) saw the receive window low for one cycle on paths 0, 1 and 3, where the model keeps it open. The committed `rx_ctl` draws do not reach it | Not yet judged against the specification's resynchronization rule, and not yet a directed test |
+| The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Only `rx_numpy` (NumPy carriers and measurements) is independent, and it runs the gain control in manual mode with `tready` always high and the window held open | The receive model was written from the specification without reading the RTL |
+| The receive path is 57,831 um2 (`dr_rx_path` in the flow), 44% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops, the compensation keeps the last 256 attenuator codes in 1,536 flops where a short queue of pending changes would do, and each path keeps three copies of its 343-bit receive settings (shadow, committed, active) | Area was not yet optimized. The flow run came before the settings staging of `dr_rx_path` (about 210 flops more) |
+| The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +569 ps, with the half-band engine as the worst unit |
+| `commit_take` of `dr_tdd` is combinational from `frame_strobe` and enables about 2,700 committed receive flops in `dr_regs_rx`. A resynchronization closes the receive window at once, because the receive side has no look-ahead. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD section, "Receive window and switch point"). The first was not timed in a joint run |
+| Verilator 5.052 never counts an `if` branch whose body is a `return` in a function. The two clip functions of `dr_ddc` assign instead, but three more files under `rtl/` have such branches and may be under-counted in the coverage figures | Found while closing the receive coverage |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
 | The loop proof is bounded at depth 24 and covers `dr_loop_regen` with `dr_loop_writer` only. The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide the clipper bound within 29 minutes. It follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
