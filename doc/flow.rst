@@ -804,11 +804,14 @@ to ``<=``, ``>`` to ``>=``, ``1'b1`` and ``1'b0`` swapped, a ``!`` dropped,
 ``+`` and ``-`` swapped, ``>>`` and ``<<`` swapped, and ``&`` and ``|``
 swapped. The unit is the file list that names the file, and the test is the
 first one named after the module or the unit, which can be edited in the
-table. A draw only appends rows, so earlier rows keep their ids.
+table. A draw only appends rows, so earlier rows keep their ids. A unit that
+joins later is drawn alone with ``--unit``, and ``--file`` limits the draw to
+files matching a pattern, for a unit whose folder also holds older files (the
+receive window in ``rtl/tdd``, for example).
 
-``scripts/mutants.py run [ID...]`` copies the tree without ``build`` and
-``.git`` to ``$(BUILD)/mutants/<id>``, replaces the line, runs
-``make test-<test>`` there and keeps the log as ``mutant.log``. A fault is
+``scripts/mutants.py run [ID...]`` copies the tree without ``build``, the
+other ``build_*`` folders and ``.git`` to ``$(BUILD)/mutants/<id>``, replaces
+the line, runs ``make test-<test>`` there and keeps the log as ``mutant.log``. A fault is
 killed when the test reports ``FAIL``, an assertion fails or its watchdog
 fires. A build error, a wall-clock timeout or a line that is no longer there
 counts as not killed and is reported as such. ``make mutants`` runs the rows
