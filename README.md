@@ -166,8 +166,8 @@ These targets run outside CI:
 | `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `c6494db`, with four changed tests rerun on `c3653d8`: passed (see Measured results) |
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
-| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `df5de7f` for `dr_txout`, `dr_loop`, `dr_corr` and `dr_path`, earlier commits for the other units: every unit met (see Area and timing) |
-| `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_txout` on `e28ffa1` and `dr_dpd_branch` later: no pass (see Layout and gate level) |
+| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `b977676` for `dr_loop` and `dr_corr`, `956b7a2` for `dr_regs`, `cfd6318` for `dr_rx_path`, earlier commits for the other units: every unit run met (see Area and timing) |
+| `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_dpd_branch` on `d7f4b24`: passed. `dr_txout` on `d7f4b24` and `dr_cap` on `74a6d7c`: unfinished (see Layout and gate level) |
 | `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL | `df5de7f`: passed |
 | `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only | Earlier commits, estimates only |
 
@@ -276,6 +276,13 @@ meets with +835 ps in the flow.
 | `dr_dpd_branch` layout, third run, on `d7f4b24` (its RTL is unchanged since), with the port constraints of that commit | Passed: every net routed with no router DRC violation, both macros placed in the core, core 6,327 um2 at 45.6% utilization. Setup +740.7 ps (WC) and +1,340.7 ps (BC), hold +79.7 ps (WC) and +8.1 ps (BC), no negative slack. Power 5.32 mW (WC), 5.94 mW (BC). 87 minutes on two threads of a loaded machine | `make pnr PNR_TOP=dr_dpd_branch` |
 | `dr_cap` layout (eight `fakeram7_2048x39`), on `74a6d7c` | The first run stopped in clock tree synthesis at the resizer's buffer limit, with 7,299 hold buffers and a hold slack still at -306 ps, nearly all at input ports timed against the ideal clock at the port. The second, with the port delays on the virtual I/O clock, closed hold in clock tree synthesis with 5,484 buffers and reached +638.2 ps setup (WC) after global routing. Its detailed routing was killed twice by the machine's memory, at 12.4 GB, while other runs shared the machine | `make pnr PNR_TOP=dr_cap FLOW_F=rtl/adapt/dr_engine.f` |
 | Gate-level check of the synthesized `dr_txout` netlist in Icarus, from X, against the RTL, on commit `df5de7f` | Every output known after reset and equal to the RTL's on all 3,996 cycles. The routed netlist of the first layout passed the same check on its older RTL, and was not run again | `make gls` |
+
+The runs of `dr_txout` and `dr_cap` after `d7f4b24` gave the port delays
+against the virtual I/O clock of the constraints (flow notes, section
+"Synthesis and layout"), which took the worst hold slack that `dr_cap`
+had to repair from -528 ps to -293 ps and let it through clock tree
+synthesis. The `dr_dpd_branch` run that passed
+still had the port delays against the clock at the port.
 
 The whole product is not laid out on this machine. At about 8.5 million
 cells it would take some 280 hours to route at the flow's rate here.
