@@ -550,8 +550,8 @@ Runs of the registered port and the receive chain
 
 The units changed since their last runs were run again with ``make synth``,
 each on a copy of the commit named. ``dr_loop`` and ``dr_corr`` ran on
-``b977676`` with the port constraints of that commit, ``dr_regs`` on
-``956b7a2`` and ``dr_rx_path`` on ``cfd6318``, both with the virtual I/O
+``b977676`` with the port constraints of that commit, ``dr_regs`` and
+``dr_path`` on ``956b7a2`` and ``dr_rx_path`` on ``cfd6318``, both with the virtual I/O
 clock. The machine was shared with two layouts and the simulations of the
 team, so the run times are long.
 
@@ -587,6 +587,13 @@ team, so the run times are long.
      - 0 of 14,256
      - 638 (``dpd_req``)
      - 14
+   * - ``dr_path``
+     - 959,157
+     - 132,046
+     - +933
+     - 0 of 92,540
+     - 1,146 (``sw_req_ready``)
+     - 113
    * - ``dr_rx_path``
      - 423,154
      - 57,831

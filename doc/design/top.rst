@@ -451,8 +451,11 @@ through to ``status`` as a wire, which its own run times as an input
 (821 ps), and ``dr_corr`` gives its latest output at 272 ps. Inside
 ``dr_path`` the arbiter's software ready follows the loop's request and
 lock, which ``dr_adapt`` decodes from its sequencer state, and the software
-request, which comes from the write slot of ``dr_regs``. The path's run times that input-to-output stretch with
-both port delays, so it does not cross the product untimed.
+request, which comes from the write slot of ``dr_regs``. In the path's own run
+that ready arrives at 1,146 ps, beyond the 800 ps budget of ``dr_regs``,
+which takes it. This chain from ``dr_adapt`` through ``dr_path`` into
+``dr_regs`` is therefore not covered by the unit runs, and is a known
+issue until the arbiter registers its ready.
 
 The receive side adds no chain between units. ``rx_side`` and
 ``rx_switch`` leave flops of ``dr_tdd``, the committed receive settings

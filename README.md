@@ -166,7 +166,7 @@ These targets run outside CI:
 | `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `c6494db`, with four changed tests rerun on `c3653d8`: passed (see Measured results) |
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
-| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `b977676` for `dr_loop` and `dr_corr`, `956b7a2` for `dr_regs`, `cfd6318` for `dr_rx_path`, earlier commits for the other units: every unit run met (see Area and timing) |
+| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `b977676` for `dr_loop` and `dr_corr`, `956b7a2` for `dr_regs` and `dr_path`, `cfd6318` for `dr_rx_path`, earlier commits for the other units: every unit run met (see Area and timing) |
 | `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_dpd_branch` on `d7f4b24`: passed. `dr_txout` on `d7f4b24` and `dr_cap` on `74a6d7c`: unfinished (see Layout and gate level) |
 | `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL | `df5de7f`: passed |
 | `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only | Earlier commits, estimates only |
@@ -242,23 +242,25 @@ commit and the latest output arrival of each unit.
 | `dr_solve` | 61,955 | 10,785 | +1,004 | 0 of 6,718 |
 | `dr_loop` | 69,716 | 11,913 | +789 | 0 of 11,258 |
 | `dr_corr` | 556,938 | 64,541 | +407 | 0 of 23,302 |
-| `dr_path`, a whole path | 961,664 | 132,239 | +933 | 0 of 92,534 |
+| `dr_path`, a whole path, with its actuator arbiter | 959,157 | 132,046 | +933 | 0 of 92,540 |
 | `dr_rx_path`, a whole receive path (one per path) | 423,154 | 57,831 | +569 | 0 of 47,313 |
 
 Every unit meets 2,713 ps before placement. One path, as a sum of the unit
 runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`, `dr_cfr_pulse`,
 `dr_clip`, `dr_dpd_act` and `dr_txout`), is 936,245 cells and 128,784 um2.
-The whole `dr_path`, synthesized as one unit, is 961,664 cells and
-132,239 um2, and meets with +933 ps. The whole product, eight such paths and
-the shared units, comes to about 8.7 million cells and 1.21 mm2, a sum of
-the `dr_path` run and the shared unit runs. `dr_dfe` was not run through
-the flow.
+The whole `dr_path`, synthesized as one unit with its actuator arbiter, is
+959,157 cells and 132,046 um2 and meets with +933 ps. The receive path
+(`dr_rx_path`) adds 423,154 cells and 57,831 um2 per path, so with receive
+chains a path is about 189,900 um2, and the receive chains are 30% of it.
+The whole product, eight paths with their receive chains and the shared
+units, comes to about 12 million cells and 1.67 mm2, a sum of the unit
+runs. `dr_dfe` was not run through the flow.
 
 Every output of `dr_regs` leaves a flop, and the pulse builders' busy flags
-are registered in each path, so no signal chain runs from one unit into
-another and back (design description, section "Outputs between units").
-`dr_regs` and `dr_tdd` were not run through the flow again after that
-change.
+are registered in each path, so the commit build check no longer runs from
+one unit into another and back (design description, section "Outputs
+between units"). One chain is still open: the software ready of the
+actuator arbiter in `dr_path` arrives at 1,146 ps (Known issues).
 
 `make area AREA_TOP=<unit>` maps with Yosys and ABC without buffering, so a
 net with a large fanout is timed as one small gate. It is a quick estimate
@@ -343,10 +345,11 @@ open.
 | Issue | Reason |
 |---|---|
 | Two of the three unit layouts asked for have not passed. `dr_dpd_branch` passed on its third run. `dr_txout` had three runs: its best is still the first (routed with no DRC violation, hold -3.2 ps at the fast corner), and the third was stopped in its second detailed-routing pass with 2,674 violations left. `dr_cap` had two runs: the second reached +638.2 ps setup after global routing and its detailed routing was killed twice by the machine's memory. The whole product was not laid out | Listed as misses with their best figures after the attempts the work allowed (see Layout and gate level). Each detailed routing takes 8.5 GB (`dr_txout`) and 12.4 GB (`dr_cap`) and about an hour, which did not fit beside the simulations of the session. The product is about 8.5 million cells, some 280 hours of routing here |
-| `make synth` was not run on the whole product, neither at full size nor with two paths. `dr_tdd` (which gained the receive window) and `dr_path` after the arbiter moved into it were not run either, unless Area and timing gives a figure | A full-size run needs an idle machine for hours, and the whole-path and engine runs alone took 106 to 108 minutes each on the shared machine. The unit runs cover every chain between units, because each output now leaves a register or arrives within its budget in its own run (design description, section "Outputs between units") |
+| `make synth` was not run on the whole product, neither at full size nor with two paths, and `dr_tdd`, which gained the receive window, was not run again | A full-size run needs an idle machine for hours, and the whole-path and engine runs alone took 106 to 108 minutes each on the shared machine. The unit runs cover every chain between units, because each output now leaves a register or arrives within its budget in its own run (design description, section "Outputs between units") |
 | `make gls` was not run on a routed `dr_txout` netlist of the current RTL | No `dr_txout` layout of this RTL finished |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The one whole two-core run of `.ci/run` (on `e4d6282`, 66 minutes and 117.5 CPU-minutes) failed `make mutants` on row m017, which is waived. With four rows at once on two cores its test rebuilt the eight-path transmit binary for longer than the 600 seconds a row then had, so it timed out instead of surviving. Rows now get 1,800 seconds and run one per two cores. With that change `make mutants` alone was rerun on two cores in the same clone, with its compiler cache warm as it is in CI, and passed in 20 minutes and 27 CPU-minutes (26 killed, 7 equivalent, m017 survived and waived). The whole `.ci/run` was not repeated on the last commit | The fix came after that run, and a second whole run did not fit in the session. The commits after `e4d6282` changed three tests and the testbench package (about 7 CPU-seconds more in CI), the fault runner and the documents |
+| `sw_req_ready` of `dr_path` arrives at 1,145.5 ps in the path's own flow run (`make synth SYNTH_TOP=dr_path` on `956b7a2`), beyond the 800 ps output budget. Since the arbiter moved into the path, its software ready follows the loop's request and lock from `dr_adapt` in the same cycle, so the chain from `dr_adapt` through `dr_path` into `dr_regs` is not covered by the unit runs | Found by the rerun at the end of the work. The fix is a registered ready in `dr_dpd_arb` or a registered lock and request at the path's input, with the cycle change in the specification |
 | The receive chain is new and has not been through `make regress`, the whole-suite `make coverage` or the layout flow. Its top-level tests ran on seed 1 in CI and on seeds 2 to 5 before their last changes. `rx_agc_tdd` fails on seed 8 (not a CI seed) in its leakage-overrange check, not yet analysed. The covergroup bin `rx_switch_cg.cp_guard.none` is no longer reached after the offset weighting of `rx_ctl` changed | Found late in the work that built the chain |
 | A probe of `rx_ctl` with two mismatching frame strobes in consecutive cycles (paths with offsets -37 and -19, continuous reception on path 0) saw the receive window low for one cycle on paths 0, 1 and 3, where the model keeps it open. The committed `rx_ctl` draws do not reach it | Not yet judged against the specification's resynchronization rule, and not yet a directed test |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Only `rx_numpy` (NumPy carriers and measurements) is independent, and it runs the gain control in manual mode with `tready` always high and the window held open | The receive model was written from the specification without reading the RTL |
