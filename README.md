@@ -147,10 +147,16 @@ and z3 (which Verilator's `randomize()` calls) must be on the path.
 
 CI has a budget of 150 CPU-minutes and a hard limit of 120 minutes on two
 cores. A whole `.ci/run` from a fresh clone with an empty `HOME`, pinned to
-two cores with `taskset -c 0,1`, took 66 minutes and 117.5 CPU-minutes on
-`e4d6282`, of which the 100 tests took 43 CPU-minutes. It failed on one
-fault row, which ran out of its time limit, and is described under Known
-issues with the rerun after the fix.
+two cores with `taskset -c 0,1`, passed on `fb135c3` in 104 minutes and
+166.7 CPU-minutes: lint and elaboration, 52 and 178 multipliers, the formal
+proofs, `123 passed, 0 failed`, and the 42 fault rows with 30 killed, 11
+equivalent and m017 waived. That is over the budget (Known issues). The
+commits after it changed two clip functions of `dr_ddc` without changing
+their results, added the tests `ddc_clip` and `rx_ctl_offsets` and moved
+three fault rows to their new lines. Those tests and the changed units' tests
+(`ddc_*`, `rx_ctl`, `rx_path_model`, `rx_numpy`, `rx_agc_tdd`) and lint
+passed again on `6884ce5` (9 passed, 0 failed), and the rest of that run's
+changes are documents.
 
 Test configurations come from constrained-random classes (`dv/tb/dr_rand_*.svh`
 for carriers, paths, actuator structures, TDD patterns and engine settings).
@@ -348,7 +354,6 @@ open.
 | `make synth` was not run on the whole product, neither at full size nor with two paths, and `dr_tdd`, which gained the receive window, was not run again | A full-size run needs an idle machine for hours, and the whole-path and engine runs alone took 106 to 108 minutes each on the shared machine. The unit runs cover every chain between units, because each output now leaves a register or arrives within its budget in its own run (design description, section "Outputs between units") |
 | `make gls` was not run on a routed `dr_txout` netlist of the current RTL | No `dr_txout` layout of this RTL finished |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
-| The one whole two-core run of `.ci/run` (on `e4d6282`, 66 minutes and 117.5 CPU-minutes) failed `make mutants` on row m017, which is waived. With four rows at once on two cores its test rebuilt the eight-path transmit binary for longer than the 600 seconds a row then had, so it timed out instead of surviving. Rows now get 1,800 seconds and run one per two cores. With that change `make mutants` alone was rerun on two cores in the same clone, with its compiler cache warm as it is in CI, and passed in 20 minutes and 27 CPU-minutes (26 killed, 7 equivalent, m017 survived and waived). The whole `.ci/run` was not repeated on the last commit | The fix came after that run, and a second whole run did not fit in the session. The commits after `e4d6282` changed three tests and the testbench package (about 7 CPU-seconds more in CI), the fault runner and the documents |
 | `sw_req_ready` of `dr_path` arrives at 1,145.5 ps in the path's own flow run (`make synth SYNTH_TOP=dr_path` on `956b7a2`), beyond the 800 ps output budget. Since the arbiter moved into the path, its software ready follows the loop's request and lock from `dr_adapt` in the same cycle, so the chain from `dr_adapt` through `dr_path` into `dr_regs` is not covered by the unit runs | Found by the rerun at the end of the work. The fix is a registered ready in `dr_dpd_arb` or a registered lock and request at the path's input, with the cycle change in the specification |
 | The receive chain is new and has not been through `make regress`, the whole-suite `make coverage` or the layout flow. Its top-level tests ran on seed 1 in CI and on seeds 2 to 5 before their last changes. `rx_agc_tdd` fails on seed 8 (not a CI seed) in its leakage-overrange check, not yet analysed. The covergroup bin `rx_switch_cg.cp_guard.none` is no longer reached after the offset weighting of `rx_ctl` changed | Found late in the work that built the chain |
 | A probe of `rx_ctl` with two mismatching frame strobes in consecutive cycles (paths with offsets -37 and -19, continuous reception on path 0) saw the receive window low for one cycle on paths 0, 1 and 3, where the model keeps it open. The committed `rx_ctl` draws do not reach it | Not yet judged against the specification's resynchronization rule, and not yet a directed test |
@@ -357,6 +362,7 @@ open.
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +569 ps, with the half-band engine as the worst unit |
 | `commit_take` of `dr_tdd` is combinational from `frame_strobe` and enables about 2,700 committed receive flops in `dr_regs_rx`. A resynchronization closes the receive window at once, because the receive side has no look-ahead. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD section, "Receive window and switch point"). The first was not timed in a joint run |
 | Verilator 5.052 never counts an `if` branch whose body is a `return` in a function. The two clip functions of `dr_ddc` assign instead, but three more files under `rtl/` have such branches and may be under-counted in the coverage figures | Found while closing the receive coverage |
+| The whole `.ci/run` on two cores took 166.7 CPU-minutes and 104 minutes on `fb135c3`, over the 150 CPU-minute budget and close to the 120-minute limit | The receive chain added two top-level binaries (two and eight paths), 23 tests and eight fault rows. Moving `rx_p8` and the eight-path transmit tests to `make slow-tests`, or sharing one binary between more tests, would bring it back; not done yet |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
 | The loop proof is bounded at depth 24 and covers `dr_loop_regen` with `dr_loop_writer` only. The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide the clipper bound within 29 minutes. It follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
