@@ -42,7 +42,8 @@ receive registers read zero.
    * - ``frame_strobe``
      - in
      - 1
-     - One-cycle pulse at each radio frame boundary
+     - One-cycle pulse at each radio frame boundary, registered once at the
+       port (TDD timer, section "Frame time")
    * - ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_awaddr``
      - in, out, in
      - 1, 1, 18

@@ -391,6 +391,18 @@ loop's requests reach a path's actuator through one arbiter in ``dr_path``.
      - Taken after the iteration's commit, before the next capture of the
        path. The set becomes the active set and is not judged as newer
 
+The arbiter holds one software request in a register, so the ready it
+returns to ``dr_regs`` comes from a flop and never follows the loop in the
+same cycle. The ready is high while the register is empty. A request taken
+into it at the clock edge that ends cycle ``h`` is offered to the actuator
+from cycle ``h + 1`` on, in every cycle in which neither ``dpd_lock`` nor a
+loop request is high, until the actuator accepts it. It is refused, without
+reaching the actuator, in the first cycle from ``h + 1`` on in which
+``dpd_lock`` is high. The answer comes in the cycle after the acceptance or
+the refusal, and the register is empty again from that answer cycle on.
+Compared with an arbiter without the register, every software actuator
+access answers one cycle later.
+
 ``dpd_lock`` rises when the loop starts a load, ahead of its first actuator
 request, and falls in the cycle after the response to its commit (see
 `Loads`_).

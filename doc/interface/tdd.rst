@@ -10,8 +10,16 @@ cycles in which a commit is decided and applied.
 Frame time
 ----------
 
-The pair that appears on ``dac_data`` in the cycle of a frame strobe is at
-frame position 0, and the pair ``k`` cycles later is at position ``k``. All
+``frame_strobe`` is registered once where it enters ``dr_dfe``, so the
+block sees each strobe one cycle after it is high at the port. In this
+specification *the strobe*, and the cycle of a frame strobe, mean this
+registered strobe. Every rule counts from it: the commit decision and apply
+cycles, the DUC restart, the actuator's strobe swap and the receive switch
+point. The register is cleared by reset, so a strobe at the port while the
+block is in reset is never seen.
+
+The pair that appears on ``dac_data`` in the cycle of a frame strobe, one
+cycle after ``frame_strobe`` was high at the port, is at frame position 0, and the pair ``k`` cycles later is at position ``k``. All
 window times in the table are positions in cycles of this DAC time. With the
 sideband registered once inside ``dr_duc`` and 296 cycles from the DUC output
 to the DAC, the timer needs to know a pair's window state 297 cycles ahead.
