@@ -1,0 +1,483 @@
+// dr_rx_path in automatic gain control on a NumPy stimulus, recording ADC, rx_atten and beats
+module tb_rx_numpy_agc;
+  import dr_pkg::*;
+
+  localparam dr_cfg_t CFG = DR_CFG_DEFAULT;
+  localparam int unsigned CARRIERS = CFG.carriers;
+  localparam int unsigned START_CYCLE = 16;
+  localparam int unsigned DRAIN_CYCLES = 1200;
+  localparam int unsigned PACING_CYCLES = 12000;
+  localparam int unsigned HISTORY_DEPTH = 300;
+
+  // The stimulus holds the ADC input at 0 dB in units of 1/16 code, so that
+  // its own rounding stays well under the ADC's
+  localparam int unsigned STIMULUS_SCALE = 16;
+
+  // Side bits of a stimulus row
+  localparam int unsigned SIDE_WINDOW = 0;
+  localparam int unsigned SIDE_FRAME_START = 1;
+
+  // Gain control timing, drawn per run. The quiet run of N blocks must fit
+  // in one receive window, or TDD releases would skip closes.
+  class agc_settings;
+    rand bit     [           3:0] block_log2;
+    rand bit     [           7:0] analog_latency;
+    rand bit     [DR_ATTEN_W-1:0] attack_step;
+    rand bit     [DR_ATTEN_W-1:0] release_step;
+    rand bit     [           7:0] quiet_blocks;
+    int unsigned                  quiet_limit;
+
+    constraint c_block {block_log2 inside {[8 : 10]};}
+    constraint c_latency {analog_latency inside {[1 : 60]};}
+    constraint c_steps {
+      attack_step inside {[2 : 6]};
+      release_step inside {[4 : 8]};
+    }
+    constraint c_quiet {
+      quiet_blocks inside {[1 : 8]};
+      block_log2 == 8 -> 32'(quiet_blocks) * 128 <= quiet_limit;
+      block_log2 == 9 -> 32'(quiet_blocks) * 256 <= quiet_limit;
+      block_log2 == 10 -> 32'(quiet_blocks) * 512 <= quiet_limit;
+    }
+  endclass
+
+  // Consumer pacing of one carrier, drawn again every PACING_CYCLES. Every
+  // mode keeps up with a 122.88 MS/s carrier on average, and a stall is
+  // followed by as many ready cycles, so the nine-sample queue never fills.
+  typedef enum {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_BURSTY
+  } ready_mode_e;
+
+  class ready_pacing;
+    rand ready_mode_e mode;
+    rand int unsigned ready_percent;
+    rand int unsigned stall_per_mille;
+    rand int unsigned stall_max;
+    int unsigned      stall_left;
+    int unsigned      recover_left;
+
+    constraint c_pace {
+      ready_percent inside {[70 : 100]};
+      stall_per_mille inside {[2 : 40]};
+      stall_max inside {[1 : 18]};
+    }
+
+    function bit next();
+      if (stall_left > 0) begin
+        stall_left--;
+        if (stall_left == 0) recover_left = stall_max;
+        return 1'b0;
+      end
+      if (recover_left > 0) begin
+        recover_left--;
+        return 1'b1;
+      end
+      case (mode)
+        READY_RANDOM: return $urandom_range(99) < ready_percent;
+        READY_BURSTY: begin
+          if ($urandom_range(999) < stall_per_mille) begin
+            stall_left = $urandom_range(stall_max, 1) - 1;
+            if (stall_left == 0) recover_left = stall_max;
+            return 1'b0;
+          end
+          return 1'b1;
+        end
+        default: return 1'b1;
+      endcase
+    endfunction
+  endclass
+
+  typedef struct {
+    longint         cycle;
+    bit continuous;
+    longint         high_threshold;
+    longint         low_threshold;
+  } commit_t;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #1 clk = !clk;
+
+  dr_rx_cfg_t                                             cfg;
+  logic                                                   rx_switch;
+  dr_rx_side_t                                            side;
+  dr_iq_t        [       DR_LANES-1:0]                    adc_data;
+  logic                                                   adc_valid;
+  logic                                                   adc_overrange;
+  logic          [     DR_ATTEN_W-1:0]                    rx_atten;
+  logic          [DR_MAX_CARRIERS-1:0][             31:0] nco_sync_phase;
+  logic          [DR_MAX_CARRIERS-1:0][             31:0] nco_phase;
+  logic          [       CARRIERS-1:0]                    m_axis_tvalid;
+  logic          [       CARRIERS-1:0]                    m_axis_tready;
+  logic          [       CARRIERS-1:0][             31:0] m_axis_tdata;
+  logic          [       CARRIERS-1:0][DR_RX_TUSER_W-1:0] m_axis_tuser;
+  dr_rx_event_t                                           events;
+  dr_rx_status_t                                          status;
+
+  dr_rx_path #(
+      .CFG(CFG)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .rx_switch     (rx_switch),
+      .side          (side),
+      .adc_data      (adc_data),
+      .adc_valid     (adc_valid),
+      .adc_overrange (adc_overrange),
+      .rx_atten      (rx_atten),
+      .nco_sync_phase(nco_sync_phase),
+      .nco_phase     (nco_phase),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tuser  (m_axis_tuser),
+      .events        (events),
+      .status        (status)
+  );
+
+  // Coverage of the run
+  covergroup cg_run with function sample (
+      bit window, bit overrange, bit attack, bit release_step, bit continuous
+  );
+    cp_overrange: coverpoint overrange;
+    cp_window: coverpoint window;
+    x_overrange_window: cross cp_overrange, cp_window;
+    cp_attack: coverpoint attack;
+    cp_release: coverpoint release_step;
+    cp_continuous: coverpoint continuous;
+    x_release_mode: cross cp_release, cp_continuous;
+  endgroup
+
+  covergroup cg_stream with function sample (int mode, bit valid, bit ready);
+    cp_mode: coverpoint mode {
+      bins steady = {READY_ALWAYS};
+      bins random_ready = {READY_RANDOM};
+      bins bursty = {READY_BURSTY};
+    }
+    cp_valid: coverpoint valid;
+    cp_ready: coverpoint ready;
+    x_handshake: cross cp_mode, cp_valid, cp_ready;
+  endgroup
+
+  cg_run      run_cov = new();
+  cg_stream   stream_cov = new();
+
+  // Stimulus
+  dr_rx_cfg_t loaded;
+  commit_t    commits            [$];
+  int         samples            [$] [4];
+  byte        sides              [$];
+  longint     cycles;
+  int         quiet_limit;
+
+  function automatic bit read_stimulus(string path);
+    int fd;
+    string word;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("cannot open stimulus %s", path);
+      return 0;
+    end
+    loaded = '0;
+    loaded.enable = 1;
+    cycles = 0;
+    while ($fscanf(
+        fd, "%s", word
+    ) == 1) begin
+      if (word == "cycles") begin
+        void'($fscanf(fd, "%d", cycles));
+      end else if (word == "carrier") begin
+        int c;
+        int enable;
+        int rate;
+        int gain;
+        longint step;
+        if ($fscanf(fd, "%d %d %d %d %d", c, enable, rate, gain, step) != 5 || c >= CARRIERS) begin
+          $display("bad carrier line in %s", path);
+          return 0;
+        end
+        loaded.ddc.carrier[c].enable = 1'(enable);
+        loaded.ddc.carrier[c].rate = dr_rate_e'(rate);
+        loaded.ddc.carrier[c].gain = DR_GAIN_W'(gain);
+        loaded.ddc.carrier[c].nco_step = 32'(step);
+      end else if (word == "timing") begin
+        int guard_tx_rx;
+        int guard_rx_tx;
+        int offset;
+        void'($fscanf(fd, "%d %d %d", guard_tx_rx, guard_rx_tx, offset));
+        loaded.timing.guard_tx_rx = DR_RX_GUARD_W'(guard_tx_rx);
+        loaded.timing.guard_rx_tx = DR_RX_GUARD_W'(guard_rx_tx);
+        loaded.timing.offset = DR_RX_OFFSET_W'(offset);
+      end else if (word == "quiet_limit") begin
+        void'($fscanf(fd, "%d", quiet_limit));
+      end else if (word == "commit") begin
+        commit_t entry;
+        int continuous;
+        void'($fscanf(
+            fd, "%d %d %d %d", entry.cycle, continuous, entry.high_threshold, entry.low_threshold
+        ));
+        entry.continuous = 1'(continuous);
+        commits.push_back(entry);
+      end else if (word == "data") begin
+        break;
+      end else begin
+        $display("unknown setting %s in %s", word, path);
+        return 0;
+      end
+    end
+    for (longint k = 0; k < cycles; k++) begin
+      int row[4];
+      int side_bits;
+      if ($fscanf(fd, "%d %d %d %d %d", row[0], row[1], row[2], row[3], side_bits) != 5) begin
+        $display("stimulus %s ends at cycle %0d of %0d", path, k, cycles);
+        return 0;
+      end
+      samples.push_back(row);
+      sides.push_back(8'(side_bits));
+    end
+    $fclose(fd);
+    return cycles > 0 && commits.size() > 0 && commits[0].cycle == 0;
+  endfunction
+
+  // ADC with its attenuator, behind the one input register of the top level.
+  // The pair that the path sees in cycle k was converted in cycle k - 1 with
+  // the code that rx_atten showed analog_latency cycles before that.
+  real                   atten_gain   [DR_ATTEN_MAX+1];
+  logic [DR_ATTEN_W-1:0] atten_history[             $];
+
+  function automatic dr_real_t convert(int value, int unsigned code, output bit clipped);
+    longint rounded;
+    rounded = longint'($floor(real'(value) * atten_gain[code] + 0.5));
+    clipped = rounded > 32767 || rounded < -32768;
+    if (rounded > 32767) rounded = 32767;
+    if (rounded < -32768) rounded = -32768;
+    return dr_real_t'(rounded);
+  endfunction
+
+  initial begin
+    agc_settings        settings;
+    ready_pacing        pacing          [CARRIERS];
+    string              stimulus;
+    string              output_path;
+    int                 out_cycles;
+    int                 out_beats;
+    int                 out_run;
+    int unsigned        seed;
+    int unsigned        latency;
+    longint             beats           [CARRIERS];
+    longint             stalls          [CARRIERS];
+    longint             drops;
+    longint             saturations;
+    longint             protocol_errors;
+    longint             segments;
+    bit                 held_valid      [CARRIERS];
+    logic        [31:0] held_data       [CARRIERS];
+    logic        [ 1:0] held_user       [CARRIERS];
+    bit                 continuous_now;
+    bit                 failed;
+
+    failed = 0;
+    if (!$value$plusargs(
+            "stimulus=%s", stimulus
+        ) || !$value$plusargs(
+            "output=%s", output_path
+        )) begin
+      $display("usage: +stimulus=<file> +output=<folder>");
+      $display("FAIL");
+      $finish;
+    end
+    if (!read_stimulus(stimulus)) begin
+      $display("FAIL");
+      $finish;
+    end
+    out_cycles = $fopen({output_path, "/cycles.txt"}, "w");
+    out_beats = $fopen({output_path, "/beats.txt"}, "w");
+    out_run = $fopen({output_path, "/run.txt"}, "w");
+    if (out_cycles == 0 || out_beats == 0 || out_run == 0) begin
+      $display("cannot write to %s", output_path);
+      $display("FAIL");
+      $finish;
+    end
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    settings = new();
+    void'(settings.srandom(seed));
+    settings.quiet_limit = quiet_limit;
+    if (!settings.randomize()) begin
+      $display("AGC settings did not randomize");
+      $display("FAIL");
+      $finish;
+    end
+    loaded.agc = '0;
+    loaded.agc.manual = 0;
+    loaded.agc.block_log2 = settings.block_log2;
+    loaded.agc.analog_latency = settings.analog_latency;
+    loaded.agc.attack_step = settings.attack_step;
+    loaded.agc.release_step = settings.release_step;
+    loaded.agc.quiet_blocks = settings.quiet_blocks;
+    latency = settings.analog_latency;
+    $fdisplay(out_run, "agc %0d %0d %0d %0d %0d", settings.block_log2, settings.analog_latency,
+              settings.attack_step, settings.release_step, settings.quiet_blocks);
+    $fdisplay(out_run, "start %0d", START_CYCLE);
+    foreach (commits[n])
+    $fdisplay(
+        out_run,
+        "commit %0d %0d %0d %0d",
+        commits[n].cycle,
+        commits[n].continuous,
+        commits[n].high_threshold,
+        commits[n].low_threshold
+    );
+    $display("blocks of 2^%0d, analog latency %0d, attack %0d, release %0d after %0d quiet blocks",
+             settings.block_log2, settings.analog_latency, settings.attack_step,
+             settings.release_step, settings.quiet_blocks);
+
+    for (int code = 0; code <= DR_ATTEN_MAX; code++)
+    atten_gain[code] = (10.0 ** (-real'(code) / 40.0)) / real'(STIMULUS_SCALE);
+    foreach (pacing[c]) begin
+      pacing[c] = new();
+      void'(pacing[c].srandom(seed * 4 + c));
+    end
+
+    cfg = '0;
+    rx_switch = 0;
+    side = '0;
+    adc_data = '0;
+    adc_valid = 0;
+    adc_overrange = 0;
+    nco_sync_phase = '0;
+    m_axis_tready = '0;
+    foreach (beats[c]) begin
+      beats[c] = 0;
+      stalls[c] = 0;
+      held_valid[c] = 0;
+    end
+    drops = 0;
+    saturations = 0;
+    protocol_errors = 0;
+    segments = 0;
+    continuous_now = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+
+    // Inputs change and outputs are sampled at the falling edge. Cycle
+    // -START_CYCLE is the first with rst_n high.
+    for (longint k = -longint'(START_CYCLE); k < cycles + longint'(DRAIN_CYCLES); k++) begin
+      int unsigned code;
+      int adc_values[4];
+      bit switching;
+      byte side_bits;
+      if (k > -longint'(START_CYCLE)) @(negedge clk);
+
+      // Pacing segments, every other one with backpressure for sure
+      if (k >= 0 && k % PACING_CYCLES == 0) begin
+        foreach (pacing[c]) begin
+          if (segments % 2 == 0) begin
+            if (!pacing[c].randomize() with {mode != READY_ALWAYS;}) failed = 1;
+          end else if (!pacing[c].randomize()) begin
+            failed = 1;
+          end
+        end
+        segments++;
+      end
+
+      // Settings at their switch point
+      switching = commits.size() > 0 && commits[0].cycle == k;
+      if (switching) begin
+        loaded.timing.continuous = commits[0].continuous;
+        loaded.agc.high_threshold = DR_POWER_W'(commits[0].high_threshold);
+        loaded.agc.low_threshold = DR_POWER_W'(commits[0].low_threshold);
+        continuous_now = commits[0].continuous;
+        void'(commits.pop_front());
+      end
+      cfg = loaded;
+      rx_switch = switching;
+      side_bits = (k >= 0 && k < cycles) ? sides[k] : 8'd0;
+      side.window = side_bits[SIDE_WINDOW];
+      side.frame_start = side_bits[SIDE_FRAME_START];
+      if (switching) side.epoch = !side.epoch;
+      if (switching && !side.frame_start) begin
+        $display("commit at cycle %0d without a frame start", k);
+        failed = 1;
+      end
+
+      // ADC pair of this cycle
+      code = (atten_history.size() > latency) ? atten_history[latency] : 0;
+      adc_valid = 1;
+      adc_overrange = 0;
+      for (int lane = 0; lane < DR_LANES; lane++) begin
+        bit clipped_i;
+        bit clipped_q;
+        int i_value;
+        int q_value;
+        i_value = (k >= 0 && k < cycles) ? samples[k][2*lane] : 0;
+        q_value = (k >= 0 && k < cycles) ? samples[k][2*lane+1] : 0;
+        adc_data[lane].i = convert(i_value, code, clipped_i);
+        adc_data[lane].q = convert(q_value, code, clipped_q);
+        adc_overrange |= clipped_i || clipped_q;
+      end
+      foreach (pacing[c]) m_axis_tready[c] = (k >= 0) ? pacing[c].next() : 1'b1;
+
+      // Outputs of this cycle
+      atten_history.push_front(rx_atten);
+      if (atten_history.size() > HISTORY_DEPTH) void'(atten_history.pop_back());
+      for (int lane = 0; lane < DR_LANES; lane++) begin
+        adc_values[2*lane]   = int'($signed(adc_data[lane].i));
+        adc_values[2*lane+1] = int'($signed(adc_data[lane].q));
+      end
+      $fdisplay(out_cycles, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", k,
+                adc_values[0], adc_values[1], adc_values[2], adc_values[3], adc_overrange,
+                side.window, side.frame_start, rx_atten, events.attack, events.release_step,
+                events.overload, status.overload);
+      run_cov.sample(side.window, adc_overrange, events.attack, events.release_step,
+                     continuous_now);
+      for (int c = 0; c < CARRIERS; c++) begin
+        stream_cov.sample(pacing[c].mode, m_axis_tvalid[c], m_axis_tready[c]);
+
+        // A presented beat stays, unchanged, until it is taken
+        if (held_valid[c] && (!m_axis_tvalid[c] || m_axis_tdata[c] !== held_data[c] ||
+                              m_axis_tuser[c] !== held_user[c])) begin
+          protocol_errors++;
+          if (protocol_errors <= 10)
+            $display("cycle %0d: carrier %0d withdrew or changed a beat", k, c);
+        end
+        held_valid[c] = m_axis_tvalid[c] && !m_axis_tready[c];
+        held_data[c]  = m_axis_tdata[c];
+        held_user[c]  = m_axis_tuser[c];
+
+        if (m_axis_tvalid[c] && m_axis_tready[c]) begin
+          int beat_i;
+          int beat_q;
+          beat_i = int'($signed(m_axis_tdata[c][15:0]));
+          beat_q = int'($signed(m_axis_tdata[c][31:16]));
+          $fdisplay(out_beats, "%0d %0d %0d %0d %0d", c, k, beat_i, beat_q, m_axis_tuser[c]);
+          beats[c]++;
+        end
+        if (m_axis_tvalid[c] && !m_axis_tready[c]) stalls[c]++;
+        if (events.fifo_drop[c]) drops++;
+        if (events.saturation[c]) saturations++;
+      end
+    end
+
+    $fdisplay(out_run, "stalls %0d %0d %0d %0d", stalls[0], stalls[1], stalls[2], stalls[3]);
+    $fdisplay(out_run, "drops %0d", drops);
+    $fdisplay(out_run, "saturations %0d", saturations);
+    $fclose(out_cycles);
+    $fclose(out_beats);
+    $fclose(out_run);
+
+    $display("beats %0d %0d %0d %0d, stalled cycles %0d %0d %0d %0d, drops %0d, saturations %0d",
+             beats[0], beats[1], beats[2], beats[3], stalls[0], stalls[1], stalls[2], stalls[3],
+             drops, saturations);
+    if (drops != 0 || saturations != 0 || protocol_errors != 0) failed = 1;
+    foreach (beats[c])
+    if (loaded.ddc.carrier[c].enable && (beats[c] == 0 || stalls[c] == 0)) failed = 1;
+    if (failed) $display("FAIL");
+    else $display("PASS");
+    $finish;
+  end
+
+endmodule
