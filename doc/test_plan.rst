@@ -444,7 +444,7 @@ receive counter of every path with the model's count.
 
 The receive units also have benches of their own in ``dv/unit``, each
 comparing its unit cycle by cycle with the same model classes, except
-``rx_numpy``, which measures against NumPy.
+``rx_numpy`` and ``rx_numpy_agc``, which measure against NumPy.
 
 .. list-table::
    :header-rows: 1
@@ -490,6 +490,26 @@ comparing its unit cycle by cycle with the same model classes, except
    * - ``rx_numpy``
      - EVM, alias rejection and the level across attenuation steps of
        ``dr_rx_path`` on NumPy carriers, against the customer's figures
+   * - ``rx_numpy_agc``
+     - ``dr_rx_path`` in automatic gain control behind a bench ADC, which
+       applies the code of ``rx_atten`` after the analog latency, quantizes
+       to 16 bits and raises ``adc_overrange`` when it clips. Four NumPy
+       carriers run through seven TDD frames, with transmit leakage 20 dB
+       above full scale in every TX window and a blocker that clips the ADC
+       inside a receive window. Continuous reception follows, first with a
+       blocker just above the high threshold and then with one that clips,
+       then a high threshold that the carriers alone exceed at every code,
+       which drives the code to 63, and last the first settings again.
+       ``tready`` of each carrier comes from a constrained-random pacing
+       class. From the recording alone, NumPy checks the ADC samples against
+       the stimulus and the recorded codes, replays the gain control rules
+       on the recorded ADC and window and checks every code change against
+       them (step, cause inside the window, hold-off, quiet blocks, release
+       at a close or a block end, overload), checks the window and
+       frame-start flags of every beat, and measures the EVM and the level
+       across every step. It then gives the measurement twelve altered
+       copies of the recording, and each of them must fail. The run takes
+       about 55 CPU-seconds, of which the build is about 30
 
 Adaptation tests
 ================

@@ -661,7 +661,49 @@ the ADC port to each carrier's stream:
    * - Carrier level across an attenuation step
      - Within 0.1 dB
 
-``make test-rx_numpy`` measures them on ``dr_rx_path``.
+``make test-rx_numpy`` measures them on ``dr_rx_path`` with the gain
+control in manual mode. ``make test-rx_numpy_agc`` measures the EVM and the
+level with the gain control in automatic mode, while a blocker comes and
+goes, TDD windows open and close and the consumers apply backpressure. With
+the gain control at work we define the two figures as follows:
+
+* The EVM counts every symbol whose FFT window depends only on ADC samples
+  that lie inside the receive window and were not clipped. A symbol across a
+  window edge sees the zeros that enter the chain outside the window, and a
+  clipped sample cannot be restored by any receiver, so such symbols are
+  left out.
+* The level across a step compares up to 64 output samples on each side of
+  the first ADC sample taken with the new code. Each block is fitted against
+  the carrier's own symbols through the measured channel. When one side
+  holds fewer than 8 clean samples, for example just after a clipped
+  stretch, its block reaches across the neighbouring steps.
+
+.. list-table:: ``make test-rx_numpy_agc``, seed 1
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - EVM, carrier 0 at 122.88 MS/s (386 of 444 symbols)
+     - 0.225 %
+   * - EVM, carrier 1 at 30.72 MS/s (81 of 111 symbols)
+     - 0.140 %
+   * - EVM, carrier 2 at 61.44 MS/s (181 of 222 symbols)
+     - 0.179 %
+   * - EVM, carrier 3 at 61.44 MS/s (181 of 222 symbols)
+     - 0.170 %
+   * - Largest level change across a step, 47 steps on each carrier
+     - 0.016 dB
+   * - Attacks checked, on overrange and on a high block peak
+     - 4 and 17
+   * - Releases checked, at a window close and at a block end
+     - 5 and 21
+   * - Overloads at code 63, and due releases dropped at code 0
+     - 36 and 82
+   * - Overrange cycles outside the receive window, and attacks they caused
+     - 32,004 and 0
+
+Seeds 2 to 5 give EVM from 0.124 to 0.231 % and level changes of at most
+0.012 dB.
 
 Gain and output sample
 ~~~~~~~~~~~~~~~~~~~~~~
