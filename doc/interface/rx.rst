@@ -702,8 +702,8 @@ the gain control at work we define the two figures as follows:
    * - Overrange cycles outside the receive window, and attacks they caused
      - 32,004 and 0
 
-Seeds 2 to 5 give EVM from 0.124 to 0.231 % and level changes of at most
-0.012 dB.
+Seeds 2 to 8 give EVM from 0.116 to 0.231 % and level changes of at most
+0.016 dB.
 
 Gain and output sample
 ~~~~~~~~~~~~~~~~~~~~~~
