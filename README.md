@@ -146,17 +146,17 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog
 and z3 (which Verilator's `randomize()` calls) must be on the path.
 
 CI has a budget of 150 CPU-minutes and a hard limit of 120 minutes on two
-cores. A whole `.ci/run` from a fresh clone with an empty `HOME`, pinned to
-two cores with `taskset -c 0,1`, passed on `fb135c3` in 104 minutes and
-166.7 CPU-minutes: lint and elaboration, 52 and 178 multipliers, the formal
-proofs, `123 passed, 0 failed`, and the 42 fault rows with 30 killed, 11
-equivalent and m017 waived. That is over the budget (Known issues). The
-commits after it changed two clip functions of `dr_ddc` without changing
-their results, added the tests `ddc_clip` and `rx_ctl_offsets` and moved
-three fault rows to their new lines. Those tests and the changed units' tests
-(`ddc_*`, `rx_ctl`, `rx_path_model`, `rx_numpy`, `rx_agc_tdd`) and lint
-passed again on `6884ce5` (9 passed, 0 failed), and the rest of that run's
-changes are documents.
+cores. A whole `.ci/run` from a fresh clone with an empty `HOME` and
+`CI=true`, pinned to cores 0 and 1 with `taskset -c 0,1`, passed on
+`68b2213` in 62.5 minutes and 88.5 CPU-minutes: lint and elaboration, 52
+and 178 multipliers, the formal proofs, `125 passed, 0 failed`, and the 42
+fault rows with 30 killed, 11 equivalent and m017 waived. The CPU-minutes
+are the user and system time of `.ci/run` and every process it waited for,
+as `/usr/bin/time` reports them (4,737 s and 576 s). A layout and other
+builds ran at the same time on the machine's other six cores, and none on
+cores 0 and 1. The earlier figure of 104 minutes and 166.7 CPU-minutes on
+`fb135c3` was taken beside other jobs on the same two cores, so no test had
+to leave CI.
 
 Test configurations come from constrained-random classes (`dv/tb/dr_rand_*.svh`
 for carriers, paths, actuator structures, TDD patterns and engine settings).
@@ -362,7 +362,6 @@ open.
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +569 ps, with the half-band engine as the worst unit |
 | `commit_take` of `dr_tdd` is combinational from `frame_strobe` and enables about 2,700 committed receive flops in `dr_regs_rx`. A resynchronization closes the receive window at once, because the receive side has no look-ahead. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD section, "Receive window and switch point"). The first was not timed in a joint run |
 | Verilator 5.052 never counts an `if` branch whose body is a `return` in a function. The two clip functions of `dr_ddc` assign instead, but three more files under `rtl/` have such branches and may be under-counted in the coverage figures | Found while closing the receive coverage |
-| The whole `.ci/run` on two cores took 166.7 CPU-minutes and 104 minutes on `fb135c3`, over the 150 CPU-minute budget and close to the 120-minute limit | The receive chain added two top-level binaries (two and eight paths), 23 tests and eight fault rows. Moving `rx_p8` and the eight-path transmit tests to `make slow-tests`, or sharing one binary between more tests, would bring it back; not done yet |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
 | The loop proof is bounded at depth 24 and covers `dr_loop_regen` with `dr_loop_writer` only. The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide the clipper bound within 29 minutes. It follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
