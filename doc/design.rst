@@ -18,5 +18,6 @@ the interface specification, and this document does not repeat them.
 .. include:: design/dpd.rst
 .. include:: design/txout.rst
 .. include:: design/adapt.rst
+.. include:: design/rx_agc.rst
 .. include:: design/ddc.rst
 .. include:: design/rx_ctl.rst

@@ -378,6 +378,43 @@ falls on exactly the first sample taken with the new attenuation. A change
 of ``cfg.analog_latency`` at a commit moves this point at once, so software
 changes it only while the code is steady, for example in manual mode.
 
+The unit does not keep a code per cycle. It keeps the code changes of the
+last 255 cycles, each with its age, and the code before the oldest of them.
+The control rules bound how many changes any 255 consecutive cycles can hold,
+provided ``commit`` pulses are at least 44 cycles apart, which
+``dr_rx_path`` guarantees:
+
+.. list-table:: Code changes in any 255 consecutive cycles
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Change
+     - Most
+     - Because
+   * - Release
+     - 33
+     - Every release but the first needs a block end after the previous
+       release. Block ends are at least 8 cycles apart, so 255 cycles hold
+       at most 32 of them.
+   * - Attack
+     - ``floor(254 / (D + 15)) + 1``
+     - Attack decisions are at least ``H >= D + 15`` cycles apart (15 with
+       ``D = 0``, 17 with ``D = 2``).
+   * - Manual code
+     - 6
+     - The code follows ``cfg.manual_code`` only from a ``commit`` cycle on,
+       because ``cfg`` changes nowhere else.
+
+The queue holds the sum, 56 changes with ``D = 0`` and 54 with ``D = 2``
+(the receive path), so it never fills under these rules. Software reaches
+``cfg.manual_code`` only through the shadow registers, so in the product a
+manual code changes at most once per receive switch point. Commits closer
+than 44 cycles can fill the queue at the unit's own ports. A change that
+finds the queue full then retires the oldest queued change early. From then
+on every input cycle that the rule above compensates with the code from
+before that change gets the code after it, and every other input cycle keeps
+its exact compensation.
+
 Reset
 ~~~~~
 

@@ -1,8 +1,9 @@
-// Digital compensation of the attenuator. We keep the last 256 attenuator
-// codes in a small RAM and read the code that the converter applied to each
-// pair, the analog latency and the port registers before it arrived, then
-// scale the pair by 10^(a/40) from the constant table. A pair enters one cycle after the ADC port and
-// leaves on out four cycles later.
+// Digital compensation of the attenuator. We keep the code changes of the
+// last 255 cycles in a short queue, each with its age, and pick for every pair
+// the code that the converter applied to it, the analog latency and the port
+// registers before it arrived. The pair is then scaled by 10^(a/40) from the
+// constant table. A pair enters one cycle after the ADC port and leaves on out
+// four cycles later.
 module dr_rx_agc_comp
   import dr_pkg::*;
   import dr_rx_tables_pkg::*;
@@ -19,13 +20,25 @@ module dr_rx_agc_comp
     output dr_rx_pair_t                  out
 );
 
-  localparam int unsigned HISTORY = 1 << LATENCY_W;
-  localparam int unsigned FILL_W = LATENCY_W + 1;
   localparam int unsigned PRODUCT_W = DR_SAMPLE_W + ATTEN_MANTISSA_W;
   localparam int unsigned SHIFTED_W = DR_RX_WIDE_W + 1;
 
-  // Code history, one entry per cycle. The code is written PORT_DELAY cycles
-  // late, which moves every read back by the registers outside the unit.
+  // Queue depth, the most code changes that the control rules allow in the
+  // SPAN cycles a change stays queued. Releases need a block end each (at
+  // least 8 cycles apart) plus one carried in, attacks are a hold-off of at
+  // least PORT_DELAY + 15 apart, and a manual code changes only at a commit,
+  // at least 44 cycles apart.
+  localparam int unsigned SPAN = (1 << LATENCY_W) - 1;
+  localparam int unsigned BLOCK_CYCLES_MIN = 8;
+  localparam int unsigned HOLDOFF_MIN = PORT_DELAY + 15;
+  localparam int unsigned COMMIT_SPACING_MIN = 44;
+  localparam int unsigned RELEASES_MAX = (SPAN - 1) / BLOCK_CYCLES_MIN + 2;
+  localparam int unsigned ATTACKS_MAX = (SPAN - 1) / HOLDOFF_MIN + 1;
+  localparam int unsigned COMMITS_MAX = (SPAN - 1) / COMMIT_SPACING_MIN + 1;
+  localparam int unsigned DEPTH = RELEASES_MAX + ATTACKS_MAX + COMMITS_MAX;
+  localparam logic [LATENCY_W-1:0] AGE_LAST = LATENCY_W'(SPAN - 1);
+
+  // Code as the converter sees it, PORT_DELAY cycles late
   logic [DR_ATTEN_W-1:0] written_code;
 
   if (PORT_DELAY == 0) begin : g_code_now
@@ -43,41 +56,88 @@ module dr_rx_agc_comp
     );
   end
 
-  logic [ LATENCY_W-1:0] write_pointer;
-  logic [    FILL_W-1:0] filled;
-  logic [ LATENCY_W-1:0] read_pointer;
-  logic [DR_ATTEN_W-1:0] history_code;
-  logic                  history_empty;
+  // Change queue, entry 0 is the newest. An entry of age k holds a change
+  // that the pair of this cycle sees with an analog latency of k or less,
+  // and base holds the code before the oldest entry.
+  logic [DR_ATTEN_W-1:0]                 base;
+  logic [     DEPTH-1:0][DR_ATTEN_W-1:0] entry_code;
+  logic [     DEPTH-1:0][ LATENCY_W-1:0] entry_age;
+  logic [     DEPTH-1:0]                 entry_valid;
 
-  assign read_pointer = write_pointer - 1'b1 - analog_latency;
+  logic [DR_ATTEN_W-1:0]                 latest;
+  logic                                  push;
+  logic [     DEPTH-1:0]                 leave;
+  logic [DR_ATTEN_W-1:0]                 leave_code;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_pointer <= '0;
-      filled        <= '0;
-      history_empty <= 1'b1;
-    end else begin
-      write_pointer <= write_pointer + 1'b1;
-      if (filled != FILL_W'(HISTORY)) begin
-        filled <= filled + 1'b1;
-      end
-      history_empty <= FILL_W'(analog_latency) >= filled;
+  assign latest = entry_valid[0] ? entry_code[0] : base;
+  assign push   = written_code != latest;
+
+  // The oldest entry leaves when it reaches the span, or early when a change
+  // finds the queue full
+  always_comb begin
+    leave_code = '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      leave[k] = entry_valid[k] && (entry_age[k] == AGE_LAST || (k == DEPTH - 1 && push));
+      leave_code |= leave[k] ? entry_code[k] : '0;
     end
   end
 
-  dr_ram_1r1w #(
-      .DEPTH(HISTORY),
-      .WIDTH(DR_ATTEN_W)
-  ) u_history (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (1'b1),
-      .wr_addr(write_pointer),
-      .wr_data(written_code),
-      .rd_en  (1'b1),
-      .rd_addr(read_pointer),
-      .rd_data(history_code)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base        <= '0;
+      entry_code  <= '0;
+      entry_age   <= '0;
+      entry_valid <= '0;
+    end else begin
+      if (leave != '0) begin
+        base <= leave_code;
+      end
+      if (push) begin
+        entry_code[0]  <= written_code;
+        entry_age[0]   <= '0;
+        entry_valid[0] <= 1'b1;
+        for (int k = 1; k < DEPTH; k++) begin
+          entry_code[k]  <= entry_code[k-1];
+          entry_age[k]   <= entry_age[k-1] + 1'b1;
+          entry_valid[k] <= entry_valid[k-1] && !leave[k-1];
+        end
+      end else begin
+        for (int k = 0; k < DEPTH; k++) begin
+          if (entry_valid[k]) begin
+            entry_age[k] <= entry_age[k] + 1'b1;
+          end
+          entry_valid[k] <= entry_valid[k] && !leave[k];
+        end
+      end
+    end
+  end
+
+  // Code of this pair, the newest change old enough for the latency. Ages
+  // rise with the index, so the entries old enough are the oldest ones and
+  // exactly one of them borders on a younger entry or the queue head.
+  logic [     DEPTH-1:0] applied;
+  logic [     DEPTH-1:0] newest_applied;
+  logic [DR_ATTEN_W-1:0] applied_code;
+  logic [DR_ATTEN_W-1:0] history_code;
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      applied[k] = entry_valid[k] && entry_age[k] >= analog_latency;
+    end
+    newest_applied = applied & ~(applied << 1);
+    applied_code   = (applied == '0) ? base : '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      applied_code |= newest_applied[k] ? entry_code[k] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_code <= '0;
+    end else begin
+      history_code <= applied_code;
+    end
+  end
 
   // Sample and sideband pipeline
   dr_iq_t      [DR_LANES-1:0] sample_code;
@@ -102,20 +162,17 @@ module dr_rx_agc_comp
     end
   end
 
-  // Table lookup, codes from before the end of reset count as zero
-  logic [      DR_ATTEN_W-1:0] code;
+  // Table lookup
   logic [ATTEN_MANTISSA_W-1:0] mantissa;
   logic [   ATTEN_SHIFT_W-1:0] shift;
-
-  assign code = history_empty ? '0 : history_code;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mantissa <= ATTEN_MANTISSA[0];
       shift    <= ATTEN_SHIFT[0];
     end else begin
-      mantissa <= ATTEN_MANTISSA[code];
-      shift    <= ATTEN_SHIFT[code];
+      mantissa <= ATTEN_MANTISSA[history_code];
+      shift    <= ATTEN_SHIFT[history_code];
     end
   end
 
@@ -163,6 +220,22 @@ module dr_rx_agc_comp
   end
 
 `ifndef SYNTHESIS
+  a_queue_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> !entry_valid[DEPTH-1] || entry_age[DEPTH-1] == AGE_LAST);
+
+  for (genvar k = 0; k < DEPTH; k++) begin : g_entry_check
+    a_change_leaves_when_due :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid[k] |-> entry_age[k] <= AGE_LAST);
+
+    if (k > 0) begin : g_order
+      a_ages_rise :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          entry_valid[k] |-> entry_valid[k-1] && entry_age[k] > entry_age[k-1]);
+    end
+  end
+
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n) product_shift >= ATTEN_SHIFT_W'(10));
 
