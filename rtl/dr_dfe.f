@@ -22,6 +22,7 @@ rtl/duc/dr_duc_x3.sv
 rtl/duc/dr_duc_nco.sv
 rtl/duc/dr_duc.sv
 rtl/rx/dr_ddc_pkg.sv
+rtl/rx/dr_ddc_schedule_check.sv
 rtl/rx/dr_ddc_x3.sv
 rtl/rx/dr_ddc_halfband.sv
 rtl/rx/dr_ddc_out.sv

@@ -36,6 +36,9 @@ Files
        register of the last pass
    * - ``dr_ddc_out.sv``
      - One carrier: gain, rounding, queue, drain and the stream master
+   * - ``dr_ddc_schedule_check.sv``
+     - Simulation checks of the engine schedules, one op per carrier and
+       cycle in both engines and two per three cycles in the x3 engine
    * - ``dr_ddc_pkg.sv``
      - Widths, the x3 unit table and the even-line masks
 

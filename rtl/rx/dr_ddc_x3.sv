@@ -144,21 +144,28 @@ module dr_ddc_x3
 
 `ifndef SYNTHESIS
   // Every carrier gets exactly two outputs per three cycles
-  logic [3:0] ops_now[CARRIERS];
+  logic [UNITS-1:0]                   issue_valid;
+  logic [UNITS-1:0][DR_CARRIER_W-1:0] issue_carrier;
+
   always_comb begin
-    for (int c = 0; c < CARRIERS; c++) begin
-      ops_now[c] = '0;
-      for (int u = 0; u < UNITS; u++)
-      ops_now[c] += 4'(issue[u].valid && int'(issue[u].carrier) == c);
+    for (int u = 0; u < UNITS; u++) begin
+      issue_valid[u]   = issue[u].valid;
+      issue_carrier[u] = issue[u].carrier;
     end
   end
 
-  for (genvar c = 0; c < CARRIERS; c++) begin : g_schedule_check
-    a_one_op_per_cycle :
-    assert property (@(posedge clk) disable iff (!rst_n) ops_now[c] <= 4'd1);
-    a_two_per_three :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ops_now[c] == 4'd0 |=> ops_now[c] == 4'd1 ##1 ops_now[c] == 4'd1);
+  dr_ddc_schedule_check #(
+      .UNITS        (UNITS),
+      .CARRIERS     (CARRIERS),
+      .TWO_PER_THREE(1'b1)
+  ) u_schedule_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue_valid  (issue_valid),
+      .issue_carrier(issue_carrier)
+  );
+
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_history_check
     a_history_cleared :
     assert property (@(posedge clk) disable iff (!rst_n)
         clear[c] |=> history[c][0] == '0 && history[c][DDC_X3_HISTORY-1] == '0);
