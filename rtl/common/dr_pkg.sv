@@ -50,9 +50,10 @@ package dr_pkg;
 
   // Clamp to the 16-bit sample range
   function automatic dr_real_t dr_saturate(input logic signed [63:0] value);
-    if (value > 64'sd32767) return 16'sh7fff;
-    if (value < -64'sd32768) return 16'sh8000;
-    return value[DR_SAMPLE_W-1:0];
+    dr_real_t result = value[DR_SAMPLE_W-1:0];
+    if (value > 64'sd32767) result = 16'sh7fff;
+    if (value < -64'sd32768) result = 16'sh8000;
+    return result;
   endfunction
 
   // I in the low half, as on the carrier streams

@@ -104,10 +104,10 @@ package dr_ram_pkg;
     int unsigned     count;
     best      = DR_MACRO_NONE;
     best_area = 0;
-    if (depth * width <= DR_RAM_FLOP_MAX_BITS && !prefer_macro) begin
-      return DR_MACRO_NONE;
+    count     = 0;
+    if (depth * width > DR_RAM_FLOP_MAX_BITS || prefer_macro) begin
+      count = two_port ? DR_MACROS_1R1W : DR_MACROS_1RW;
     end
-    count = two_port ? DR_MACROS_1R1W : DR_MACROS_1RW;
     for (int i = 0; i < count; i++) begin
       dr_macro_e candidate;
       candidate = two_port ? DR_MACRO_LIST_1R1W[i] : DR_MACRO_LIST_1RW[i];

@@ -75,8 +75,9 @@ package dr_duc_pkg;
   function automatic logic reads_second(input int unsigned slot, input int unsigned carrier,
                                         input int unsigned level);
     int unsigned offset = int'(CARRIER_OFFSET[carrier%DR_MAX_CARRIERS]);
-    if (level == LEVEL_6) return slot != wrap(offset + 7, SCHEDULE);
-    return wrap(slot, 6) != wrap(offset + 2, 6);
+    logic        second = wrap(slot, 6) != wrap(offset + 2, 6);
+    if (level == LEVEL_6) second = slot != wrap(offset + 7, SCHEDULE);
+    return second;
   endfunction
 
   // x3 filter phase: 0 in the cycle after the pair arrives
