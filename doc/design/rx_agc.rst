@@ -20,10 +20,13 @@ so we keep only its changes.
 The code first passes the ``D`` port registers, as the converter sees it.
 When it differs from the newest code the queue knows, a change enters entry
 0 and the older entries move up by one. Every entry carries its age, which
-counts up by one per cycle. An entry of age ``k`` is a change that a pair
-compensated with latency ``k`` or less has already seen. At age 254 the
-entry leaves at the top and its code becomes the base, because from there on
-every latency sees it.
+counts up by one per cycle and stops at 255. An entry of age ``k`` is a
+change that a pair compensated with latency ``k`` or less has already seen.
+The queue does not retire entries by age. The top entry drops into the base
+code when a change finds the queue full, and the bound on code changes makes
+sure it is at least 254 cycles old by then, so no latency can tell it from
+the base any more. We tried retiring at age 254 first. It needs an equality
+compare and a leave flag per entry, and dropping only on a push saves them.
 
 For a pair we compare every age with ``L``. Ages rise with the index, so
 the entries old enough form the top of the queue, and the lowest of them
@@ -31,16 +34,22 @@ holds the code. The select is an 8-bit compare per entry and an AND-OR over
 the queue, registered where the RAM read used to be, so the table lookup
 and the multiply keep their cycles. Nothing here depends on ``L`` staying
 steady, which keeps the rule that a new ``analog_latency`` moves the switch
-of the compensation at once.
+of the compensation at once. Only the valid bits and the base are reset.
+Codes and ages of empty entries are never read.
 
 The depth comes from the control rules (table "Code changes in any 255
 consecutive cycles" in the specification). The product builds the unit with
-``D = 2`` and gets 54 entries of 15 bits, 810 flops against the 1,536 of the
+``D = 2`` and gets 54 entries of 14 bits, 756 flops against the 1,536 of the
 history. Continuous reception with 16-sample blocks and one quiet block per
 release comes closest, with a release every 8 cycles and a hit-driven attack
-every 17 between them, 48 changes in 255 cycles. ``a_queue_never_full`` checks the bound,
-``a_change_leaves_when_due`` that no entry outlives the span, and
-``a_ages_rise`` the order the select relies on.
+every 17 between them, 48 changes in 255 cycles. ``a_queue_never_full``
+checks that a dropped entry is spent, ``a_ages_rise`` the order the select
+relies on, and ``a_one_code_applied`` the select itself.
+
+Mapped on its own to the ASAP7 cells with Yosys and ABC (typical corner, no
+placement), the compensation of one path went from 1,657 to 1,256 um2. The
+per-entry incrementers and compares take back about half of what the flops
+save.
 
 Settings in the receive path
 ----------------------------

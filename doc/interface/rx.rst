@@ -378,10 +378,11 @@ falls on exactly the first sample taken with the new attenuation. A change
 of ``cfg.analog_latency`` at a commit moves this point at once, so software
 changes it only while the code is steady, for example in manual mode.
 
-The unit does not keep a code per cycle. It keeps the code changes of the
-last 255 cycles, each with its age, and the code before the oldest of them.
-The control rules bound how many changes any 255 consecutive cycles can hold,
-provided ``commit`` pulses are at least 44 cycles apart, which
+The unit does not keep a code per cycle. It keeps a queue of the latest
+code changes, each with its age, and the code before the oldest of them. A
+change that finds the queue full pushes the oldest change out into that
+code. The control rules bound how many changes any 255 consecutive cycles
+can hold, provided ``commit`` pulses are at least 44 cycles apart, which
 ``dr_rx_path`` guarantees:
 
 .. list-table:: Code changes in any 255 consecutive cycles
@@ -403,17 +404,18 @@ provided ``commit`` pulses are at least 44 cycles apart, which
    * - Manual code
      - 6
      - The code follows ``cfg.manual_code`` only from a ``commit`` cycle on,
-       because ``cfg`` changes nowhere else.
+       because ``cfg`` changes nowhere else, and commits are 44 cycles
+       apart.
 
 The queue holds the sum, 56 changes with ``D = 0`` and 54 with ``D = 2``
-(the receive path), so it never fills under these rules. Software reaches
-``cfg.manual_code`` only through the shadow registers, so in the product a
-manual code changes at most once per receive switch point. Commits closer
-than 44 cycles can fill the queue at the unit's own ports. A change that
-finds the queue full then retires the oldest queued change early. From then
-on every input cycle that the rule above compensates with the code from
-before that change gets the code after it, and every other input cycle keeps
-its exact compensation.
+(the receive path). A change is therefore pushed out only after at least
+254 cycles, when every analog latency already sees it, and the compensation
+stays exact. Software reaches ``cfg.manual_code`` only through the shadow
+registers, so in the product a manual code changes at most once per receive
+switch point. Commits closer than 44 cycles at the unit's own ports can push
+a change out earlier. From then on every input cycle that the rule above
+compensates with the code from before that change gets the code after it,
+and every other input cycle keeps its exact compensation.
 
 Reset
 ~~~~~

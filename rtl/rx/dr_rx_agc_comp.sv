@@ -1,9 +1,9 @@
-// Digital compensation of the attenuator. We keep the code changes of the
-// last 255 cycles in a short queue, each with its age, and pick for every pair
-// the code that the converter applied to it, the analog latency and the port
-// registers before it arrived. The pair is then scaled by 10^(a/40) from the
-// constant table. A pair enters one cycle after the ADC port and leaves on out
-// four cycles later.
+// Digital compensation of the attenuator. We keep the recent code changes in
+// a short queue, each with its age, and pick for every pair the code that the
+// converter applied to it, the analog latency and the port registers before
+// it arrived. The pair is then scaled by 10^(a/40) from the constant table. A
+// pair enters one cycle after the ADC port and leaves on out four cycles
+// later.
 module dr_rx_agc_comp
   import dr_pkg::*;
   import dr_rx_tables_pkg::*;
@@ -23,11 +23,11 @@ module dr_rx_agc_comp
   localparam int unsigned PRODUCT_W = DR_SAMPLE_W + ATTEN_MANTISSA_W;
   localparam int unsigned SHIFTED_W = DR_RX_WIDE_W + 1;
 
-  // Queue depth, the most code changes that the control rules allow in the
-  // SPAN cycles a change stays queued. Releases need a block end each (at
-  // least 8 cycles apart) plus one carried in, attacks are a hold-off of at
-  // least PORT_DELAY + 15 apart, and a manual code changes only at a commit,
-  // at least 44 cycles apart.
+  // Queue depth, the most code changes that the control rules allow in any
+  // SPAN cycles. Releases need a block end each (at least 8 cycles apart)
+  // plus one carried in, attacks are a hold-off of at least PORT_DELAY + 15
+  // apart, and a manual code changes only at a commit, at least 44 cycles
+  // apart.
   localparam int unsigned SPAN = (1 << LATENCY_W) - 1;
   localparam int unsigned BLOCK_CYCLES_MIN = 8;
   localparam int unsigned HOLDOFF_MIN = PORT_DELAY + 15;
@@ -36,7 +36,7 @@ module dr_rx_agc_comp
   localparam int unsigned ATTACKS_MAX = (SPAN - 1) / HOLDOFF_MIN + 1;
   localparam int unsigned COMMITS_MAX = (SPAN - 1) / COMMIT_SPACING_MIN + 1;
   localparam int unsigned DEPTH = RELEASES_MAX + ATTACKS_MAX + COMMITS_MAX;
-  localparam logic [LATENCY_W-1:0] AGE_LAST = LATENCY_W'(SPAN - 1);
+  localparam logic [LATENCY_W-1:0] AGE_SPENT = LATENCY_W'(SPAN - 1);
 
   // Code as the converter sees it, PORT_DELAY cycles late
   logic [DR_ATTEN_W-1:0] written_code;
@@ -57,8 +57,12 @@ module dr_rx_agc_comp
   end
 
   // Change queue, entry 0 is the newest. An entry of age k holds a change
-  // that the pair of this cycle sees with an analog latency of k or less,
-  // and base holds the code before the oldest entry.
+  // that the pair of this cycle sees with an analog latency of k or less.
+  // Ages stop at 255, where every latency sees the change. The oldest entry
+  // drops into base when a change finds the queue full. Within the bound it
+  // is at least AGE_SPENT old by then, so every latency already sees it.
+  // Only the valid bits are reset, because no other field is read while its
+  // entry is empty.
   logic [DR_ATTEN_W-1:0]                 base;
   logic [     DEPTH-1:0][DR_ATTEN_W-1:0] entry_code;
   logic [     DEPTH-1:0][ LATENCY_W-1:0] entry_age;
@@ -66,48 +70,42 @@ module dr_rx_agc_comp
 
   logic [DR_ATTEN_W-1:0]                 latest;
   logic                                  push;
-  logic [     DEPTH-1:0]                 leave;
-  logic [DR_ATTEN_W-1:0]                 leave_code;
+  logic                                  drop;
 
   assign latest = entry_valid[0] ? entry_code[0] : base;
   assign push   = written_code != latest;
+  assign drop   = push && entry_valid[DEPTH-1];
 
-  // The oldest entry leaves when it reaches the span, or early when a change
-  // finds the queue full
-  always_comb begin
-    leave_code = '0;
-    for (int k = 0; k < DEPTH; k++) begin
-      leave[k] = entry_valid[k] && (entry_age[k] == AGE_LAST || (k == DEPTH - 1 && push));
-      leave_code |= leave[k] ? entry_code[k] : '0;
-    end
-  end
+  function automatic logic [LATENCY_W-1:0] older(input logic [LATENCY_W-1:0] age);
+    logic [LATENCY_W:0] next = age + 1'b1;
+    return next[LATENCY_W-1:0] | {LATENCY_W{next[LATENCY_W]}};
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base        <= '0;
-      entry_code  <= '0;
-      entry_age   <= '0;
       entry_valid <= '0;
     end else begin
-      if (leave != '0) begin
-        base <= leave_code;
+      if (drop) begin
+        base <= entry_code[DEPTH-1];
       end
       if (push) begin
-        entry_code[0]  <= written_code;
-        entry_age[0]   <= '0;
-        entry_valid[0] <= 1'b1;
-        for (int k = 1; k < DEPTH; k++) begin
-          entry_code[k]  <= entry_code[k-1];
-          entry_age[k]   <= entry_age[k-1] + 1'b1;
-          entry_valid[k] <= entry_valid[k-1] && !leave[k-1];
-        end
-      end else begin
-        for (int k = 0; k < DEPTH; k++) begin
-          if (entry_valid[k]) begin
-            entry_age[k] <= entry_age[k] + 1'b1;
-          end
-          entry_valid[k] <= entry_valid[k] && !leave[k];
-        end
+        entry_valid <= {entry_valid[DEPTH-2:0], 1'b1};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      entry_code[0] <= written_code;
+      entry_age[0]  <= '0;
+      for (int k = 1; k < DEPTH; k++) begin
+        entry_code[k] <= entry_code[k-1];
+        entry_age[k]  <= older(entry_age[k-1]);
+      end
+    end else begin
+      for (int k = 0; k < DEPTH; k++) begin
+        entry_age[k] <= older(entry_age[k]);
       end
     end
   end
@@ -221,19 +219,17 @@ module dr_rx_agc_comp
 
 `ifndef SYNTHESIS
   a_queue_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      push |-> !entry_valid[DEPTH-1] || entry_age[DEPTH-1] == AGE_LAST);
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> entry_age[DEPTH-1] >= AGE_SPENT);
 
-  for (genvar k = 0; k < DEPTH; k++) begin : g_entry_check
-    a_change_leaves_when_due :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        entry_valid[k] |-> entry_age[k] <= AGE_LAST);
+  a_one_code_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      newest_applied
+  ) && (newest_applied != '0) == (applied != '0));
 
-    if (k > 0) begin : g_order
-      a_ages_rise :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          entry_valid[k] |-> entry_valid[k-1] && entry_age[k] > entry_age[k-1]);
-    end
+  for (genvar k = 1; k < DEPTH; k++) begin : g_entry_check
+    a_ages_rise :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_valid[k] |->
+        entry_valid[k-1] && (entry_age[k] > entry_age[k-1] || entry_age[k-1] == '1));
   end
 
   a_shift_range :
