@@ -355,13 +355,12 @@ open.
 | `make gls` was not run on a routed `dr_txout` netlist of the current RTL | No `dr_txout` layout of this RTL finished |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | `sw_req_ready` of `dr_path` arrives at 1,145.5 ps in the path's own flow run (`make synth SYNTH_TOP=dr_path` on `956b7a2`), beyond the 800 ps output budget. Since the arbiter moved into the path, its software ready follows the loop's request and lock from `dr_adapt` in the same cycle, so the chain from `dr_adapt` through `dr_path` into `dr_regs` is not covered by the unit runs | Found by the rerun at the end of the work. The fix is a registered ready in `dr_dpd_arb` or a registered lock and request at the path's input, with the cycle change in the specification |
-| The receive chain is new and has not been through `make regress`, the whole-suite `make coverage` or the layout flow. Its top-level tests ran on seed 1 in CI and on seeds 2 to 5 before their last changes. `rx_agc_tdd` fails on seed 8 (not a CI seed) in its leakage-overrange check, not yet analysed. The covergroup bin `rx_switch_cg.cp_guard.none` is no longer reached after the offset weighting of `rx_ctl` changed | Found late in the work that built the chain |
+| The receive chain is new and has not been through `make regress`, the whole-suite `make coverage` or the layout flow. Its top-level tests ran on seed 1 in CI and on seeds 2 to 5 before their last changes. `rx_agc_tdd` fails on seeds 8, 13, 14 and 17 of 1 to 20 (not CI seeds) in its reach checks, with the model and the RTL equal on every cycle. On seeds 8, 13 and 14 the blocker holds the code above the point at which the drawn leakage clips outside the window, and on seed 17 no release follows quiet blocks of several windows. The scene constraints of the bench need to make both certain. The covergroup bin `rx_switch_cg.cp_guard.none` is no longer reached after the offset weighting of `rx_ctl` changed | Found late in the work that built the chain |
 | A probe of `rx_ctl` with two mismatching frame strobes in consecutive cycles (paths with offsets -37 and -19, continuous reception on path 0) saw the receive window low for one cycle on paths 0, 1 and 3, where the model keeps it open. The committed `rx_ctl` draws do not reach it | Not yet judged against the specification's resynchronization rule, and not yet a directed test |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Only `rx_numpy` (NumPy carriers and measurements) is independent, and it runs the gain control in manual mode with `tready` always high and the window held open | The receive model was written from the specification without reading the RTL |
-| The receive path is 57,831 um2 (`dr_rx_path` in the flow), 44% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops, the compensation keeps the last 256 attenuator codes in 1,536 flops where a short queue of pending changes would do, and each path keeps three copies of its 343-bit receive settings (shadow, committed, active) | Area was not yet optimized. The flow run came before the settings staging of `dr_rx_path` (about 210 flops more) |
+| The receive path is 57,831 um2 (`dr_rx_path` in the flow), 44% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops, and each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | The flow run came before the settings staging of `dr_rx_path` (about 210 flops more) and before the compensation kept a queue of 54 code changes instead of 256 codes (1,657 to 1,256 um2 in a Yosys and ABC mapping of the unit alone). The second carrier copy stays, because the committed copy can change within five cycles of a switch point (receive gain control design, section "Settings in the receive path") |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +569 ps, with the half-band engine as the worst unit |
 | `commit_take` of `dr_tdd` is combinational from `frame_strobe` and enables about 2,700 committed receive flops in `dr_regs_rx`. A resynchronization closes the receive window at once, because the receive side has no look-ahead. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD section, "Receive window and switch point"). The first was not timed in a joint run |
-| Verilator 5.052 never counts an `if` branch whose body is a `return` in a function. The two clip functions of `dr_ddc` assign instead, but three more files under `rtl/` have such branches and may be under-counted in the coverage figures | Found while closing the receive coverage |
 | The whole `.ci/run` on two cores took 166.7 CPU-minutes and 104 minutes on `fb135c3`, over the 150 CPU-minute budget and close to the 120-minute limit | The receive chain added two top-level binaries (two and eight paths), 23 tests and eight fault rows. Moving `rx_p8` and the eight-path transmit tests to `make slow-tests`, or sharing one binary between more tests, would bring it back; not done yet |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
