@@ -31,8 +31,8 @@ compare and a leave flag per entry, and dropping only on a push saves them.
 For a pair we compare every age with ``L``. Ages rise with the index, so
 the entries old enough form the top of the queue, and the lowest of them
 holds the code. The select is an 8-bit compare per entry and an AND-OR over
-the queue, registered where the RAM read used to be, so the table lookup
-and the multiply keep their cycles. Nothing here depends on ``L`` staying
+the queue, registered in the stage a history RAM would read in, so the table
+lookup and the multiply keep their cycles. Nothing here depends on ``L`` staying
 steady, which keeps the rule that a new ``analog_latency`` moves the switch
 of the compensation at once. Only the valid bits and the base are reset.
 Codes and ages of empty entries are never read.
