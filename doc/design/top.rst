@@ -1,10 +1,10 @@
 Top level, registers and TDD timer
 ==================================
 
-``dr_dfe`` is a thin shell. It synchronizes the reset, holds one register
-file (``dr_regs``), one TDD timer (``dr_tdd``), one ``dr_path`` per transmit
-path and the adaptation engine ``dr_adapt``, and routes the NCO phases
-between paths for NCO synchronization. Everything runs on ``clk``, and every
+``dr_dfe`` is a thin shell. It synchronizes the reset, registers the frame
+strobe, holds one register file (``dr_regs``), one TDD timer (``dr_tdd``),
+one ``dr_path`` per transmit path and the adaptation engine ``dr_adapt``, and
+routes the NCO phases between paths for NCO synchronization. Everything runs on ``clk``, and every
 block below the reset synchronizer is reset by its output.
 
 .. code-block:: text
@@ -134,8 +134,8 @@ The hold on shadow writes is ``taken_q`` OR ``commit_take``. The
 combinational term matters because a write that would take effect in the
 decision cycle must not slip into the commit after the timer has already
 loaded the table. ``commit_take`` is made from flops of ``dr_regs`` and
-``dr_tdd`` and from ``frame_strobe``, and the hold ends in flops, so the
-path is one way and the AXI4-Lite readies never see it.
+``dr_tdd`` and from the strobe register of ``dr_dfe``, and the hold ends in
+flops, so the path is one way and the AXI4-Lite readies never see it.
 
 Pulse builds
 ------------
@@ -234,6 +234,14 @@ TDD timer
 
 The exact rules are in the interface specification, section "TDD timer".
 Here we explain how the RTL gets there.
+
+``frame_strobe`` goes through one flop at the top of ``dr_dfe``, cleared by
+the synchronized reset, and ``dr_tdd`` and every ``dr_path`` take only that
+flop's output. Without it, ``commit_take`` followed the pin in the same cycle
+and enabled about 2,700 committed flops in ``dr_regs_rx``, so the pin would
+have needed a large fan-out and an early arrival. Now the pin drives one
+flop, and the whole block sees every strobe one cycle later, which the
+interface specification counts from.
 
 The timer has three parts:
 
@@ -431,8 +439,9 @@ requires none.
 ``dr_regs`` registers the OR of the paths' flags once more, so the end of a
 build reaches the decision two cycles later than it did with the
 combinational check. ``commit_take`` is still combinational in ``dr_tdd``,
-from ``frame_strobe`` and flops, and it ends in flops of ``dr_regs``, so
-``dr_regs`` and ``dr_tdd`` are each timed on their own.
+from the strobe register and other flops, and it ends in flops of
+``dr_regs`` and ``dr_regs_rx``, so ``dr_regs`` and ``dr_tdd`` are each timed
+on their own.
 
 Two outputs that feed a path arrived later than 800 ps in their own unit
 runs (``make synth-units``, see "Build and flow", section "Synthesis

@@ -39,7 +39,8 @@ Ports
    * - ``frame_strobe``
      - in
      - 1
-     - Frame strobe, applies a commit made with ``at_strobe`` set
+     - Frame strobe as registered at the port of ``dr_dfe``, applies a
+       commit made with ``at_strobe`` set
    * - ``in``
      - in
      - ``dr_pair_t``

@@ -33,7 +33,8 @@ Ports
    * - ``frame_strobe``
      - in
      - logic
-     - The top-level frame strobe, used by the restart rule
+     - The frame strobe as registered at the port of ``dr_dfe``, used by
+       the restart rule
    * - ``nco_sync_phase``
      - in
      - ``[3:0][31:0]``

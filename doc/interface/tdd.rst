@@ -19,8 +19,9 @@ point. The register is cleared by reset, so a strobe at the port while the
 block is in reset is never seen.
 
 The pair that appears on ``dac_data`` in the cycle of a frame strobe, one
-cycle after ``frame_strobe`` was high at the port, is at frame position 0, and the pair ``k`` cycles later is at position ``k``. All
-window times in the table are positions in cycles of this DAC time. With the
+cycle after ``frame_strobe`` was high at the port, is at frame position 0,
+and the pair ``k`` cycles later is at position ``k``. All window times in
+the table are positions in cycles of this DAC time. With the
 sideband registered once inside ``dr_duc`` and 296 cycles from the DUC output
 to the DAC, the timer needs to know a pair's window state 297 cycles ahead.
 It works 554 cycles ahead. The extra 257 cycles are a 256-cycle view of the
@@ -58,8 +59,7 @@ low and the timer table is all zero.
 
 In every cycle ``t`` the timer moves to cycle ``t+1`` as follows.
 
-While ``sync`` is low, a cycle with ``frame_strobe`` high is a *first
-strobe*. It sets ``c = 555`` and ``q = 0``, clears ``live`` and sets ``sync``
+While ``sync`` is low, the cycle of a frame strobe is a *first strobe*. It sets ``c = 555`` and ``q = 0``, clears ``live`` and sets ``sync``
 when ``F`` is at least ``FRAME_MIN``. If an armed commit is taken at this
 strobe (see below), the timer table is loaded first and its ``F`` decides.
 Without a first strobe nothing changes.

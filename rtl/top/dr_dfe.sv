@@ -70,6 +70,17 @@ module dr_dfe
       .rst_n_sync(rst_sync_n)
   );
 
+  // Frame strobe, registered at the port for every internal user
+  logic frame_strobe_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      frame_strobe_q <= 1'b0;
+    end else begin
+      frame_strobe_q <= frame_strobe;
+    end
+  end
+
   // Registers and commit
   dr_path_cfg_t [CFG.paths-1:0] path_cfg;
   dr_duc_cfg_t [CFG.paths-1:0] shadow_carriers;
@@ -207,7 +218,7 @@ module dr_dfe
   ) u_tdd (
       .clk               (clk),
       .rst_n             (rst_sync_n),
-      .frame_strobe      (frame_strobe),
+      .frame_strobe      (frame_strobe_q),
       .shadow_table      (shadow_table),
       .shadow_path_enable(shadow_path_enable),
       .commit_armed      (commit_armed),
@@ -257,7 +268,7 @@ module dr_dfe
     ) u_path (
         .clk             (clk),
         .rst_n           (rst_sync_n),
-        .frame_strobe    (frame_strobe),
+        .frame_strobe    (frame_strobe_q),
         .cfg             (path_cfg[p]),
         .commit          (commit),
         .shadow_carriers (shadow_carriers[p]),
@@ -452,6 +463,9 @@ module dr_dfe
   assert property (@(posedge clk) !rst_n |=>
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
       !s_axil_rvalid && !irq && s_axis_car_tready == '0 && dac_valid == '0);
+
+  a_strobe_registered :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) frame_strobe |=> frame_strobe_q);
 `endif
 
 endmodule
