@@ -269,7 +269,8 @@ Review of the receive chain
 The receive chain changed the architecture, so it had the same review before
 its design work, together with the rule that no combinational path runs
 between units. R11 comes from that rule, the other rows are the receive
-chain's findings.
+chain's findings. R16 was found later, by a probe of the ``rx_ctl`` unit
+bench against the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -350,3 +351,16 @@ chain's findings.
        separately.
      - The flow synthesis of ``dr_rx_path`` beside that of the transmit
        path, in the README
+   * - R16
+     - Two mismatching frame strobes in consecutive cycles, ``t`` and
+       ``t + 1``, with continuous reception on one path and offsets of -37
+       and -19. The receive window of every open path closes in ``t + 3``
+       in the RTL and one cycle later in the reference model, which also
+       lets a switch point in ``t + 3`` through. The specification did not
+       spell out which of the two decides.
+     - low
+     - The specification now says that every resynchronization applies the
+       rule from its own cycle, so the earliest one closes the window and
+       cancels the switch points. The RTL already did this. The model kept
+       only the latest resynchronization and must keep the earliest.
+     - ``rx_strobe_resync`` (top level)

@@ -364,6 +364,15 @@ in the meantime stay pending for that switch point. The receive side has no
 look-ahead, so unlike the TX windows it closes at once instead of at the
 ADC time of the strobe.
 
+Resynchronizations that follow each other closer than three cycles apart,
+for example two mismatching strobes in consecutive cycles, each apply this
+rule from their own cycle. The earliest one therefore decides: with
+resynchronizations in ``t`` and ``t + 1``, every path is not receive live
+from ``t + 3``, and a switch point in ``t + 3`` is cancelled. A later one
+never reopens the window or brings back a switch point. A switch point in
+``t + 2`` or earlier still happens, so the path is receive live in that
+cycle and closes in ``t + 3``.
+
 Receive commit
 ~~~~~~~~~~~~~~
 

@@ -384,7 +384,7 @@ module dr_tdd_rx
     assert property (@(posedge clk) disable iff (!rst_n) rx_switch[p] |-> rx_side[p].frame_start);
 
     a_frame_start_live :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_side[p].frame_start |-> live_q);
+    assert property (@(posedge clk) disable iff (!rst_n) switch_q |-> live_q);
 
     a_position_in_period :
     assert property (@(posedge clk) disable iff (!rst_n) live_q |-> position_q <= last_q);
