@@ -39,7 +39,7 @@ class dr_listener;
   virtual function void dac_sample(int path, dr_dac_sample_t sample);
   endfunction
 
-  // Edge at which the design samples frame_strobe high
+  // Cycle in which the block sees a strobe, one after the port
   virtual function void frame_strobe(longint unsigned cycle);
   endfunction
 
