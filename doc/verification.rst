@@ -59,7 +59,8 @@ one of each and starts them before the test's ``startup`` task.
        ``move_next(delta)`` shifts the next strobe (the later ones follow
        it), ``skip_next`` leaves one out, ``wait_strobe`` waits for the next
        one, ``next_strobe`` gives its edge and ``strobes`` lists the edges so
-       far.
+       far. ``next_block_strobe`` and ``seen`` give the same strobes one
+       cycle later, as the block sees them.
    * - ``dr_watchdog``
      - Fails the test when the edge count passes the test's ``cycle_limit``
        (or ``+CYCLE_LIMIT=<n>``).
@@ -102,9 +103,16 @@ Every monitor reads the ports just after a rising edge, so the value seen is
 the one the design presents to that edge, and every reported cycle is the
 edge number (``sys.cycle``). The cycle ``t`` of the specification is the
 cycle that ends at edge ``t``. A carrier beat at edge ``n`` was captured by
-the design at edge ``n``, a strobe at edge ``n`` is the specification's
-strobe in cycle ``n``, and a read accepted at edge ``h`` samples its
-register in cycle ``h + 1``. A DAC sample at edge ``n`` was driven by a
+the design at edge ``n``, and a read accepted at edge ``h`` samples its
+register in cycle ``h + 1``. ``dr_dfe`` registers ``frame_strobe`` once, so
+a strobe sampled at the port at edge ``n`` is the specification's strobe in
+cycle ``n + 1``. ``dr_strobe_gen`` drives the port and tells the listeners
+about the registered strobe, at ``n + 1``, so the model, the coverage and
+every listener count from the strobe the block sees. A strobe sampled
+before the reset synchronizer has released, or one followed by a reset
+before the next edge, is never passed on. ``next_strobe()`` and
+``strobes`` give port cycles, ``next_block_strobe()`` and ``seen`` the
+block's, and the tests place their waits and expectations on the block's. A DAC sample at edge ``n`` was driven by a
 register that was updated at edge ``n - 1``.
 
 The transmit listener hands every register write to the reference model at

@@ -45,6 +45,11 @@ class dr_strobe_gen;
     return next_cycle;
   endfunction
 
+  // Cycle in which the block will see the next strobe
+  function longint unsigned next_block_strobe();
+    return next_cycle + PORT_TO_BLOCK;
+  endfunction
+
   // Cycle in which the block sees a strobe driven at the port in port_cycle
   static function longint block_cycle(longint port_cycle);
     return port_cycle + longint'(PORT_TO_BLOCK);

@@ -62,7 +62,7 @@ class regs_access_test extends dr_regs_test_base;
     env.strobe.start(FRAME, 100);
     wait_commit_applied(FRAME);
     model.commit_applied();
-    strobe = env.strobe.next_strobe();
+    strobe = env.strobe.next_block_strobe();
     env.strobe.move_next(7);
     wait_until(strobe + 16);
     reg_read("EVENT_STATUS", data);

@@ -95,7 +95,7 @@ class regs_commit_test extends dr_regs_test_base;
     reg_check("STATUS", 32'h1, 32'hf);
 
     env.strobe.start(FRAME, 200);
-    strobe = env.strobe.next_strobe();
+    strobe = env.strobe.next_block_strobe();
     probe_status(strobe - 10, 30, items);
     foreach (items[i]) begin
       longint unsigned sampled = items[i].addr_cycle + 1;
@@ -112,7 +112,7 @@ class regs_commit_test extends dr_regs_test_base;
 
   // Shadow writes from the decision cycle on wait for the apply cycle
   local task held_writes();
-    longint unsigned strobe = env.strobe.next_strobe();
+    longint unsigned strobe = env.strobe.next_block_strobe();
     longint unsigned decision = strobe - DECISION_LEAD;
     longint unsigned apply = strobe + 1;
     dr_axil_item writes[$];
@@ -189,14 +189,14 @@ class regs_commit_test extends dr_regs_test_base;
   // The held frame length belongs to the next commit: strobes keep the old
   // spacing without a mismatch, then the next commit moves the prediction
   local task frame_length_change();
-    longint unsigned strobe = env.strobe.next_strobe();
+    longint unsigned strobe = env.strobe.next_block_strobe();
     longint unsigned decision = strobe - DECISION_LEAD;
     dr_axil_item items[$];
 
     wait_until(strobe + 8);
     reg_check("EVENT_STATUS", 0);
 
-    strobe   = env.strobe.next_strobe();
+    strobe   = env.strobe.next_block_strobe();
     decision = strobe - DECISION_LEAD;
     arm_commit();
     wait_builds_idle(50_000);
@@ -206,7 +206,7 @@ class regs_commit_test extends dr_regs_test_base;
     check_apply(items, strobe + 1);
     model.commit_applied();
 
-    strobe = env.strobe.next_strobe();
+    strobe = env.strobe.next_block_strobe();
     wait_until(strobe + 8);
     reg_check("EVENT_STATUS", 0);
     reg_check("STATUS", 32'h4, 32'h4);
@@ -216,7 +216,7 @@ class regs_commit_test extends dr_regs_test_base;
   // Arm two to five cycles before the decision: the build that the arm
   // starts is busy for at least four cycles, so the commit is deferred
   local task deferred_arm();
-    longint unsigned strobe = env.strobe.next_strobe();
+    longint unsigned strobe = env.strobe.next_block_strobe();
     longint unsigned decision = strobe - DECISION_LEAD;
     dr_axil_item arm;
     dr_axil_item items[$];
@@ -235,7 +235,7 @@ class regs_commit_test extends dr_regs_test_base;
     reg_check("STATUS", 32'h1, 32'h3);
     clear_events();
 
-    strobe = env.strobe.next_strobe();
+    strobe = env.strobe.next_block_strobe();
     probe_status(strobe - 6, 16, items, 1);
     check_apply(items, strobe + 1);
     model.commit_applied();
@@ -246,7 +246,7 @@ class regs_commit_test extends dr_regs_test_base;
   // Arm in the decision cycle or after it: the commit waits a frame and
   // TABLE_LATE is set
   local task late_arm();
-    longint unsigned strobe = env.strobe.next_strobe();
+    longint unsigned strobe = env.strobe.next_block_strobe();
     longint unsigned decision = strobe - DECISION_LEAD;
     dr_axil_item arm;
     dr_axil_item items[$];
@@ -264,7 +264,7 @@ class regs_commit_test extends dr_regs_test_base;
     reg_check("STATUS", 32'h1, 32'h3);
     clear_events();
 
-    strobe = env.strobe.next_strobe();
+    strobe = env.strobe.next_block_strobe();
     probe_status(strobe - 6, 16, items);
     check_apply(items, strobe + 1);
     model.commit_applied();

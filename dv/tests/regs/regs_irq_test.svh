@@ -38,7 +38,7 @@ class regs_irq_test extends dr_regs_test_base;
   local task irq_level();
     bit [31:0] both = 32'h1 << dr_reg_map::IRQ_STROBE_MISMATCH |
         32'h1 << dr_reg_map::IRQ_STROBE_MISSING;
-    longint unsigned strobe = env.strobe.next_strobe();
+    longint unsigned strobe = env.strobe.next_block_strobe();
 
     reg_write("IRQ_ENABLE", 0);
     env.strobe.move_next(7);
@@ -86,7 +86,7 @@ class regs_irq_test extends dr_regs_test_base;
       bit expected;
 
       env.strobe.move_next(5);
-      mismatch = env.strobe.next_strobe();
+      mismatch = env.strobe.next_block_strobe();
       wait_until(mismatch - 3 + (round / 2) % 3 - 1);
       clear = env.axil.post_write(reg_addr(name), 32'h1 << bit_index);
       env.axil.wait_done(clear);

@@ -31,7 +31,7 @@ class regs_protect_test extends dr_regs_test_base;
     arm_commit();
     wait_builds_idle(50_000);
     env.strobe.start(FRAME, 50);
-    first_strobe = env.strobe.next_strobe();
+    first_strobe = env.strobe.next_block_strobe();
     wait_commit_applied(FRAME);
     model.commit_applied();
 

@@ -81,27 +81,31 @@ class dr_tx_first_strobe_take_test extends dr_tx_frame_min_test;
     check_quiet(strobe0, later_strobe[2] + 63);
   endtask
 
-  // Moves the strobe after strobe0 to strobe0 + 1. The generator has driven
-  // the strobe of a cycle by the falling edge before it.
+  // Moves the port strobe after the one of strobe0 a cycle behind it. The
+  // generator has driven the strobe of a cycle by the falling edge before it,
+  // and the port runs one cycle ahead of the block.
   task strobe_in_next_cycle();
-    wait_until(strobe0 - 1);
+    longint port0;
+    port0 = strobe0 - dr_strobe_gen::PORT_TO_BLOCK;
+    wait_until(port0 - 1);
     @(negedge env.sys.clk);
-    if (env.strobe.next_strobe() != strobe0 + frame_length) begin
+    if (env.strobe.next_strobe() != port0 + frame_length) begin
       dr_report::error($sformatf("strobe generator: next strobe %0d in cycle %0d, expected %0d",
-                                 env.strobe.next_strobe(), env.sys.cycle, strobe0 + frame_length));
+                                 env.strobe.next_strobe(), env.sys.cycle, port0 + frame_length));
       return;
     end
     env.strobe.move_next(1 - frame_length);
   endtask
 
-  // The stimulus itself: strobes in strobe0 and strobe0 + 1 and none between
+  // The stimulus itself: the block sees strobes in strobe0 and strobe0 + 1
+  // and none between
   function void check_strobes();
     longint seen[$];
-    foreach (env.strobe.strobes[i])
-    if (longint'(env.strobe.strobes[i]) <= strobe0 + 150) seen.push_back(env.strobe.strobes[i]);
+    foreach (env.strobe.seen[i])
+    if (longint'(env.strobe.seen[i]) <= strobe0 + 150) seen.push_back(env.strobe.seen[i]);
     check(seen.size() == 2 && seen[0] == strobe0 && seen[1] == strobe0 + 1, $sformatf(
-          "strobes up to cycle %0d were %p, expected %0d and %0d", strobe0 + 150, seen, strobe0,
-          strobe0 + 1));
+          "strobes seen up to cycle %0d were %p, expected %0d and %0d", strobe0 + 150, seen,
+          strobe0, strobe0 + 1));
   endfunction
 
   task check_status(bit synchronized, bit epoch, string when);

@@ -139,10 +139,11 @@ virtual class dr_tx_test_base extends dr_test_base;
     return carrier.step();
   endfunction
 
-  // Frame strobes from first_delay edges on
+  // Frame strobes at the port from first_delay edges on. first_strobe and
+  // strobe_cycle() give the cycles in which the block sees them.
   function void start_strobes(longint first_delay);
     env.strobe.start(frame_length, first_delay);
-    first_strobe = env.strobe.next_strobe();
+    first_strobe = dr_strobe_gen::block_cycle(env.strobe.next_strobe());
   endfunction
 
   // Commit decision cycle of the frame that starts at strobe number k
