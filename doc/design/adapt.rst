@@ -1174,7 +1174,12 @@ and ``SLVERR`` for holes,
 buffer writes, unaligned addresses and the paths a build does not have. It
 runs with eight paths (``adapt_regs``) and two (``adapt_regs_p2``). The
 same folder holds ``dpd_arb``, which drives ``dr_dpd_arb`` with a streaming
-loop, a software source that waits for each answer, a toggling lock and an
-actuator that drops ``req_ready`` at random. It checks the refusals under
-the lock, the loop's priority and that every answer reaches its requester
-one cycle after acceptance.
+loop, a toggling lock and an actuator that drops ``req_ready`` at random.
+Software either waits for each answer, as ``dr_regs`` does, or offers its
+next request at once. The bench keeps its own copy of the holding register
+and checks the ready in every cycle, the cycles in which the held request is
+offered, the refusal in the first locked cycle, the loop's priority and
+that every answer reaches its requester in the cycle after the acceptance
+or refusal. The traffic mix changes every 400 cycles, with phases without
+loop requests, without lock changes and with an actuator that is always
+ready.

@@ -272,21 +272,30 @@ Actuator arbiter
 ----------------
 
 Each path has a ``dr_dpd_arb`` in front of its actuator, placed inside
-``dr_path``. It is purely combinational on the request side. The loop's
-request goes to the actuator whenever it is valid, and a software request
-goes only when the loop offers nothing and ``dpd_lock`` is low. While the
-lock is high a software request is taken at once and answered in the next
-cycle with ``refused`` set, without touching the actuator, so ``dr_regs``
-answers ``SLVERR`` and sets its ``DPD_REFUSED`` bit as for a refusal by the
-actuator itself.
+``dr_path``. A software request from ``dr_regs`` is first taken into a
+one-entry holding register, and ``sw_req_ready`` is the flop that says the
+register is empty. The loop's request goes to the actuator whenever it is
+valid, and the held software request goes only when the loop offers nothing
+and ``dpd_lock`` is low. When ``dpd_lock`` is high while a request is held,
+the request is dropped from the register and answered in the next cycle with
+``refused`` set, without touching the actuator, so ``dr_regs`` answers
+``SLVERR`` and sets its ``DPD_REFUSED`` bit as for a refusal by the actuator
+itself.
+
+The register was added because the ready used to follow the loop's request
+and lock in the same cycle, which made a combinational chain from
+``dr_adapt`` through ``dr_path`` into ``dr_regs``. It costs every software
+actuator write one cycle. ``dr_regs`` sends one actuator request at a time
+and waits for its answer, so the register is always empty when a request
+arrives and the ready never stalls it.
 
 The actuator answers exactly one cycle after it accepts, so one flop that
 remembers whether the accepted request was the software one is enough to
-route the answer. We did not put a register slice between the arbiter and
-the actuator, because the loop counts on that one-cycle answer. Instead the
-arbiter sits in ``dr_path``, so the flow run of the path times the request
-from the ports of ``dr_regs`` and ``dr_adapt`` through the arbiter into the
-bank logic of the actuator.
+route the answer. The loop side is still combinational, because the loop
+counts on that one-cycle answer, and it only meets flops of ``dr_adapt``
+and the bank logic of the actuator. The arbiter sits in ``dr_path``, so the
+flow run of the path times the loop request from the port of ``dr_adapt``
+through the arbiter into the bank logic of the actuator.
 
 Adaptation engine
 -----------------
@@ -449,13 +458,14 @@ actuator request ``dpd_req``, at 638 ps, and ``dr_rx_path`` its event
 pulses at 453 ps. ``dr_loop`` still passes ``solve_cycles`` of ``dr_solve``
 through to ``status`` as a wire, which its own run times as an input
 (821 ps), and ``dr_corr`` gives its latest output at 272 ps. Inside
-``dr_path`` the arbiter's software ready follows the loop's request and
-lock, which ``dr_adapt`` decodes from its sequencer state, and the software
-request, which comes from the write slot of ``dr_regs``. In the path's own run
-that ready arrives at 1,146 ps, beyond the 800 ps budget of ``dr_regs``,
-which takes it. This chain from ``dr_adapt`` through ``dr_path`` into
-``dr_regs`` is therefore not covered by the unit runs, and is a known
-issue until the arbiter registers its ready.
+``dr_path`` the arbiter's software ready used to follow the loop's request
+and lock, which ``dr_adapt`` decodes from its sequencer state, and the
+software request, which comes from the write slot of ``dr_regs``. In the
+path's own run that ready arrived at 1,146 ps, beyond the 800 ps budget of
+``dr_regs``, which takes it. The ready now leaves the arbiter's holding
+register (see "Actuator arbiter"), which removes the chain from
+``dr_adapt`` through ``dr_path`` into ``dr_regs``. The path's flow run has
+not been repeated since.
 
 The receive side adds no chain between units. ``rx_side`` and
 ``rx_switch`` leave flops of ``dr_tdd``, the committed receive settings

@@ -70,9 +70,15 @@ served last goes first. Every other address keeps the timing above.
 
 Writes to shadowed registers and to ``CTRL`` are held from the commit
 decision cycle until the commit has been applied (see the TDD section). A
-write through ``LUT_DATA``, ``STRUCT_WRITE`` or ``DPD_COMMIT`` is sent to
-the actuator in the cycle after it enters the write slot (``h + 1`` when it
-does not wait), and its response waits until the actuator has answered.
+write through ``LUT_DATA``, ``STRUCT_WRITE`` or ``DPD_COMMIT`` is offered to
+the path's actuator arbiter in the cycle after it enters the write slot
+(``h + 1`` when it does not wait). The arbiter always takes it in that
+cycle, because its register is empty whenever ``dr_regs`` offers a request,
+and offers it to the actuator from the next cycle on (see the adaptation
+engine section, "Software and the loop on one actuator"). The response
+waits for the answer, and ``bvalid`` rises two cycles after the answer
+cycle. With the loop quiet and the actuator ready, or with ``dpd_lock``
+high, the answer comes in ``h + 3`` and ``bvalid`` rises in ``h + 5``.
 
 Number the rising clock edges at which ``rst_n`` is sampled high as 1, 2,
 3 and so on. The reset synchronizer releases the block after edge 2, and

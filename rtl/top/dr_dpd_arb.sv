@@ -1,8 +1,9 @@
-// Actuator request arbiter of one path, between dr_regs and the loop. The
-// loop wins when both offer, and while the loop holds the lock a software
-// request is refused here without reaching the actuator. The actuator answers
-// exactly one cycle after it accepts, so a registered owner bit routes each
-// answer back to its requester.
+// Actuator request arbiter of one path, between dr_regs and the loop. A
+// software request waits in a one-entry register, so its ready leaves a flop
+// and never follows the loop. The held request goes to the actuator only while
+// the loop offers nothing and the lock is low, and is refused here when the
+// lock is high. The actuator answers exactly one cycle after it accepts, so a
+// registered owner bit routes each answer back to its requester.
 module dr_dpd_arb
   import dr_pkg::*;
 #(
@@ -36,6 +37,10 @@ module dr_dpd_arb
     input  rsp_t act_rsp
 );
 
+  logic sw_empty_q;
+  logic sw_empty_d;
+  req_t sw_held_q;
+  logic sw_take;
   logic sw_grant;
   logic sw_accept;
   logic sw_refuse;
@@ -43,16 +48,32 @@ module dr_dpd_arb
   logic sw_owner_q;
   logic sw_refused_q;
 
+  // Software holding register
+  assign sw_req_ready = sw_empty_q;
+  assign sw_take = sw_req_valid && sw_empty_q;
+  assign sw_empty_d = sw_empty_q ? !sw_req_valid : sw_accept || sw_refuse;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_empty_q <= 1'b1;
+      sw_held_q  <= '0;
+    end else begin
+      sw_empty_q <= sw_empty_d;
+      if (sw_take) begin
+        sw_held_q <= sw_req;
+      end
+    end
+  end
+
   // Request side
-  assign sw_grant = sw_req_valid && !lock && !loop_req_valid;
+  assign sw_grant = !sw_empty_q && !lock && !loop_req_valid;
   assign act_req_valid = loop_req_valid || sw_grant;
-  assign act_req = loop_req_valid ? loop_req : sw_req;
+  assign act_req = loop_req_valid ? loop_req : sw_held_q;
   assign loop_req_ready = act_req_ready;
-  assign sw_req_ready = lock ? act_req_ready : act_req_ready && !loop_req_valid;
 
   assign loop_accept = loop_req_valid && act_req_ready;
   assign sw_accept = sw_grant && act_req_ready;
-  assign sw_refuse = sw_req_valid && lock && act_req_ready;
+  assign sw_refuse = !sw_empty_q && lock;
 
   // Answer routing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,14 +100,23 @@ module dr_dpd_arb
 
 `ifndef SYNTHESIS
   logic loop_owner_q;
+  logic ready_next_q;
+  logic sw_owed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_owner_q <= 1'b0;
+      ready_next_q <= 1'b1;
+      sw_owed_q    <= 1'b0;
     end else begin
       loop_owner_q <= loop_accept;
+      ready_next_q <= sw_empty_d;
+      sw_owed_q    <= sw_take || (sw_owed_q && !sw_rsp_valid);
     end
   end
+
+  a_ready_from_flop :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_req_ready == ready_next_q);
 
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) !(loop_accept && sw_accept));
@@ -95,11 +125,21 @@ module dr_dpd_arb
   assert property (@(posedge clk) disable iff (!rst_n)
       act_rsp_valid == (sw_owner_q || loop_owner_q));
 
-  a_locked_never_reaches :
-  assert property (@(posedge clk) disable iff (!rst_n) lock && !loop_req_valid |-> !act_req_valid);
+  a_sw_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_rsp_valid |-> sw_owed_q);
+
+  a_sw_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_take |-> !sw_owed_q || sw_rsp_valid);
 
   a_sw_answered_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(sw_owner_q && sw_refused_q));
+
+  a_locked_never_reaches :
+  assert property (@(posedge clk) disable iff (!rst_n) lock && !loop_req_valid |-> !act_req_valid);
+
+  a_loop_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_req_valid |-> act_req_valid && act_req == loop_req && loop_req_ready == act_req_ready);
 
   a_loop_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

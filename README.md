@@ -265,8 +265,9 @@ runs. `dr_dfe` was not run through the flow.
 Every output of `dr_regs` leaves a flop, and the pulse builders' busy flags
 are registered in each path, so the commit build check no longer runs from
 one unit into another and back (design description, section "Outputs
-between units"). One chain is still open: the software ready of the
-actuator arbiter in `dr_path` arrives at 1,146 ps (Known issues).
+between units"). The software ready of the actuator arbiter in `dr_path`,
+which arrived at 1,146 ps, now leaves the arbiter's holding register. The
+path's flow run has not been repeated since (Known issues).
 
 `make area AREA_TOP=<unit>` maps with Yosys and ABC without buffering, so a
 net with a large fanout is timed as one small gate. It is a quick estimate
@@ -354,7 +355,7 @@ open.
 | `make synth` was not run on the whole product, neither at full size nor with two paths, and `dr_tdd`, which gained the receive window, was not run again | A full-size run needs an idle machine for hours, and the whole-path and engine runs alone took 106 to 108 minutes each on the shared machine. The unit runs cover every chain between units, because each output now leaves a register or arrives within its budget in its own run (design description, section "Outputs between units") |
 | `make gls` was not run on a routed `dr_txout` netlist of the current RTL | No `dr_txout` layout of this RTL finished |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
-| `sw_req_ready` of `dr_path` arrives at 1,145.5 ps in the path's own flow run (`make synth SYNTH_TOP=dr_path` on `956b7a2`), beyond the 800 ps output budget. Since the arbiter moved into the path, its software ready follows the loop's request and lock from `dr_adapt` in the same cycle, so the chain from `dr_adapt` through `dr_path` into `dr_regs` is not covered by the unit runs | Found by the rerun at the end of the work. The fix is a registered ready in `dr_dpd_arb` or a registered lock and request at the path's input, with the cycle change in the specification |
+| The flow run of `dr_path` has not been repeated since `dr_dpd_arb` registered its software ready. The last run (`make synth SYNTH_TOP=dr_path` on `956b7a2`) had `sw_req_ready` at 1,145.5 ps, beyond the 800 ps output budget, because it followed the loop's request and lock from `dr_adapt` in the same cycle | The ready now leaves a flop. Its arrival in the flow is not yet measured, because the flow runs are the lead's and take hours |
 | The receive chain is new and has not been through `make regress`, the whole-suite `make coverage` or the layout flow. Its top-level tests ran on seed 1 in CI and on seeds 2 to 5 before their last changes. `rx_agc_tdd` fails on seed 8 (not a CI seed) in its leakage-overrange check, not yet analysed. The covergroup bin `rx_switch_cg.cp_guard.none` is no longer reached after the offset weighting of `rx_ctl` changed | Found late in the work that built the chain |
 | A probe of `rx_ctl` with two mismatching frame strobes in consecutive cycles (paths with offsets -37 and -19, continuous reception on path 0) saw the receive window low for one cycle on paths 0, 1 and 3, where the model keeps it open. The committed `rx_ctl` draws do not reach it | Not yet judged against the specification's resynchronization rule, and not yet a directed test |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Only `rx_numpy` (NumPy carriers and measurements) is independent, and it runs the gain control in manual mode with `tready` always high and the window held open | The receive model was written from the specification without reading the RTL |
