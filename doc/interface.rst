@@ -133,7 +133,9 @@ asserted asynchronously and released through a two-flop synchronizer. While
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and every
 ``dac_valid`` is low, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low and
 ``irq`` is low. A transfer offered in the first cycle in which the ready
-signals are high is accepted normally.
+signals are high is accepted normally. The register of ``frame_strobe``
+samples the port from that same third edge on, so a strobe sampled high at
+an earlier edge is never seen.
 
 Reset clears every configuration register, shadow and active, to the values
 given in the register tables. Every counter, status bit and interrupt bit
