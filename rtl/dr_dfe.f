@@ -61,6 +61,7 @@ rtl/regs/dr_regs.sv
 rtl/tdd/dr_tdd_rx.sv
 rtl/tdd/dr_tdd.sv
 rtl/top/dr_dpd_arb.sv
+rtl/top/dr_nco_sync_select.sv
 rtl/top/dr_path.sv
 rtl/top/dr_dfe.sv
 rtl/adapt/dr_fp_round.sv

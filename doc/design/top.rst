@@ -276,6 +276,11 @@ the ``dr_regs`` active copy, which is one cycle ahead of the path copy, so
 in the apply cycle the register already holds the new source's phase of the
 previous cycle. A source path that the build does not have gives zero.
 
+The receive chains load their NCO phases the same way, with the source
+path taken from ``RX_CTRL`` of the committed receive settings. One module,
+``dr_nco_sync_select``, holds the select and its register, and ``dr_dfe``
+places one for the transmit paths and one in the receive generate block.
+
 Actuator arbiter
 ----------------
 

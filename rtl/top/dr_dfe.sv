@@ -236,20 +236,25 @@ module dr_dfe
       .rx_switch         (rx_switch)
   );
 
-  // NCO synchronization, one register behind the source path
+  // NCO synchronization
+  logic [CFG.paths-1:0][DR_PATH_W-1:0] nco_sync_path;
   logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] nco_phase;
   logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] nco_sync_phase;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int p = 0; p < CFG.paths; p++) begin
-      nco_sync_phase[p] <= '0;
-      for (int s = 0; s < CFG.paths; s++) begin
-        if (path_cfg[p].duc.nco_sync_path == DR_PATH_W'(s)) begin
-          nco_sync_phase[p] <= nco_phase[s];
-        end
-      end
+      nco_sync_path[p] = path_cfg[p].duc.nco_sync_path;
     end
   end
+
+  dr_nco_sync_select #(
+      .CFG(CFG)
+  ) u_nco_sync (
+      .clk           (clk),
+      .source        (nco_sync_path),
+      .nco_phase     (nco_phase),
+      .nco_sync_phase(nco_sync_phase)
+  );
 
   // Transmit paths
   dr_pair_t [CFG.paths-1:0] capture_tap;
@@ -414,20 +419,25 @@ module dr_dfe
       adc_pair <= adc_data;
     end
 
-    // NCO synchronization between receive paths, one register behind the source
+    // NCO synchronization between receive paths
+    logic [CFG.paths-1:0][DR_PATH_W-1:0] rx_nco_sync_path;
     logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] rx_nco_phase;
     logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] rx_nco_sync_phase;
 
-    always_ff @(posedge clk) begin
+    always_comb begin
       for (int p = 0; p < CFG.paths; p++) begin
-        rx_nco_sync_phase[p] <= '0;
-        for (int s = 0; s < CFG.paths; s++) begin
-          if (rx_cfg[p].ddc.nco_sync_path == DR_PATH_W'(s)) begin
-            rx_nco_sync_phase[p] <= rx_nco_phase[s];
-          end
-        end
+        rx_nco_sync_path[p] = rx_cfg[p].ddc.nco_sync_path;
       end
     end
+
+    dr_nco_sync_select #(
+        .CFG(CFG)
+    ) u_rx_nco_sync (
+        .clk           (clk),
+        .source        (rx_nco_sync_path),
+        .nco_phase     (rx_nco_phase),
+        .nco_sync_phase(rx_nco_sync_phase)
+    );
 
     for (genvar p = 0; p < CFG.paths; p++) begin : g_path
       dr_rx_path #(
