@@ -1,10 +1,10 @@
 Top level, registers and TDD timer
 ==================================
 
-``dr_dfe`` is a thin shell. It synchronizes the reset, holds one register
-file (``dr_regs``), one TDD timer (``dr_tdd``), one ``dr_path`` per transmit
-path and the adaptation engine ``dr_adapt``, and routes the NCO phases
-between paths for NCO synchronization. Everything runs on ``clk``, and every
+``dr_dfe`` is a thin shell. It synchronizes the reset, registers the frame
+strobe, holds one register file (``dr_regs``), one TDD timer (``dr_tdd``),
+one ``dr_path`` per transmit path and the adaptation engine ``dr_adapt``, and
+routes the NCO phases between paths for NCO synchronization. Everything runs on ``clk``, and every
 block below the reset synchronizer is reset by its output.
 
 .. code-block:: text
@@ -134,8 +134,8 @@ The hold on shadow writes is ``taken_q`` OR ``commit_take``. The
 combinational term matters because a write that would take effect in the
 decision cycle must not slip into the commit after the timer has already
 loaded the table. ``commit_take`` is made from flops of ``dr_regs`` and
-``dr_tdd`` and from ``frame_strobe``, and the hold ends in flops, so the
-path is one way and the AXI4-Lite readies never see it.
+``dr_tdd`` and from the strobe register of ``dr_dfe``, and the hold ends in
+flops, so the path is one way and the AXI4-Lite readies never see it.
 
 Pulse builds
 ------------
@@ -235,6 +235,14 @@ TDD timer
 The exact rules are in the interface specification, section "TDD timer".
 Here we explain how the RTL gets there.
 
+``frame_strobe`` goes through one flop at the top of ``dr_dfe``, cleared by
+the synchronized reset, and ``dr_tdd`` and every ``dr_path`` take only that
+flop's output. Without it, ``commit_take`` followed the pin in the same cycle
+and enabled about 2,700 committed flops in ``dr_regs_rx``, so the pin would
+have needed a large fan-out and an early arrival. Now the pin drives one
+flop, and the whole block sees every strobe one cycle later, which the
+interface specification counts from.
+
 The timer has three parts:
 
 #. The count stage holds the look-ahead count ``c``, the period count ``q``,
@@ -268,25 +276,39 @@ the ``dr_regs`` active copy, which is one cycle ahead of the path copy, so
 in the apply cycle the register already holds the new source's phase of the
 previous cycle. A source path that the build does not have gives zero.
 
+The receive chains load their NCO phases the same way, with the source
+path taken from ``RX_CTRL`` of the committed receive settings. One module,
+``dr_nco_sync_select``, holds the select and its register, and ``dr_dfe``
+places one for the transmit paths and one in the receive generate block.
+
 Actuator arbiter
 ----------------
 
 Each path has a ``dr_dpd_arb`` in front of its actuator, placed inside
-``dr_path``. It is purely combinational on the request side. The loop's
-request goes to the actuator whenever it is valid, and a software request
-goes only when the loop offers nothing and ``dpd_lock`` is low. While the
-lock is high a software request is taken at once and answered in the next
-cycle with ``refused`` set, without touching the actuator, so ``dr_regs``
-answers ``SLVERR`` and sets its ``DPD_REFUSED`` bit as for a refusal by the
-actuator itself.
+``dr_path``. A software request from ``dr_regs`` is first taken into a
+one-entry holding register, and ``sw_req_ready`` is the flop that says the
+register is empty. The loop's request goes to the actuator whenever it is
+valid, and the held software request goes only when the loop offers nothing
+and ``dpd_lock`` is low. When ``dpd_lock`` is high while a request is held,
+the request is dropped from the register and answered in the next cycle with
+``refused`` set, without touching the actuator, so ``dr_regs`` answers
+``SLVERR`` and sets its ``DPD_REFUSED`` bit as for a refusal by the actuator
+itself.
+
+The register was added because the ready used to follow the loop's request
+and lock in the same cycle, which made a combinational chain from
+``dr_adapt`` through ``dr_path`` into ``dr_regs``. It costs every software
+actuator write one cycle. ``dr_regs`` sends one actuator request at a time
+and waits for its answer, so the register is always empty when a request
+arrives and the ready never stalls it.
 
 The actuator answers exactly one cycle after it accepts, so one flop that
 remembers whether the accepted request was the software one is enough to
-route the answer. We did not put a register slice between the arbiter and
-the actuator, because the loop counts on that one-cycle answer. Instead the
-arbiter sits in ``dr_path``, so the flow run of the path times the request
-from the ports of ``dr_regs`` and ``dr_adapt`` through the arbiter into the
-bank logic of the actuator.
+route the answer. The loop side is still combinational, because the loop
+counts on that one-cycle answer, and it only meets flops of ``dr_adapt``
+and the bank logic of the actuator. The arbiter sits in ``dr_path``, so the
+flow run of the path times the loop request from the port of ``dr_adapt``
+through the arbiter into the bank logic of the actuator.
 
 Adaptation engine
 -----------------
@@ -431,8 +453,9 @@ requires none.
 ``dr_regs`` registers the OR of the paths' flags once more, so the end of a
 build reaches the decision two cycles later than it did with the
 combinational check. ``commit_take`` is still combinational in ``dr_tdd``,
-from ``frame_strobe`` and flops, and it ends in flops of ``dr_regs``, so
-``dr_regs`` and ``dr_tdd`` are each timed on their own.
+from the strobe register and other flops, and it ends in flops of
+``dr_regs`` and ``dr_regs_rx``, so ``dr_regs`` and ``dr_tdd`` are each timed
+on their own.
 
 Two outputs that feed a path arrived later than 800 ps in their own unit
 runs (``make synth-units``, see "Build and flow", section "Synthesis
@@ -449,13 +472,14 @@ actuator request ``dpd_req``, at 638 ps, and ``dr_rx_path`` its event
 pulses at 453 ps. ``dr_loop`` still passes ``solve_cycles`` of ``dr_solve``
 through to ``status`` as a wire, which its own run times as an input
 (821 ps), and ``dr_corr`` gives its latest output at 272 ps. Inside
-``dr_path`` the arbiter's software ready follows the loop's request and
-lock, which ``dr_adapt`` decodes from its sequencer state, and the software
-request, which comes from the write slot of ``dr_regs``. In the path's own run
-that ready arrives at 1,146 ps, beyond the 800 ps budget of ``dr_regs``,
-which takes it. This chain from ``dr_adapt`` through ``dr_path`` into
-``dr_regs`` is therefore not covered by the unit runs, and is a known
-issue until the arbiter registers its ready.
+``dr_path`` the arbiter's software ready used to follow the loop's request
+and lock, which ``dr_adapt`` decodes from its sequencer state, and the
+software request, which comes from the write slot of ``dr_regs``. In the
+path's own run that ready arrived at 1,146 ps, beyond the 800 ps budget of
+``dr_regs``, which takes it. The ready now leaves the arbiter's holding
+register (see "Actuator arbiter"), which removes the chain from
+``dr_adapt`` through ``dr_path`` into ``dr_regs``. The path's flow run has
+not been repeated since.
 
 The receive side adds no chain between units. ``rx_side`` and
 ``rx_switch`` leave flops of ``dr_tdd``, the committed receive settings

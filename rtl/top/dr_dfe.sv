@@ -70,6 +70,17 @@ module dr_dfe
       .rst_n_sync(rst_sync_n)
   );
 
+  // Frame strobe, registered at the port for every internal user
+  logic frame_strobe_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      frame_strobe_q <= 1'b0;
+    end else begin
+      frame_strobe_q <= frame_strobe;
+    end
+  end
+
   // Registers and commit
   dr_path_cfg_t [CFG.paths-1:0] path_cfg;
   dr_duc_cfg_t [CFG.paths-1:0] shadow_carriers;
@@ -207,7 +218,7 @@ module dr_dfe
   ) u_tdd (
       .clk               (clk),
       .rst_n             (rst_sync_n),
-      .frame_strobe      (frame_strobe),
+      .frame_strobe      (frame_strobe_q),
       .shadow_table      (shadow_table),
       .shadow_path_enable(shadow_path_enable),
       .commit_armed      (commit_armed),
@@ -225,20 +236,25 @@ module dr_dfe
       .rx_switch         (rx_switch)
   );
 
-  // NCO synchronization, one register behind the source path
+  // NCO synchronization
+  logic [CFG.paths-1:0][DR_PATH_W-1:0] nco_sync_path;
   logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] nco_phase;
   logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] nco_sync_phase;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int p = 0; p < CFG.paths; p++) begin
-      nco_sync_phase[p] <= '0;
-      for (int s = 0; s < CFG.paths; s++) begin
-        if (path_cfg[p].duc.nco_sync_path == DR_PATH_W'(s)) begin
-          nco_sync_phase[p] <= nco_phase[s];
-        end
-      end
+      nco_sync_path[p] = path_cfg[p].duc.nco_sync_path;
     end
   end
+
+  dr_nco_sync_select #(
+      .CFG(CFG)
+  ) u_nco_sync (
+      .clk           (clk),
+      .source        (nco_sync_path),
+      .nco_phase     (nco_phase),
+      .nco_sync_phase(nco_sync_phase)
+  );
 
   // Transmit paths
   dr_pair_t [CFG.paths-1:0] capture_tap;
@@ -257,7 +273,7 @@ module dr_dfe
     ) u_path (
         .clk             (clk),
         .rst_n           (rst_sync_n),
-        .frame_strobe    (frame_strobe),
+        .frame_strobe    (frame_strobe_q),
         .cfg             (path_cfg[p]),
         .commit          (commit),
         .shadow_carriers (shadow_carriers[p]),
@@ -403,20 +419,25 @@ module dr_dfe
       adc_pair <= adc_data;
     end
 
-    // NCO synchronization between receive paths, one register behind the source
+    // NCO synchronization between receive paths
+    logic [CFG.paths-1:0][DR_PATH_W-1:0] rx_nco_sync_path;
     logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] rx_nco_phase;
     logic [CFG.paths-1:0][DR_MAX_CARRIERS-1:0][31:0] rx_nco_sync_phase;
 
-    always_ff @(posedge clk) begin
+    always_comb begin
       for (int p = 0; p < CFG.paths; p++) begin
-        rx_nco_sync_phase[p] <= '0;
-        for (int s = 0; s < CFG.paths; s++) begin
-          if (rx_cfg[p].ddc.nco_sync_path == DR_PATH_W'(s)) begin
-            rx_nco_sync_phase[p] <= rx_nco_phase[s];
-          end
-        end
+        rx_nco_sync_path[p] = rx_cfg[p].ddc.nco_sync_path;
       end
     end
+
+    dr_nco_sync_select #(
+        .CFG(CFG)
+    ) u_rx_nco_sync (
+        .clk           (clk),
+        .source        (rx_nco_sync_path),
+        .nco_phase     (rx_nco_phase),
+        .nco_sync_phase(rx_nco_sync_phase)
+    );
 
     for (genvar p = 0; p < CFG.paths; p++) begin : g_path
       dr_rx_path #(
@@ -452,6 +473,9 @@ module dr_dfe
   assert property (@(posedge clk) !rst_n |=>
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
       !s_axil_rvalid && !irq && s_axis_car_tready == '0 && dac_valid == '0);
+
+  a_strobe_registered :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) frame_strobe |=> frame_strobe_q);
 `endif
 
 endmodule
