@@ -284,6 +284,7 @@ meets with +835 ps in the flow.
 | `dr_dpd_branch` layout (two `fakeregfile_128x64`), first two runs | The first stopped in clock tree synthesis at the resizer's buffer limit. The second, with the limit raised, placed and locked both macros and reached global routing at +749.8 ps setup (WC), and was stopped in detailed routing with 834 violations left | `make pnr PNR_TOP=dr_dpd_branch` |
 | `dr_dpd_branch` layout, third run, on `d7f4b24` (its RTL is unchanged since), with the port constraints of that commit | Passed: every net routed with no router DRC violation, both macros placed in the core, core 6,327 um2 at 45.6% utilization. Setup +740.7 ps (WC) and +1,340.7 ps (BC), hold +79.7 ps (WC) and +8.1 ps (BC), no negative slack. Power 5.32 mW (WC), 5.94 mW (BC). 87 minutes on two threads of a loaded machine | `make pnr PNR_TOP=dr_dpd_branch` |
 | `dr_cap` layout (eight `fakeram7_2048x39`), on `74a6d7c` | The first run stopped in clock tree synthesis at the resizer's buffer limit, with 7,299 hold buffers and a hold slack still at -306 ps, nearly all at input ports timed against the ideal clock at the port. The second, with the port delays on the virtual I/O clock, closed hold in clock tree synthesis with 5,484 buffers and reached +638.2 ps setup (WC) after global routing. Its detailed routing was killed twice by the machine's memory, at 12.4 GB, while other runs shared the machine | `make pnr PNR_TOP=dr_cap FLOW_F=rtl/adapt/dr_engine.f` |
+| `dr_cap` layout, third run, on `68b2213` (its RTL is unchanged since), started alone at the start of the work with the simulations kept small | Passed: every net routed with no router DRC violation, all eight macros placed, core 71,637 um2 at 41.1% utilization. Setup +769.3 ps (WC) and +1,221.4 ps (BC), hold +74.9 ps (WC) and +16.2 ps (BC), no negative slack. Power 23.61 mW (WC), 33.27 mW (BC). Detailed routing took 60 minutes on two threads and peaked at 16.6 GB, the whole run 80 minutes | `make pnr PNR_TOP=dr_cap` |
 | Gate-level check of the synthesized `dr_txout` netlist in Icarus, from X, against the RTL, on commit `df5de7f` | Every output known after reset and equal to the RTL's on all 3,996 cycles. The routed netlist of the first layout passed the same check on its older RTL, and was not run again | `make gls` |
 
 The runs of `dr_txout` and `dr_cap` after `d7f4b24` gave the port delays
