@@ -513,9 +513,10 @@ lock refuses never reaches it. Register writes then only move the model's
 LUT address. Each accepted commit also keeps a copy of the committed bank.
 
 The transmit tests in ``dv/tests/tx`` apply an actuator request to the
-model in the cycle after the handshake of its register write, the cycle in
-which the register section sends it to the actuator, without looking at the
-port. ``tx_dpd_immediate_swap`` is built here, so that its swaps inside
+model two cycles after the handshake of its register write, without looking
+at the port. The register section offers the write to the arbiter in the
+cycle after the handshake, and the arbiter's register passes it to the
+actuator in the cycle after that, because no loop runs in these tests. ``tx_dpd_immediate_swap`` is built here, so that its swaps inside
 windows are scored from the port itself.
 
 .. list-table::
@@ -1173,6 +1174,41 @@ from that phase and the rules of the capture-buffer window.
        correlation start of the visit before. The test runs up to eight
        visits and fails if one of the four cycles was never reached
 
+Software accesses under the loop's lock
+---------------------------------------
+
+``adapt_sw_lock`` runs on the two-path build with the settings of
+``adapt_capture_read``. A second probe bound into ``dr_adapt`` logs
+``dpd_lock`` of every path. Software sends single LUT writes, structure
+writes and immediate or strobe commits to path 0, drawn with
+``dr_rand_dpd_op`` of ``tx_dpd_random``, one at a time with the bus always
+ready, while the loop adapts. With the AW and W handshake in cycle ``H`` the
+arbiter takes the request at the end of ``H + 1`` and judges it in
+``H + 2``, so the expected outcome comes from the lock in ``H + 2`` alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_sw_lock``
+     - Each round takes one load of the loop. One access is placed so that
+       the lock rises in its judgement cycle or in the cycle after, one
+       falls at random inside the lock, one is placed so that the lock falls
+       in its judgement cycle or in the cycle after, and one to three fall
+       at random while the loop captures and solves. The rise is predicted
+       from the solve start and the fall from the rise, as measured in the
+       round before. An access judged under the lock must answer
+       ``SLVERR``, set its own ``DPD_REFUSED`` bit and never appear at the
+       actuator port. Any other access must appear at the port in its
+       judgement cycle with the fields software wrote, and answer ``OKAY``
+       or ``SLVERR`` and set its bit as the actuator, scored by the model,
+       answered it. Every access must have ``bvalid`` in ``H + 5``. The
+       DAC is compared with the model throughout. The test runs at least
+       six and up to ten rounds and fails if one of the four judgement
+       cycles around the edges was never reached
+
 Engine clamps
 -------------
 
@@ -1433,7 +1469,8 @@ closed-loop runs. ``dr_dpd_arb`` sees software and loop requests in one
 cycle only in its bench, because the loop requests only while its lock is
 high, and only the bench stalls and refuses actuator requests at random.
 ``regs_engine`` covers the register table, the holes and one event path at
-the top level.
+the top level, and ``adapt_sw_lock`` the arbiter's register and its
+judgement against the lock of a running loop.
 
 Actuator and output-stage cases
 -------------------------------

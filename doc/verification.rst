@@ -120,7 +120,9 @@ the end of the cycle in which the write takes effect, not when its response
 comes. A write whose address and data were taken at edge ``h`` takes effect
 at the end of the cycle before its ``bvalid`` rises, which is ``h + 1``
 unless it waited, and a write through ``LUT_DATA``, ``STRUCT_WRITE`` or
-``DPD_COMMIT`` reaches the actuator in ``h + 1``. The driver records the
+``DPD_COMMIT`` reaches the actuator in ``h + 2``, one cycle in ``dr_regs``
+and one in the register of the actuator arbiter, when the loop holds no
+lock on the path. The driver records the
 first edge with ``bvalid`` high for each write. The listener steps the model
 one edge behind the clock and applies a write just before it steps the cycle
 after its effect, so the write is always known by then, and it never goes in

@@ -8,7 +8,8 @@ DR_ADAPT_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.
   dv/tests/adapt/*.svh) $(DR_COVER_SOURCES)
 DR_ADAPT_FLAGS = +define+DR_TESTS_ADAPT -Idv/model -Idv/tests/tx -Idv/tests/adapt \
   dv/model/dr_model_pkg.sv dv/tests/tx/dr_tx_tests_pkg.sv dv/tests/adapt/dr_dpd_port_monitor.sv \
-  dv/tests/adapt/dr_adapt_phase_probe.sv dv/tests/adapt/dr_adapt_tests_pkg.sv
+  dv/tests/adapt/dr_adapt_phase_probe.sv dv/tests/adapt/dr_adapt_lock_probe.sv \
+  dv/tests/adapt/dr_adapt_tests_pkg.sv
 DR_ADAPT_PLUSARGS = +CFR_PROTO=$(abspath doc/interface/cfr_proto.rst) +ADAPT_DIR=.
 
 # One binary for two paths and one for eight
@@ -146,6 +147,10 @@ $(foreach name,$(DR_RULES_TESTS),$(eval $(call dr_adapt_test,$(name))))
 # Capture-buffer reads against the loop phases
 TESTS += adapt_capture_read
 $(eval $(call dr_adapt_test,adapt_capture_read))
+
+# Software actuator accesses against the loop's lock
+TESTS += adapt_sw_lock
+$(eval $(call dr_adapt_test,adapt_sw_lock))
 
 # Capture rejects, rollbacks, identity reloads and failed solves on every
 # path of eight, and protection trips against the loop phases on two paths

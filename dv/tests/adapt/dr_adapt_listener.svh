@@ -11,6 +11,17 @@ class dr_adapt_listener extends dr_tx_listener;
     bit [DR_MAX_BRANCHES-1:0] unwritten;
   } set_t;
 
+  // Every request at the actuator port, with the model's verdict, kept
+  // while log_requests is set
+  typedef struct {
+    longint      cycle;
+    dr_dpd_req_t req;
+    bit          refused;
+  } port_request_t;
+
+  bit            log_requests = 0;
+  port_request_t requests_seen[DR_MAX_PATHS][$];
+
   // Accepted commits per path, with the set that the committed bank held
   set_t        commits         [DR_MAX_PATHS]          [$];
   longint      port_requests   [DR_MAX_PATHS];
@@ -65,6 +76,8 @@ class dr_adapt_listener extends dr_tx_listener;
     dpd = model.path[item.path].dpd;
     refused = dpd.request(item.req);
     port_requests[item.path]++;
+    if (log_requests)
+      requests_seen[item.path].push_back('{cycle: item.cycle, req: item.req, refused: refused});
     if (refused) port_refusals[item.path]++;
     if (item.req.op == DR_DPD_OP_LUT && !refused) begin
       lut_writes[item.path]++;

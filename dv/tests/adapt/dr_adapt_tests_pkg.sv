@@ -19,6 +19,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_capread_tests.svh"
   `include "dr_adapt_path_tests.svh"
   `include "dr_adapt_clamp_tests.svh"
+  `include "dr_adapt_lock_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -54,6 +55,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_path_reload", dr_adapt_path_reload_test)
     `DR_ADAPT_TEST("adapt_protect_phases", dr_adapt_protect_phases_test)
     `DR_ADAPT_TEST("adapt_engine_clamp", dr_adapt_engine_clamp_test)
+    `DR_ADAPT_TEST("adapt_sw_lock", dr_adapt_sw_lock_test)
   endfunction
 
   `undef DR_ADAPT_TEST

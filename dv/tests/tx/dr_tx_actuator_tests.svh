@@ -222,7 +222,7 @@ class dr_tx_dpd_strobe_commit_test extends dr_tx_actuator_base;
     wait_until(first_strobe + 2);
     start_all_sources();
 
-    // The actuator takes the request in the cycle after the handshake
+    // The actuator takes the request two cycles after the handshake
     landed = 0;
     for (int k = 1; k <= 4 && landed == 0; k++) begin
       dr_axil_item item;
@@ -232,11 +232,11 @@ class dr_tx_dpd_strobe_commit_test extends dr_tx_actuator_base;
       bit [31:0] status;
       strobe = strobe_cycle(k);
       active_before = model.path[0].dpd.active_bank;
-      wait_until(strobe - 1 - lead);
+      wait_until(strobe - dr_tx_listener::SLOT_TO_ACTUATOR - lead);
       item = env.axil.post_write(reg_addr("DPD_COMMIT", 0), {30'd0, 1'b1, !active_before});
       env.axil.wait_done(item);
       info($sformatf("commit handshake at %0d, strobe at %0d", item.addr_cycle, strobe));
-      if (longint'(item.addr_cycle) + 1 != strobe) continue;
+      if (longint'(item.addr_cycle) + dr_tx_listener::SLOT_TO_ACTUATOR != strobe) continue;
       landed++;
 
       wait_until(strobe + 100);

@@ -294,14 +294,14 @@ class dr_tx_corner_swaps_test extends dr_tx_actuator_base;
     opening = strobe_cycle(k) + longint'(tdd.window_start[0]) + j * PERIOD_CYCLES - ACTUATOR_TO_DAC;
     decided = opening + SWAP_REACH + longint'(pairs);
     bank = !model.path[p].dpd.active_bank;
-    wait_until(decided - 1 - lead);
+    wait_until(decided - dr_tx_listener::SLOT_TO_ACTUATOR - lead);
     item = env.axil.post_write(reg_addr("DPD_COMMIT", p), {30'd0, 1'b0, bank});
     env.axil.wait_done(item);
     info($sformatf("path %0d: immediate swap to bank %0d accepted at %0d for %0d", p, bank,
-                   item.addr_cycle + 1, decided));
-    check(longint'(item.addr_cycle) + 1 == decided,
+                   item.addr_cycle + dr_tx_listener::SLOT_TO_ACTUATOR, decided));
+    check(longint'(item.addr_cycle) + dr_tx_listener::SLOT_TO_ACTUATOR == decided,
           $sformatf("path %0d: immediate swap accepted at %0d, aimed at %0d", p,
-                    item.addr_cycle + 1, decided));
+                    item.addr_cycle + dr_tx_listener::SLOT_TO_ACTUATOR, decided));
     wait_until(env.sys.cycle + 50);
     check(model.path[p].dpd.active_bank == bank, $sformatf("path %0d: immediate swap not made", p));
     swaps++;

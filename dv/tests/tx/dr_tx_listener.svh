@@ -1,6 +1,11 @@
 // Feeds the reference model from the monitors and scores the DAC ports
 class dr_tx_listener extends dr_listener;
 
+  // Cycles from an actuator write entering the write slot to the actuator
+  // taking it, through dr_regs and the register of the arbiter, when the
+  // loop holds no lock
+  localparam longint SLOT_TO_ACTUATOR = 2;
+
   typedef struct {
     bit          valid[DR_MAX_PATHS][DR_MAX_CARRIERS];
     dr_iq_t      data[DR_MAX_PATHS][DR_MAX_CARRIERS];
@@ -87,8 +92,9 @@ class dr_tx_listener extends dr_listener;
   // A local write takes effect in the cycle before its bvalid rises, which
   // is h + 1 unless it waited. An actuator write enters the write slot at h,
   // or when the write before it leaves the slot (the cycle before that
-  // write's bvalid), whichever is later, and reaches the actuator in the
-  // next cycle. Its response comes later.
+  // write's bvalid), whichever is later, goes to the arbiter in the next
+  // cycle and reaches the actuator in the cycle after. Its response comes
+  // later.
   local function longint effect_cycle(dr_axil_item item);
     longint handshake;
     handshake = longint'(item.addr_cycle);
@@ -99,7 +105,7 @@ class dr_tx_listener extends dr_listener;
         if (longint'(previous_write.bvalid_cycle) - 1 > handshake)
           handshake = longint'(previous_write.bvalid_cycle) - 1;
       end
-      return handshake + 1;
+      return handshake + SLOT_TO_ACTUATOR;
     end
     if (item.bvalid_cycle == 0) return -1;
     if (longint'(item.bvalid_cycle) < handshake + 2)
