@@ -1182,9 +1182,12 @@ Software accesses under the loop's lock
 ``dpd_lock`` of every path. Software sends single LUT writes, structure
 writes and immediate or strobe commits to path 0, drawn with
 ``dr_rand_dpd_op`` of ``tx_dpd_random``, one at a time with the bus always
-ready, while the loop adapts. With the AW and W handshake in cycle ``H`` the
-arbiter takes the request at the end of ``H + 1`` and judges it in
-``H + 2``, so the expected outcome comes from the lock in ``H + 2`` alone.
+ready, while the loop adapts. Every entry of both banks is written before
+the loop starts, because a drawn structure may enable any branch and
+entries left unwritten since reset are undefined. With the AW and W
+handshake in cycle ``H`` the arbiter takes the request at the end of
+``H + 1`` and judges it in ``H + 2``, so the expected outcome comes from the
+lock in ``H + 2`` alone.
 
 .. list-table::
    :header-rows: 1

@@ -173,6 +173,36 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
     endcase
   endtask
 
+  // Every entry of both banks, drawn as tx_dpd_random draws its sets, so
+  // that a structure drawn later never enables a branch with entries that
+  // were not written since reset
+  task preload_banks();
+    dr_rand_dpd_op set;
+    set = new("preload");
+    set.c_kind.constraint_mode(0);
+    for (int b = 1; b >= 0; b--) begin
+      for (int k = 0; k < DR_MAX_BRANCHES; k++) begin
+        bit [31:0] entries[128];
+        set.require(set.randomize() with {
+          kind == dr_tx_tests_pkg::DR_DPD_OP_LUT;
+          path == local::path;
+          bank == 1'(b);
+          branch == 3'(k);
+          bin == 0;
+          writes == dr_rand_dpd_op::LUT_ENTRIES;
+        });
+        foreach (entries[n]) entries[n] = set.entry(n, (k == 0) ? 16384 : 0);
+        load_lut(path, 1'(b), k, entries);
+      end
+      write_structure(path, 1'(b), 8'h01, 0, 0);
+      if (b == 1) dpd_commit(path, 1, 0);
+    end
+    run_cycles(8);
+    check(model.path[path].dpd.bank_valid[0] && model.path[path].dpd.bank_valid[1] &&
+              model.path[path].dpd.active_bank == 1,
+          "the preloaded banks are not both valid with bank 1 active");
+  endtask
+
   // Sends a prepared access with its handshake in cycle target, or at once
   // when target is negative, then reads and clears DPD_REFUSED
   task send(access_t access, longint target);
@@ -391,6 +421,7 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
     end
     configure_transmit(path);
     configure_engine(path);
+    preload_banks();
     start_transmit();
     adapt.log_requests = 1;
     env.axil.max_valid_delay = 0;
