@@ -132,6 +132,9 @@ lint:
 	  echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: passed"
 
+# Allowed input-to-output paths of the units of the product
+BOUNDARY_TABLE := syn/boundary_paths.tsv
+
 elab:
 	@test -f $(PRODUCT_F) || { echo "elab: missing $(PRODUCT_F)"; exit 1; }
 	@mkdir -p $(BUILD)/elab
@@ -146,10 +149,12 @@ elab:
 	  bash syn/elab.sh $$top $(BUILD)/elab/$$top $(ENGINE_F) \
 	    >$(BUILD)/elab/$$top.txt 2>&1 || engine=1; \
 	done; \
+	bash syn/boundary.sh $(PRODUCT_TOP) $(BUILD)/elab/boundary $(PRODUCT_F) \
+	  $(BOUNDARY_TABLE) >$(BUILD)/elab/boundary.txt 2>&1; boundary=$$?; \
 	cat $(BUILD)/elab/product.txt $(BUILD)/elab/path.txt $(BUILD)/elab/rx_path.txt \
-	  $(addprefix $(BUILD)/elab/,$(addsuffix .txt,$(ENGINE_TOPS))); \
-	if [ $$first -ne 0 ] || [ $$second -ne 0 ] || [ $$engine -ne 0 ]; then \
-	  echo "elab: FAILED"; exit 1; fi; \
+	  $(addprefix $(BUILD)/elab/,$(addsuffix .txt,$(ENGINE_TOPS))) $(BUILD)/elab/boundary.txt; \
+	if [ $$first -ne 0 ] || [ $$second -ne 0 ] || [ $$engine -ne 0 ] || \
+	  [ $$boundary -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; \
 	echo "elab: passed"
 
 formal:

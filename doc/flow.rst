@@ -39,9 +39,15 @@ Targets
        flattened design, a count of latch cells, then ``opt -fast`` and
        ``check -assert``. One path (``dr_path``), ``dr_solve`` and
        ``dr_corr`` are checked whole, and the product with the paths as black
-       boxes, which keeps the run short
+       boxes, which keeps the run short. Then ``syn/boundary.sh`` compares
+       the input-to-output paths at the ports of every unit of ``dr_dfe``
+       with ``syn/boundary_paths.tsv`` (design description, section
+       "Outputs between units"), in about 70 s
      - A latch cell, a combinational loop, an undriven or multiply driven net,
-       or a log without the check summary
+       or a log without the check summary. A unit path missing from the
+       table or a row whose path is gone, two listed paths that meet across
+       a connection of ``dr_dfe``, or a unit or result the boundary check
+       cannot read
    * - ``formal``
      - The SymbiYosys proofs in ``formal/``, through ``scripts/formal.sh``.
        The peak proof of ``dr_cfr_det`` is by k-induction at depth 4, the

@@ -319,11 +319,69 @@ arrives within those 800 ps, because that is what the receiving unit was
 timed with. An output that depends combinationally on an input joins the
 two units into one path, and such units must be timed together.
 
+``make elab`` checks this at the ports of every unit that ``dr_dfe``
+instantiates: ``dr_regs``, ``dr_tdd``, ``dr_path``, ``dr_adapt``,
+``dr_regs_rx``, ``dr_rx_path`` and ``dr_reset_sync``. Yosys reads each unit
+flattened and, for every output port, lists the input ports in its
+combinational cone, cut at flops, memory macros and the write side of flop
+arrays. A flop array read at a variable index is crossed from the address
+to the data, as its read multiplexer would be. ``syn/boundary_paths.tsv``
+lists every path we allow, with its reason. ``syn/boundary.sh`` fails on a
+path missing from the table, on a row whose path is gone, on a unit it
+cannot read and on a result it cannot parse. It then reads ``dr_dfe`` with
+the units as empty boxes and follows every connection between two units
+through the top level's own logic, stopping at its flops. When a listed path
+of one unit ends in a port that feeds an input with a listed path of
+another unit, the two make a path that neither unit run times, and the
+check fails on that too.
+
+The units are read at full size, because the whole check takes about 70 s
+of one core (``dr_rx_path`` 36 s, ``dr_path`` 20 s, the top level 20 s).
+The top level is read with two paths, which shows every kind of connection
+between the units.
+
+.. list-table:: Input-to-output paths allowed at the unit ports
+   :header-rows: 1
+   :widths: 14 30 26 30
+
+   * - Unit
+     - Inputs
+     - Outputs
+     - Where the outputs end
+   * - ``dr_tdd``
+     - ``frame_strobe``, ``commit_armed``, ``builds_busy``
+     - ``commit_take``, ``commit_apply``, ``commit_deferred``
+     - Flops of ``dr_regs``, and ``commit_take`` also the hold of
+       ``dr_regs_rx``
+   * - ``dr_tdd``
+     - ``frame_strobe``
+     - ``strobe_mismatch``, ``strobe_missing``
+     - Sticky bits of ``dr_regs``
+   * - ``dr_tdd``
+     - ``commit_armed``
+     - ``table_late``
+     - Sticky bit of ``dr_regs``
+   * - ``dr_regs_rx``
+     - ``req``, ``commit_take``
+     - ``req_ready``
+     - Flops of ``dr_regs``
+
+The commit decision is made in the strobe cycle, so ``dr_tdd`` cannot
+register it without moving the commit. ``dr_regs_rx`` refuses a shadow
+write from the decision cycle on, as ``dr_regs`` holds its own. Together
+these two rows make the one chain the check finds today:
+``frame_strobe``, ``commit_armed`` or ``builds_busy`` through ``dr_tdd`` to
+``commit_take``, through ``dr_regs_rx`` to ``req_ready``, and into the
+forwarding port of ``dr_regs``. ``make elab`` fails on it, and it is a
+known issue until ``dr_regs_rx`` takes its hold from a flop or the two
+units are timed together.
+
 The arrivals below are those of ``make synth-units`` at the slow corner
 before placement (see "Build and flow", section "Synthesis results").
-We checked every output of the units inside ``dr_path`` and ``dr_adapt``
-by reading the RTL and by a Yosys query on each elaborated, flattened unit,
-which traces every output bit back to a register, a macro or an input port.
+Before the check above was part of ``make elab``, we checked every output
+of the units inside ``dr_path`` and ``dr_adapt`` by reading the RTL and by
+a one-off Yosys query on each elaborated, flattened unit, which traced every
+output bit back to a register, a macro or an input port.
 A read of a flop array at a fixed index counts as a register. The
 engine units were checked again after ``dr_solve`` and ``dr_loop`` were
 split into their sequencers and datapaths, with the same result. When

@@ -352,9 +352,10 @@ open.
 | Issue | Reason |
 |---|---|
 | Two of the three unit layouts asked for have not passed. `dr_dpd_branch` passed on its third run. `dr_txout` had three runs: its best is still the first (routed with no DRC violation, hold -3.2 ps at the fast corner), and the third was stopped in its second detailed-routing pass with 2,674 violations left. `dr_cap` had two runs: the second reached +638.2 ps setup after global routing and its detailed routing was killed twice by the machine's memory. The whole product was not laid out | Listed as misses with their best figures after the attempts the work allowed (see Layout and gate level). Each detailed routing takes 8.5 GB (`dr_txout`) and 12.4 GB (`dr_cap`) and about an hour, which did not fit beside the simulations of the session. The product is about 8.5 million cells, some 280 hours of routing here |
-| `make synth` was not run on the whole product, neither at full size nor with two paths, and `dr_tdd`, which gained the receive window, was not run again | A full-size run needs an idle machine for hours, and the whole-path and engine runs alone took 106 to 108 minutes each on the shared machine. The unit runs cover every chain between units, because each output now leaves a register or arrives within its budget in its own run (design description, section "Outputs between units") |
+| `make synth` was not run on the whole product, neither at full size nor with two paths, and `dr_tdd`, which gained the receive window, was not run again | A full-size run needs an idle machine for hours, and the whole-path and engine runs alone took 106 to 108 minutes each on the shared machine. The unit runs cover the chains between units, because each output now leaves a register or arrives within its budget in its own run (design description, section "Outputs between units"), except the chain from `dr_tdd` through `dr_regs_rx` below |
 | `make gls` was not run on a routed `dr_txout` netlist of the current RTL | No `dr_txout` layout of this RTL finished |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
+| `make elab` fails in its unit-boundary check on one chain through two units: `frame_strobe`, `commit_armed` and `builds_busy` reach `commit_take` of `dr_tdd` combinationally, `commit_take` reaches `req_ready` of `dr_regs_rx` (a shadow write is held from the decision cycle on), and the ready ends in flops of `dr_regs`. Neither unit run times the whole path | Found by the check when it was added. `dr_regs_rx` must take its hold from a flop, which moves a receive shadow write near a commit and needs a rule in the specification, or the two units must be timed together |
 | The flow run of `dr_path` has not been repeated since `dr_dpd_arb` registered its software ready. The last run (`make synth SYNTH_TOP=dr_path` on `956b7a2`) had `sw_req_ready` at 1,145.5 ps, beyond the 800 ps output budget, because it followed the loop's request and lock from `dr_adapt` in the same cycle | The ready now leaves a flop. Its arrival in the flow is not yet measured, because the flow runs are the lead's and take hours |
 | The receive chain is new and has not been through `make regress`, the whole-suite `make coverage` or the layout flow. Its top-level tests ran on seed 1 in CI and on seeds 2 to 5 before their last changes. `rx_agc_tdd` fails on seed 8 (not a CI seed) in its leakage-overrange check, not yet analysed. The covergroup bin `rx_switch_cg.cp_guard.none` is no longer reached after the offset weighting of `rx_ctl` changed | Found late in the work that built the chain |
 | A probe of `rx_ctl` with two mismatching frame strobes in consecutive cycles (paths with offsets -37 and -19, continuous reception on path 0) saw the receive window low for one cycle on paths 0, 1 and 3, where the model keeps it open. The committed `rx_ctl` draws do not reach it | Not yet judged against the specification's resynchronization rule, and not yet a directed test |
