@@ -1311,8 +1311,9 @@ reasonable run time:
        with stand-ins for ``dr_loop`` and ``dr_cap`` (settings and their
        place in ``dr_adapt_cfg_t``, random status, 300 random events,
        commands under a stalling ``cmd_ready``, buffer reads, holes), and
-       ``dr_dpd_arb`` with a streaming loop, a toggling lock and a stalling
-       actuator
+       ``dr_dpd_arb`` with a streaming loop, a toggling lock, a stalling
+       actuator and software that waits for each answer or streams, against
+       the holding-register rule cycle by cycle
 
 CFR bench checks
 ----------------
