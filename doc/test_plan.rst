@@ -470,6 +470,9 @@ comparing its unit cycle by cycle with the same model classes, except
        block boundary in continuous reception, manual codes, ``adc_valid``
        drops, overload at code 63, random settings and reset in mid-run.
        Every run also checks that it saw what it claims
+   * - ``rx_agc_tdd_seed8``
+     - The ``tdd`` scenario on seed 8, kept as a case of its own because
+       that seed fails (see the known failures)
    * - ``rx_ctl``, ``rx_ctl_offsets``
      - The receive window, switch point, epoch and frame-start flag of
        ``dr_tdd_rx`` against a reference written from the TDD section, with

@@ -20,3 +20,13 @@ $(addprefix test-rx_agc_,$(RX_AGC_SCENARIOS)): test-rx_agc_%:
 	@mkdir -p $(BUILD)/rx_agc_$*
 	flock $(BUILD)/rx_agc_bench.lock $(MAKE) --no-print-directory $(RX_AGC_BENCH)
 	cd $(BUILD)/rx_agc_$* && $(abspath $(RX_AGC_BENCH)) $(VL_RUN_FLAGS) +TEST=$*
+
+# Seed 8 of the TDD scenario, kept as a case of its own
+TESTS += rx_agc_tdd_seed8
+
+.PHONY: test-rx_agc_tdd_seed8
+test-rx_agc_tdd_seed8: override SEED = 8
+test-rx_agc_tdd_seed8:
+	@mkdir -p $(BUILD)/rx_agc_tdd_seed8
+	flock $(BUILD)/rx_agc_bench.lock $(MAKE) --no-print-directory $(RX_AGC_BENCH)
+	cd $(BUILD)/rx_agc_tdd_seed8 && $(abspath $(RX_AGC_BENCH)) $(VL_RUN_FLAGS) +TEST=tdd
