@@ -441,6 +441,19 @@ receive counter of every path with the model's count.
        issued and every consumer is ready. The write must read back, and
        the run after the reset is compared like the one before it
      - Reset in mid-traffic on every stream
+   * - ``rx_strobe_resync``
+     - Two frame strobes in consecutive cycles at frame position 3000, both
+       mismatching, with path 0 in continuous reception at offset -37 and
+       path 1 in its TDD windows at offset -19, every carrier running.
+       Carriers 0 to 2 run at 122.88 MS/s behind consumers that are always
+       ready, so their beats carry the window flag of every cycle. The test
+       reads that flag back 28 cycles after the cycle at ``dr_rx_path`` and
+       compares it with the model's window in every cycle from the first
+       switch point on, with no cycle left out. It also needs the mismatch
+       bit of ``EVENT_STATUS`` and two switch points after the
+       resynchronization
+     - A resynchronization while every window is open, and a second one
+       before the first has closed them
 
 The receive units also have benches of their own in ``dv/unit``, each
 comparing its unit cycle by cycle with the same model classes, except

@@ -149,7 +149,8 @@ class dr_rx_window_model;
       end
     end
     if (taken) for (int p = 0; p < paths; p++) committed[p] = load_rx[p];
-    if (resync) cancel_from = t + RESYNC_DELAY;
+    // A second resynchronization before the first has acted does not move it
+    if (resync && cancel_from < 0) cancel_from = t + RESYNC_DELAY;
 
     // Period position for the next cycle
     for (int p = 0; p < paths; p++) begin

@@ -2,17 +2,19 @@
 //
 // A strobe "at cycle n" is sampled high by the design at edge n. move_next
 // shifts only the next strobe and the later ones follow it, skip_next leaves
-// one out.
+// one out. double_next adds a strobe in the cycle after the next one, and the
+// later strobes follow the added one.
 class dr_strobe_gen;
   virtual dr_sys_if      sys;
-  dr_listener            listeners    [$];
+  dr_listener            listeners      [$];
 
   longint unsigned       frame_length;
-  longint unsigned       strobes      [$];
+  longint unsigned       strobes        [$];
 
   local bit              running;
   local longint unsigned next_cycle;
   local bit              skip_pending;
+  local bit              double_pending;
   local longint unsigned driven_cycle;
 
   function new(virtual dr_sys_if sys);
@@ -40,6 +42,10 @@ class dr_strobe_gen;
 
   function void skip_next();
     skip_pending = 1;
+  endfunction
+
+  function void double_next();
+    double_pending = 1;
   endfunction
 
   task wait_strobe();
@@ -72,6 +78,10 @@ class dr_strobe_gen;
         driven_cycle = cycle + 1;
       end
       next_cycle = cycle + 1 + frame_length;
+      if (double_pending && driven_cycle == cycle + 1) begin
+        double_pending = 0;
+        next_cycle = cycle + 2;
+      end
     end else begin
       sys.frame_strobe <= 0;
     end

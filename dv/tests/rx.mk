@@ -27,7 +27,7 @@ test-$(1):
 	cd $(BUILD)/$(1) && $(abspath $(BUILD))/tb/rx_p$(3)/Vtb_top +TEST=$(2) $(VL_RUN_FLAGS)
 endef
 
-DR_RX_TESTS := rx_basic rx_agc_leakage rx_frame_switch rx_disable_held rx_reset
+DR_RX_TESTS := rx_basic rx_agc_leakage rx_frame_switch rx_disable_held rx_reset rx_strobe_resync
 TESTS += $(DR_RX_TESTS) rx_p8
 $(foreach name,$(DR_RX_TESTS),$(eval $(call dr_rx_test,$(name),$(name),2)))
 $(eval $(call dr_rx_test,rx_p8,rx_p8,8))

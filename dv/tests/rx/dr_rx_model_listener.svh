@@ -181,6 +181,10 @@ class dr_rx_model_listener extends dr_rx_listener;
     last_code[p] = model.atten[p];
   endfunction
 
+  // Extra checks of a test, after the model has stepped edge n
+  virtual function void cycle_checked(longint n, dr_rx_ports_t now);
+  endfunction
+
   // Runs the model over every edge before the current one
   function void advance(longint current);
     if (next_cycle < 0) next_cycle = current;
@@ -210,6 +214,7 @@ class dr_rx_model_listener extends dr_rx_listener;
             scoreboard.compare(p, n, model.atten[p], model.tvalid[p], model.tdata[p],
                                model.tuser[p], ports[n], carriers);
         end
+        cycle_checked(n, ports[n]);
       end
       if (ports.exists(n)) ports.delete(n);
       if (strobes.exists(n)) strobes.delete(n);

@@ -22,7 +22,7 @@ virtual class dr_rx_test_base extends dr_test_base;
     scoreboard = new();
     void'($value$plusargs("REPORT_LIMIT=%d", scoreboard.report_limit));
     void'($value$plusargs("ERROR_LIMIT=%d", dr_report::max_printed));
-    listener = new(model, scoreboard, rx.coverage, env.paths, env.carriers);
+    listener = make_listener();
     rx.add_listener(listener);
     fork
       forever begin
@@ -39,6 +39,10 @@ virtual class dr_rx_test_base extends dr_test_base;
     env.sys.rst_n = 0;
     super.startup();
   endtask
+
+  virtual function dr_rx_model_listener make_listener();
+    make_listener = new(model, scoreboard, rx.coverage, env.paths, env.carriers);
+  endfunction
 
   virtual function void final_check();
     listener.advance(env.sys.cycle);

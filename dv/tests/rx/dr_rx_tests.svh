@@ -476,3 +476,191 @@ class dr_rx_reset_test extends dr_rx_test_base;
     for (int p = 0; p < env.paths; p++) compare_counters(p);
   endtask
 endclass
+
+// The receive-window flag of every cycle at dr_rx_path, read back from the
+// beats of carriers 0 to 2 at 122.88 MS/s, whose reference cycles take every
+// schedule slot between them. Their sinks must be always ready, so that each
+// beat is taken in the first cycle it is presented.
+class dr_rx_window_listener extends dr_rx_model_listener;
+  // From dr_rx_path to dr_ddc (6) and on to the first presented cycle (22)
+  localparam longint BEAT_LAG = 28;
+  localparam int unsigned PROBE_CARRIERS = 3;
+
+  bit     model_flag      [DR_MAX_PATHS][longint];
+  longint compared        [DR_MAX_PATHS];
+  longint last_compared   [DR_MAX_PATHS];
+  longint gaps            [DR_MAX_PATHS];
+  longint flag_mismatches [DR_MAX_PATHS];
+  longint model_disagrees;
+  longint closed_runs     [DR_MAX_PATHS];
+  bit     last_flag       [DR_MAX_PATHS];
+
+  function new(dr_rx_chain_model model, dr_rx_scoreboard scoreboard, dr_rx_coverage coverage,
+               int unsigned paths, int unsigned carriers);
+    super.new(model, scoreboard, coverage, paths, carriers);
+    for (int p = 0; p < DR_MAX_PATHS; p++) last_compared[p] = -1;
+  endfunction
+
+  virtual function void cycle_checked(longint n, dr_rx_ports_t now);
+    for (int p = 0; p < paths; p++) begin
+      longint m;
+      m = n - BEAT_LAG;
+      model_flag[p][n] = model.side_at[p][n].window;
+      for (int c = 0; c < PROBE_CARRIERS; c++) begin
+        bit expected;
+        if (!(now.tvalid[p][c] && now.tready[p][c]) || !model_flag[p].exists(m)) continue;
+        expected = model_flag[p][m];
+        if (model.tvalid[p][c] && model.tuser[p][c][DR_RX_TUSER_WINDOW] != expected)
+          model_disagrees++;
+        if (now.tuser[p][c][DR_RX_TUSER_WINDOW] !== expected) begin
+          flag_mismatches[p]++;
+          if (flag_mismatches[p] <= 10)
+            $display(
+                "rx window: path %0d cycle %0d: window %0b, model %0b (carrier %0d beat in %0d)",
+                p,
+                m,
+                now.tuser[p][c][DR_RX_TUSER_WINDOW],
+                expected,
+                c,
+                n
+            );
+        end
+        if (last_compared[p] >= 0 && m != last_compared[p] + 1) gaps[p]++;
+        if (last_compared[p] >= 0 && last_flag[p] && !expected) closed_runs[p]++;
+        last_compared[p] = m;
+        last_flag[p] = expected;
+        compared[p]++;
+      end
+      if (model_flag[p].exists(m - 4)) model_flag[p].delete(m - 4);
+    end
+  endfunction
+endclass
+
+// Two mismatching frame strobes in consecutive cycles while path 0 receives
+// continuously and path 1 in its TDD windows, with every carrier running.
+// Beyond the usual port comparison, each path's window flag is compared
+// with the model in every cycle from the first switch point on.
+class dr_rx_strobe_resync_test extends dr_rx_test_base;
+  // Frame position of the moved strobe, clear of the windows and the boundary
+  localparam longint MOVED_POSITION = 3000;
+
+  dr_rx_window_listener windows;
+
+  function new();
+    cycle_limit = 80_000;
+  endfunction
+
+  virtual function dr_rx_model_listener make_listener();
+    windows = new(model, scoreboard, rx.coverage, env.paths, env.carriers);
+    return windows;
+  endfunction
+
+  function dr_rand_rx_path draw_path(int p, int offset_value, bit continuous_on);
+    dr_rand_rx_path cfg;
+    cfg = new($sformatf("rx path %0d", p));
+    cfg.index = p;
+    cfg.paths = env.paths;
+    cfg.require(cfg.randomize() with {
+                enable == 1;
+                carrier_enable == 4'hF;
+                rate[0] == DR_RATE_122M88;
+                rate[1] == DR_RATE_122M88;
+                rate[2] == DR_RATE_122M88;
+                });
+    cfg.timing.require(cfg.timing.randomize() with {
+                       continuous == continuous_on;
+                       offset == offset_value;
+                       });
+    cfg.print();
+    return cfg;
+  endfunction
+
+  virtual task run();
+    dr_rand_tdd tdd;
+    int offsets[2] = '{-37, -19};
+    longint moved;
+    bit [31:0] value;
+
+    // Transmit windows early in the frame, so that both receive windows are
+    // open at the moved strobe
+    tdd = new("tdd");
+    tdd.require(tdd.randomize() with {
+                frame_length == 4096;
+                repeats == 1;
+                ramp_log2 inside {[0 : 4]};
+                foreach (window_start[w]) window_enable[w] -> window_start[w] inside {[300 : 1200]};
+                foreach (window_stop[w]) window_enable[w] -> window_stop[w] inside {[300 : 1200]};
+                foreach (window_start[w]) window_enable[w] -> window_start[w] < window_stop[w];
+                window_enable[0] == 1;
+                });
+    frame_length = tdd.frame_length;
+    apply_tdd(tdd);
+
+    for (int p = 0; p < env.paths; p++) begin
+      dr_rand_rx_path cfg;
+      dr_rand_adc stimulus;
+      cfg = draw_path(p, offsets[p%2], p == 0);
+      rx_cfg.push_back(cfg);
+      apply_rx(p, cfg.pack());
+      stimulus = draw_stimulus($sformatf("path %0d adc", p));
+      stimulus.require(stimulus.randomize() with {leakage_percent == 0;});
+      stimulate(p, cfg, stimulus);
+    end
+    rx.draw_sinks(70, 100);
+    foreach (rx.sinks[p, c])
+      if (c < dr_rx_window_listener::PROBE_CARRIERS) rx.sinks[p][c].always_ready();
+    arm_commit();
+    start_strobes(2000);
+
+    // The strobe after strobe 2 moves to frame position 3000, and a second
+    // one follows in the next cycle. The later strobes keep to the second.
+    wait_until(strobe_cycle(2) + 1000);
+    moved = strobe_cycle(2) + MOVED_POSITION;
+    env.strobe.move_next(moved - strobe_cycle(3));
+    env.strobe.double_next();
+    wait_until(moved + 2);
+    first_strobe = moved + 1 - 3 * frame_length;
+    info($sformatf("strobes at %0d and %0d, the next at %0d", moved, moved + 1, strobe_cycle(4)));
+    wait_until(strobe_cycle(6));
+
+    reg_read("EVENT_STATUS", value);
+    check(value[2], $sformatf("EVENT_STATUS reads 0x%0h without the strobe mismatch bit", value));
+    for (int p = 0; p < env.paths; p++)
+      check(model.window.switches[p] >= 4, $sformatf(
+            "path %0d: %0d switch points, expected two before and two after the resync",
+            p,
+            model.window.switches[p]
+            ));
+
+    quiesce(6);
+    for (int p = 0; p < env.paths; p++) begin
+      compare_counters(p);
+      check_status(p);
+    end
+  endtask
+
+  virtual function void final_check();
+    super.final_check();
+    for (int p = 0; p < env.paths; p++) begin
+      info($sformatf(
+           "path %0d: window flag of %0d cycles compared, %0d closings, %0d gaps",
+           p,
+           windows.compared[p],
+           windows.closed_runs[p],
+           windows.gaps[p]
+           ));
+      check(windows.compared[p] >= 5 * frame_length, $sformatf(
+            "path %0d: the window flag of only %0d cycles was compared", p, windows.compared[p]));
+      check(windows.gaps[p] == 0, $sformatf(
+            "path %0d: %0d gaps in the cycles whose window flag was compared", p, windows.gaps[p]));
+      check(windows.flag_mismatches[p] == 0, $sformatf(
+            "path %0d: the window flag differs from the model in %0d cycles",
+            p,
+            windows.flag_mismatches[p]
+            ));
+    end
+    check(windows.model_disagrees == 0, $sformatf(
+          "the model's own tuser disagrees with its window flag %0d times", windows.model_disagrees
+          ));
+  endfunction
+endclass

@@ -25,6 +25,7 @@ package dr_rx_tests_pkg;
     `DR_RX_TEST("rx_frame_switch", dr_rx_frame_switch_test)
     `DR_RX_TEST("rx_disable_held", dr_rx_disable_held_test)
     `DR_RX_TEST("rx_reset", dr_rx_reset_test)
+    `DR_RX_TEST("rx_strobe_resync", dr_rx_strobe_resync_test)
   endfunction
 
   `undef DR_RX_TEST

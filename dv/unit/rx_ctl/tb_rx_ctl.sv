@@ -229,9 +229,11 @@ package tb_rx_ctl_pkg;
       next_timing = after_timing;
     endfunction
 
+    // A second resynchronization before the first has closed the window
+    // does not move the close
     function void resync(longint t);
       if (switch_at >= t + RESYNC_DELAY) switch_at = -1;
-      live_off_at = t + RESYNC_DELAY;
+      if (live_off_at <= t) live_off_at = t + RESYNC_DELAY;
     endfunction
   endclass
 endpackage
