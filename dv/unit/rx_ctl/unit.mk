@@ -2,16 +2,23 @@
 RX_CTL_DIR := dv/unit/rx_ctl
 RX_CTL_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_counter.sv rtl/regs/dr_regs_rx.sv \
   rtl/tdd/dr_tdd_rx.sv rtl/tdd/dr_tdd.sv
+RX_CTL_BENCH := $(BUILD)/rx_ctl_bench/tb_rx_ctl
 
 TESTS += rx_ctl
 
+$(RX_CTL_BENCH): $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv $(wildcard dv/model/*.svh)
+	@mkdir -p $(BUILD)/rx_ctl_bench
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_ctl -Mdir $(BUILD)/rx_ctl_bench \
+	  -Idv/model -o tb_rx_ctl $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv \
+	  >$(BUILD)/rx_ctl_bench/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_ctl_bench/build.log; exit 1; }
+
+# Both tests share one binary, and the lock keeps parallel test makes from
+# building it at the same time
 .PHONY: test-rx_ctl
 test-rx_ctl:
 	@mkdir -p $(BUILD)/rx_ctl
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_ctl -Mdir $(BUILD)/rx_ctl/obj \
-	  -Idv/model -o tb_rx_ctl $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv \
-	  >$(BUILD)/rx_ctl/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_ctl/build.log; exit 1; }
-	$(BUILD)/rx_ctl/obj/tb_rx_ctl $(VL_RUN_FLAGS)
+	flock $(BUILD)/rx_ctl_bench.lock $(MAKE) --no-print-directory $(RX_CTL_BENCH)
+	$(RX_CTL_BENCH) $(VL_RUN_FLAGS)
 
 # The same bench with every offset range drawn alike, which reaches offset 0
 # and the clamped offsets
@@ -20,11 +27,8 @@ TESTS += rx_ctl_offsets
 .PHONY: test-rx_ctl_offsets
 test-rx_ctl_offsets:
 	@mkdir -p $(BUILD)/rx_ctl_offsets
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_ctl -Mdir $(BUILD)/rx_ctl_offsets/obj \
-	  -Idv/model -o tb_rx_ctl $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv \
-	  >$(BUILD)/rx_ctl_offsets/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/rx_ctl_offsets/build.log; exit 1; }
-	$(BUILD)/rx_ctl_offsets/obj/tb_rx_ctl $(VL_RUN_FLAGS) +OFFSET_RANGES
+	flock $(BUILD)/rx_ctl_bench.lock $(MAKE) --no-print-directory $(RX_CTL_BENCH)
+	$(RX_CTL_BENCH) $(VL_RUN_FLAGS) +OFFSET_RANGES
 
 # The receive pages over AXI4-Lite through dr_regs, with and without receive chains
 RX_REGS_RTL := rtl/common/dr_pkg.sv rtl/regs/dr_regs_pkg.sv rtl/regs/dr_regs_counter.sv \
