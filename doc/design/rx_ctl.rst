@@ -116,3 +116,12 @@ and the responder built without receive chains. ``rx_regs_axi`` reaches
 the pages over AXI4-Lite through ``dr_regs``, built with and without
 receive chains, and checks the answers, the byte-strobe rule, a page write
 held by a taken commit, and a counter and interrupt bit.
+
+These two benches and ``regs_tdd`` share their set-up from ``dv/unit/common``.
+``tb_unit_pkg`` gives the build settings at a bench's path count and the
+layout of the shadowed page registers, and three include files place the
+units in the bench that includes them: ``tb_tdd.svh`` (``dr_tdd``),
+``tb_rx_pages.svh`` (``dr_regs_rx`` with its timing and epoch wiring) and
+``tb_regs_core.svh`` (``dr_regs`` with ``dr_tdd``, the engine stand-in and
+an AXI4-Lite master driven at the falling edge). Each bench still declares
+and drives its own stand-ins.

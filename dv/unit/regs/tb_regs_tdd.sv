@@ -13,19 +13,9 @@ module tb_regs_tdd;
   import dr_model_pkg::dr_tdd_model;
   import tb_regs_tdd_pkg::dr_regs_model;
   import tb_regs_tdd_pkg::dr_reg_map;
+  import tb_unit_pkg::unit_cfg;
 
-  localparam dr_cfg_t CFG = '{
-      paths: 2,
-      carriers: 4,
-      generators: 6,
-      pulse_taps: 255,
-      branches: 8,
-      lut_bins: 128,
-      coeffs: 32,
-      capture_depth: 8192,
-      memory_depth: 16,
-      rx_chains: 0
-  };
+  localparam dr_cfg_t CFG = unit_cfg(2, 0);
   localparam int P = CFG.paths;
   localparam int CYCLES = 150000;
   localparam int SIDE_LEAD = 1 + DR_LAT_DUC_TO_DAC;
@@ -35,168 +25,29 @@ module tb_regs_tdd;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic frame_strobe = 1'b0;
-  int cycle = 0;
   int errors = 0;
 
   always #1 clk = !clk;
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // AXI4-Lite master signals
-  logic awvalid = 0;
-  logic awready;
-  logic [17:0] awaddr = '0;
-  logic wvalid = 0;
-  logic wready;
-  logic [31:0] wdata = '0;
-  logic bvalid;
-  logic bready = 0;
-  logic [1:0] bresp;
-  logic arvalid = 0;
-  logic arready;
-  logic [17:0] araddr = '0;
-  logic rvalid;
-  logic rready = 0;
-  logic [31:0] rdata;
-  logic [1:0] rresp;
-  logic irq;
-
-  dr_path_cfg_t [P-1:0] path_cfg;
-  dr_duc_cfg_t [P-1:0] shadow_carriers;
-  logic commit;
-  logic [P-1:0] build_start;
+  // Stand-ins driven below
   logic [P-1:0] build_busy;
-  dr_tdd_cfg_t shadow_table;
-  logic [P-1:0] shadow_path_enable;
-  logic commit_armed;
-  logic builds_busy;
-  logic commit_take;
-  logic commit_apply;
-  logic timer_sync;
-  logic commit_deferred;
-  logic table_late;
-  logic strobe_mismatch;
-  logic strobe_missing;
-  logic [P-1:0] dpd_req_valid;
   logic [P-1:0] dpd_req_ready;
-  dr_dpd_req_t dpd_req;
   logic [P-1:0] dpd_rsp_valid;
   dr_dpd_rsp_t [P-1:0] dpd_rsp;
   logic [P-1:0][CFG.carriers-1:0] underflow = '0;
   logic [P-1:0] protect_event = '0;
-  logic [P-1:0] protect_clear;
-  logic [P-1:0] meter_peak_clear;
-  dr_side_t [P-1:0] side;
-  logic engine_req_valid;
-  dr_reg_req_t engine_req;
-  logic engine_rsp_valid;
-
-  logic rx_req_valid;
-  dr_reg_req_t rx_req;
+  logic rx_req_ready = 1'b1;
   logic rx_rsp_valid;
+  dr_reg_rsp_t rx_rsp = '{error: 1'b1, rdata: '0};
+  dr_rx_timing_t [P-1:0] rx_timing = '0;
 
-  // Engine window and receive page stand-ins, every access answers SLVERR
-  // a cycle later
+  `include "tb_regs_core.svh"
+
+  // Receive page stand-in, every access answers SLVERR a cycle later
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      engine_rsp_valid <= 1'b0;
-      rx_rsp_valid <= 1'b0;
-    end else begin
-      engine_rsp_valid <= engine_req_valid;
-      rx_rsp_valid <= rx_req_valid;
-    end
+    if (!rst_n) rx_rsp_valid <= 1'b0;
+    else rx_rsp_valid <= rx_req_valid;
   end
-
-  dr_regs #(
-      .CFG(CFG)
-  ) u_regs (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s_axil_awvalid    (awvalid),
-      .s_axil_awready    (awready),
-      .s_axil_awaddr     (awaddr),
-      .s_axil_wvalid     (wvalid),
-      .s_axil_wready     (wready),
-      .s_axil_wdata      (wdata),
-      .s_axil_wstrb      (4'hF),
-      .s_axil_bvalid     (bvalid),
-      .s_axil_bready     (bready),
-      .s_axil_bresp      (bresp),
-      .s_axil_arvalid    (arvalid),
-      .s_axil_arready    (arready),
-      .s_axil_araddr     (araddr),
-      .s_axil_rvalid     (rvalid),
-      .s_axil_rready     (rready),
-      .s_axil_rdata      (rdata),
-      .s_axil_rresp      (rresp),
-      .irq               (irq),
-      .path_cfg          (path_cfg),
-      .shadow_carriers   (shadow_carriers),
-      .commit            (commit),
-      .build_start       (build_start),
-      .build_busy        (build_busy),
-      .shadow_table      (shadow_table),
-      .shadow_path_enable(shadow_path_enable),
-      .commit_armed      (commit_armed),
-      .builds_busy       (builds_busy),
-      .commit_take       (commit_take),
-      .commit_apply      (commit_apply),
-      .timer_sync        (timer_sync),
-      .commit_deferred   (commit_deferred),
-      .table_late        (table_late),
-      .strobe_mismatch   (strobe_mismatch),
-      .strobe_missing    (strobe_missing),
-      .dpd_req_valid     (dpd_req_valid),
-      .dpd_req_ready     (dpd_req_ready),
-      .dpd_req           (dpd_req),
-      .dpd_rsp_valid     (dpd_rsp_valid),
-      .dpd_rsp           (dpd_rsp),
-      .reg_req_valid     (engine_req_valid),
-      .reg_req_ready     (1'b1),
-      .reg_req           (engine_req),
-      .reg_rsp_valid     (engine_rsp_valid),
-      .reg_rsp           ('{error: 1'b1, rdata: '0}),
-      .event_pulse       ('0),
-      .rx_req_valid      (rx_req_valid),
-      .rx_req_ready      (1'b1),
-      .rx_req            (rx_req),
-      .rx_rsp_valid      (rx_rsp_valid),
-      .rx_rsp            ('{error: 1'b1, rdata: '0}),
-      .dpd_status        ('0),
-      .protect           ('0),
-      .pulse_valid       ('0),
-      .underflow         (underflow),
-      .combiner_sat      ('0),
-      .cfr_dropped       ('0),
-      .dpd_sat           ('0),
-      .tx_sat            ('0),
-      .protect_event     (protect_event),
-      .meter_avg         ('0),
-      .meter_peak        ('0),
-      .protect_clear     (protect_clear),
-      .meter_peak_clear  (meter_peak_clear)
-  );
-
-  dr_tdd #(
-      .CFG(CFG)
-  ) u_tdd (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .frame_strobe      (frame_strobe),
-      .shadow_table      (shadow_table),
-      .shadow_path_enable(shadow_path_enable),
-      .commit_armed      (commit_armed),
-      .builds_busy       (builds_busy),
-      .commit_take       (commit_take),
-      .commit_apply      (commit_apply),
-      .timer_sync        (timer_sync),
-      .commit_deferred   (commit_deferred),
-      .table_late        (table_late),
-      .strobe_mismatch   (strobe_mismatch),
-      .strobe_missing    (strobe_missing),
-      .side              (side)
-  );
 
   // Pulse builds as dr_path makes them: the path registers build_start, the
   // builder is busy from that copy for build_cycles more cycles, and the
@@ -251,50 +102,6 @@ module tb_regs_tdd;
       dpd_rsp[p].refused = rsp_refuse[p];
     end
   end
-
-  // Register access
-  task automatic axil_write(input logic [17:0] addr, input logic [31:0] data,
-                            output logic [1:0] resp, output int done_cycle);
-    @(negedge clk);
-    awvalid = 1;
-    wvalid = 1;
-    awaddr = addr;
-    wdata = data;
-    bready = 1;
-    do @(posedge clk); while (!(awready && wready));
-    @(negedge clk);
-    awvalid = 0;
-    wvalid = 0;
-    while (!bvalid) begin
-      @(posedge clk);
-      @(negedge clk);
-    end
-    resp = bresp;
-    done_cycle = cycle;
-    @(posedge clk);
-    @(negedge clk);
-    bready = 0;
-  endtask
-
-  task automatic axil_read(input logic [17:0] addr, output logic [31:0] data,
-                           output logic [1:0] resp);
-    @(negedge clk);
-    arvalid = 1;
-    araddr = addr;
-    rready = 1;
-    do @(posedge clk); while (!arready);
-    @(negedge clk);
-    arvalid = 0;
-    while (!rvalid) begin
-      @(posedge clk);
-      @(negedge clk);
-    end
-    data = rdata;
-    resp = rresp;
-    @(posedge clk);
-    @(negedge clk);
-    rready = 0;
-  endtask
 
   task automatic wr(input logic [17:0] addr, input logic [31:0] data);
     logic [1:0] resp;

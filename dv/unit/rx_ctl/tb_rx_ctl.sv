@@ -241,22 +241,11 @@ endpackage
 module tb_rx_ctl;
   timeunit 1ns; timeprecision 1ps;
   import dr_pkg::*;
+  import tb_unit_pkg::*;
   import tb_rx_ctl_pkg::*;
 
-  localparam dr_cfg_t CFG = '{
-      paths: PATHS,
-      carriers: 4,
-      generators: 6,
-      pulse_taps: 255,
-      branches: 8,
-      lut_bins: 128,
-      coeffs: 32,
-      capture_depth: 8192,
-      memory_depth: 16,
-      rx_chains: 1
-  };
+  localparam dr_cfg_t CFG = unit_cfg(PATHS, 1);
   localparam int P = CFG.paths;
-  localparam logic [17:0] PAGE_BASE = 18'h0A000;
   localparam int COMMITS = 36;
 
   logic clk = 1'b0;
@@ -269,93 +258,22 @@ module tb_rx_ctl;
   dr_tdd_cfg_t shadow_table = '0;
   logic [P-1:0] shadow_path_enable = '0;
   logic commit_armed = 1'b0;
-  logic req_valid = 1'b0;
-  dr_reg_req_t req = '0;
-  dr_rx_event_t [P-1:0] events = '0;
-  dr_rx_status_t [P-1:0] status = '0;
-
-  // Design outputs
-  logic commit_take;
-  logic commit_apply;
-  logic timer_sync;
-  logic commit_deferred;
-  logic table_late;
-  logic strobe_mismatch;
-  logic strobe_missing;
-  dr_side_t [P-1:0] side;
-  dr_rx_side_t [P-1:0] rx_side;
-  logic [P-1:0] rx_switch;
+  logic rx_req_valid = 1'b0;
+  dr_reg_req_t rx_req = '0;
+  dr_rx_event_t [P-1:0] rx_events = '0;
+  dr_rx_status_t [P-1:0] rx_status = '0;
+  logic builds_busy = 1'b0;
+  logic rx_req_ready;
+  logic rx_rsp_valid;
+  dr_reg_rsp_t rx_rsp;
   dr_rx_timing_t [P-1:0] rx_timing;
-  logic req_ready;
-  logic rsp_valid;
-  dr_reg_rsp_t rsp;
-  dr_rx_cfg_t [P-1:0] cfg;
-  logic irq;
-  logic [P-1:0] rx_epoch;
 
-  dr_tdd #(
-      .CFG(CFG)
-  ) u_tdd (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .frame_strobe      (frame_strobe),
-      .shadow_table      (shadow_table),
-      .shadow_path_enable(shadow_path_enable),
-      .commit_armed      (commit_armed),
-      .builds_busy       (1'b0),
-      .commit_take       (commit_take),
-      .commit_apply      (commit_apply),
-      .timer_sync        (timer_sync),
-      .commit_deferred   (commit_deferred),
-      .table_late        (table_late),
-      .strobe_mismatch   (strobe_mismatch),
-      .strobe_missing    (strobe_missing),
-      .side              (side),
-      .rx_timing         (rx_timing),
-      .rx_side           (rx_side),
-      .rx_switch         (rx_switch)
-  );
-
-  always_comb begin
-    for (int p = 0; p < P; p++) begin
-      rx_timing[p] = cfg[p].timing;
-      rx_epoch[p]  = rx_side[p].epoch;
-    end
-  end
-
-  dr_regs_rx #(
-      .CFG(CFG)
-  ) u_regs_rx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_valid   (req_valid),
-      .req_ready   (req_ready),
-      .req         (req),
-      .rsp_valid   (rsp_valid),
-      .rsp         (rsp),
-      .commit_take (commit_take),
-      .commit_apply(commit_apply),
-      .cfg         (cfg),
-      .events      (events),
-      .status      (status),
-      .epoch       (rx_epoch),
-      .irq         (irq)
-  );
+  `include "tb_tdd.svh"
+  `include "tb_rx_pages.svh"
 
   // A page block built without receive chains answers every request with
   // zero and OKAY in the next cycle
-  localparam dr_cfg_t CFG_NONE = '{
-      paths: PATHS,
-      carriers: 4,
-      generators: 6,
-      pulse_taps: 255,
-      branches: 8,
-      lut_bins: 128,
-      coeffs: 32,
-      capture_depth: 8192,
-      memory_depth: 16,
-      rx_chains: 0
-  };
+  localparam dr_cfg_t CFG_NONE = unit_cfg(PATHS, 0);
 
   logic none_req_ready;
   logic none_rsp_valid;
@@ -369,16 +287,16 @@ module tb_rx_ctl;
   ) u_regs_none (
       .clk         (clk),
       .rst_n       (rst_n),
-      .req_valid   (req_valid),
+      .req_valid   (rx_req_valid),
       .req_ready   (none_req_ready),
-      .req         (req),
+      .req         (rx_req),
       .rsp_valid   (none_rsp_valid),
       .rsp         (none_rsp),
       .commit_take (commit_take),
       .commit_apply(commit_apply),
       .cfg         (none_cfg),
-      .events      (events),
-      .status      (status),
+      .events      (rx_events),
+      .status      (rx_status),
       .epoch       (rx_epoch),
       .irq         (none_irq)
   );
@@ -476,20 +394,6 @@ module tb_rx_ctl;
     endcase
   endfunction
 
-  // Readback mask of each shadowed register
-  function automatic logic [31:0] field_mask(logic [7:0] offset);
-    case (offset) inside
-      8'h00: return 32'h0000_00F3;
-      8'h04: return 32'h03FF_03FF;
-      8'h08: return 32'h0000_03FF;
-      8'h10, 8'h20, 8'h30, 8'h40: return 32'hFFFF_0007;
-      8'h14, 8'h24, 8'h34, 8'h44, 8'h54, 8'h58: return 32'hFFFF_FFFF;
-      8'h50: return 32'hFF0F_3F01;
-      8'h5C: return 32'h00FF_3F3F;
-      default: return 32'h0;
-    endcase
-  endfunction
-
   // One clock cycle. Callers set the inputs of cycle t before the call. The
   // outputs are sampled at the falling edge, checked against the references,
   // and the call returns just after the rising edge that ends cycle t.
@@ -548,7 +452,8 @@ module tb_rx_ctl;
         if (expected_switch) begin
           switches++;
           if ($signed(paths[p].timing.offset) < 0) negative_switches++;
-          if (cfg[p] !== committed_ref[p]) fail($sformatf("path %0d cfg at its switch point", p));
+          if (rx_cfg[p] !== committed_ref[p])
+            fail($sformatf("path %0d cfg at its switch point", p));
         end
         window_cov.sample(rx_side[p].window, paths[p].live, rx_side[p].frame_start);
         if (rx_side[p].window) window_cycles[p]++;
@@ -560,11 +465,11 @@ module tb_rx_ctl;
         none_cfg !== '0 || none_irq !== 1'b0) begin
       fail("the page block without receive chains answered other than zero in the next cycle");
     end
-    req_valid_prior = req_valid;
+    req_valid_prior = rx_req_valid;
 
     // Committed settings of cycle t
     for (int p = 0; p < P; p++) begin
-      if (cfg[p] !== committed_ref[p]) fail($sformatf("path %0d committed settings differ", p));
+      if (rx_cfg[p] !== committed_ref[p]) fail($sformatf("path %0d committed settings differ", p));
     end
 
     // Timer of cycle t
@@ -601,11 +506,11 @@ module tb_rx_ctl;
     if (resync) resyncs++;
 
     // Page access of cycle t
-    accepted = req_valid && req_ready;
-    answered = rsp_valid;
-    answer   = rsp;
-    if (accepted && req.write) begin
-      model_write(int'(req.addr[10:8]), req.addr[7:0], req.wdata);
+    accepted = rx_req_valid && rx_req_ready;
+    answered = rx_rsp_valid;
+    answer   = rx_rsp;
+    if (accepted && rx_req.write) begin
+      model_write(int'(rx_req.addr[10:8]), rx_req.addr[7:0], rx_req.wdata);
     end
 
     // Counter preset between the edges, which the flop keeps
@@ -640,13 +545,13 @@ module tb_rx_ctl;
   // One page access through the request port, answered a cycle after it is taken
   task automatic page_access(bit write, int p, logic [7:0] offset, logic [31:0] data,
                              output logic [31:0] rdata, output bit error);
-    req_valid = 1'b1;
-    req.write = write;
-    req.addr  = PAGE_BASE + 18'(p * 'h100) + 18'(offset);
-    req.wdata = data;
+    rx_req_valid = 1'b1;
+    rx_req.write = write;
+    rx_req.addr  = rx_page(p, offset);
+    rx_req.wdata = data;
     do tick(); while (!accepted);
     if (answered) fail("response in the cycle in which the request was taken");
-    req_valid = 1'b0;
+    rx_req_valid = 1'b0;
     tick();
     if (!answered) fail("no response in the cycle after the request was taken");
     rdata = answer.rdata;
@@ -679,42 +584,25 @@ module tb_rx_ctl;
 
   // Register page: fields, shadow against committed, hold, counters, interrupts
   task automatic test_page();
-    logic [7:0] offsets[] = '{
-        8'h00,
-        8'h04,
-        8'h08,
-        8'h10,
-        8'h14,
-        8'h20,
-        8'h24,
-        8'h30,
-        8'h34,
-        8'h40,
-        8'h44,
-        8'h50,
-        8'h54,
-        8'h58,
-        8'h5C
-    };
     logic [31:0] values[P][16];
     logic [31:0] rdata;
     bit error;
 
     // Every field written and read back
     for (int p = 0; p < P; p++) begin
-      foreach (offsets[i]) begin
+      foreach (RX_SHADOW_OFFSETS[i]) begin
         values[p][i] = $urandom();
-        page_write(p, offsets[i], values[p][i]);
+        page_write(p, RX_SHADOW_OFFSETS[i], values[p][i]);
       end
     end
     for (int p = 0; p < P; p++) begin
-      foreach (offsets[i]) begin
-        page_read(p, offsets[i], rdata);
-        if (rdata !== (values[p][i] & field_mask(offsets[i]))) begin
+      foreach (RX_SHADOW_OFFSETS[i]) begin
+        page_read(p, RX_SHADOW_OFFSETS[i], rdata);
+        if (rdata !== (values[p][i] & rx_field_mask(RX_SHADOW_OFFSETS[i]))) begin
           fail($sformatf(
                "path %0d offset 0x%02h reads 0x%08h, wrote 0x%08h",
                p,
-               offsets[i],
+               RX_SHADOW_OFFSETS[i],
                rdata,
                values[p][i]
                ));
@@ -737,7 +625,7 @@ module tb_rx_ctl;
     // Shadow settings stay out of cfg until a commit is taken
     repeat (5) tick();
     for (int p = 0; p < P; p++) begin
-      if (cfg[p] !== '0) fail($sformatf("path %0d cfg changed without a commit", p));
+      if (rx_cfg[p] !== '0) fail($sformatf("path %0d cfg changed without a commit", p));
     end
 
     // A first strobe takes the armed commit, and a shadow write offered in
@@ -747,10 +635,10 @@ module tb_rx_ctl;
     commit_armed = 1'b1;
     tick();
     frame_strobe = 1'b1;
-    req_valid = 1'b1;
-    req.write = 1'b1;
-    req.addr = PAGE_BASE + 18'h054;
-    req.wdata = 32'h1234_5678;
+    rx_req_valid = 1'b1;
+    rx_req.write = 1'b1;
+    rx_req.addr  = rx_page(0, 8'h54);
+    rx_req.wdata = 32'h1234_5678;
     begin
       int waited;
       bit seen_take;
@@ -761,21 +649,21 @@ module tb_rx_ctl;
         if (commit_take) seen_take = 1;
         waited++;
       end while (!accepted && waited < 20);
-      req_valid = 1'b0;
+      rx_req_valid = 1'b0;
       if (!seen_take) fail("the first strobe did not take the commit");
       if (waited < 3) fail($sformatf("shadow write taken %0d cycles after the take", waited));
       tick();
     end
     for (int p = 0; p < P; p++) begin
-      if (cfg[p].agc.high_threshold !== values[p][12]) fail("committed AGC_HIGH");
+      if (rx_cfg[p].agc.high_threshold !== values[p][12]) fail("committed AGC_HIGH");
     end
     page_read(0, 8'h54, rdata);
     if (rdata !== 32'h1234_5678) fail("held write did not land in the shadow");
 
     // Status readback
     for (int p = 0; p < P; p++) begin
-      status[p].atten = 6'(p * 9 + 5);
-      status[p].overload = p[0];
+      rx_status[p].atten = 6'(p * 9 + 5);
+      rx_status[p].overload = p[0];
     end
     tick();
     for (int p = 0; p < P; p++) begin
@@ -820,17 +708,17 @@ module tb_rx_ctl;
       for (int p = 0; p < P; p++) page_read(p, counter_offsets[i], rdata);
     end
     repeat (3) tick();
-    if (irq !== 1'b0) fail("irq high with no status bit");
+    if (rx_irq !== 1'b0) fail("irq high with no status bit");
 
     // Random event pulses, counted one cycle late
     for (int n = 0; n < 400; n++) begin
       for (int p = 0; p < P; p++) begin
-        events[p] = dr_rx_event_t'($urandom() & $urandom());
+        rx_events[p] = dr_rx_event_t'($urandom() & $urandom());
       end
       tick();
       for (int p = 0; p < P; p++) begin
         dr_rx_event_t e;
-        e = events[p];
+        e = rx_events[p];
         expected[p][0] += e.adc_overrange;
         expected[p][1] += e.valid_drop;
         expected[p][2] += e.attack;
@@ -842,9 +730,9 @@ module tb_rx_ctl;
         end
       end
     end
-    events = '0;
+    rx_events = '0;
     repeat (3) tick();
-    if (irq !== 1'b1) fail("irq low with enabled status bits set");
+    if (rx_irq !== 1'b1) fail("irq low with enabled status bits set");
     for (int p = 0; p < P; p++) begin
       foreach (counter_offsets[i]) begin
         page_read(p, counter_offsets[i], rdata);
@@ -866,39 +754,39 @@ module tb_rx_ctl;
     // W1C against a set in the same cycle: the set wins
     page_read(1, 8'h84, rdata);
     if (rdata !== 32'hFF1F) fail($sformatf("RX_IRQ_STATUS reads 0x%08h", rdata));
-    events[1].attack = 1'b1;
+    rx_events[1].attack = 1'b1;
     tick();
-    events[1].attack = 1'b0;
-    req_valid = 1'b1;
-    req.write = 1'b1;
-    req.addr = PAGE_BASE + 18'h184;
-    req.wdata = 32'hFFFF;
+    rx_events[1].attack = 1'b0;
+    rx_req_valid = 1'b1;
+    rx_req.write = 1'b1;
+    rx_req.addr = rx_page(1, 8'h84);
+    rx_req.wdata = 32'hFFFF;
     tick();
     if (!accepted) fail("W1C write not taken at once");
-    req_valid = 1'b0;
+    rx_req_valid = 1'b0;
     tick();
     page_read(1, 8'h84, rdata);
     if (rdata !== 32'h0008) fail($sformatf("W1C with a set in the same cycle left 0x%08h", rdata));
     page_write(1, 8'h84, 32'h0008);
     for (int p = 0; p < P; p++) page_write(p, 8'h84, 32'hFFFF);
     repeat (3) tick();
-    if (irq !== 1'b0) fail("irq high after every status bit was cleared");
+    if (rx_irq !== 1'b0) fail("irq high after every status bit was cleared");
 
     // Saturation and an increment in the cycle of the clearing read
     preset_value   = 32'hFFFF_FFFE;
     preset_pending = 1;
     tick();
-    events[2].attack = 1'b1;
+    rx_events[2].attack = 1'b1;
     repeat (4) tick();
-    events[2].attack = 1'b0;
+    rx_events[2].attack = 1'b0;
     tick();
     page_read(2, 8'hC8, rdata);
     if (rdata !== 32'hFFFF_FFFF) fail($sformatf("saturated counter reads 0x%08h", rdata));
 
     // An event counted in the cycle of the read is kept for the next read
-    events[2].attack = 1'b1;
+    rx_events[2].attack = 1'b1;
     tick();
-    events[2].attack = 1'b0;
+    rx_events[2].attack = 1'b0;
     page_read(2, 8'hC8, rdata);
     if (rdata !== 32'd0) fail($sformatf("clearing read returns %0d", rdata));
     page_read(2, 8'hC8, rdata);

@@ -1,7 +1,7 @@
 // Receive pages over AXI4-Lite through dr_regs, with and without receive chains
 
 module rx_regs_axi_harness
-  import dr_pkg::*;
+  import dr_pkg::*, tb_unit_pkg::*;
 #(
     parameter dr_cfg_t CFG = DR_CFG_DEFAULT
 ) (
@@ -13,248 +13,38 @@ module rx_regs_axi_harness
   timeunit 1ns; timeprecision 1ps;
 
   localparam int P = CFG.paths;
-  localparam logic [17:0] PAGE_BASE = 18'h0A000;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
-  logic frame_strobe = 1'b0;
-  logic awvalid = 1'b0;
-  logic awready;
-  logic [17:0] awaddr = '0;
-  logic wvalid = 1'b0;
-  logic wready;
-  logic [31:0] wdata = '0;
-  logic [3:0] wstrb = 4'hF;
-  logic bvalid;
-  logic bready = 1'b0;
-  logic [1:0] bresp;
-  logic arvalid = 1'b0;
-  logic arready;
-  logic [17:0] araddr = '0;
-  logic rvalid;
-  logic rready = 1'b0;
-  logic [31:0] rdata;
-  logic [1:0] rresp;
-  logic irq;
+  // Stand-ins the receive bench leaves idle
+  logic [P-1:0] build_busy = '0;
+  logic [P-1:0] dpd_req_ready = '0;
+  logic [P-1:0] dpd_rsp_valid = '0;
+  dr_dpd_rsp_t [P-1:0] dpd_rsp = '0;
+  logic [P-1:0][CFG.carriers-1:0] underflow = '0;
+  logic [P-1:0] protect_event = '0;
 
-  dr_path_cfg_t [P-1:0] path_cfg;
-  dr_duc_cfg_t [P-1:0] shadow_carriers;
-  logic commit;
-  logic [P-1:0] build_start;
-  dr_tdd_cfg_t shadow_table;
-  logic [P-1:0] shadow_path_enable;
-  logic commit_armed;
-  logic builds_busy;
-  logic commit_take;
-  logic commit_apply;
-  logic timer_sync;
-  logic commit_deferred;
-  logic table_late;
-  logic strobe_mismatch;
-  logic strobe_missing;
-  logic [P-1:0] dpd_req_valid;
-  dr_dpd_req_t dpd_req;
-  logic [P-1:0] protect_clear;
-  logic [P-1:0] meter_peak_clear;
-  dr_side_t [P-1:0] side;
-  logic engine_req_valid;
-  dr_reg_req_t engine_req;
-  logic engine_rsp_valid;
-  logic rx_req_valid;
+  // Receive pages behind dr_regs
   logic rx_req_ready;
-  dr_reg_req_t rx_req;
   logic rx_rsp_valid;
   dr_reg_rsp_t rx_rsp;
-  dr_rx_cfg_t [P-1:0] rx_cfg;
-  dr_rx_event_t [P-1:0] rx_events = '0;
   dr_rx_timing_t [P-1:0] rx_timing;
-  dr_rx_side_t [P-1:0] rx_side;
-  logic [P-1:0] rx_switch;
-  logic [P-1:0] rx_epoch;
-  logic rx_irq;
+  dr_rx_event_t [P-1:0] rx_events = '0;
+  dr_rx_status_t [P-1:0] rx_status = '0;
 
-  // Engine stand-in, every access answers SLVERR a cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      engine_rsp_valid <= 1'b0;
-    end else begin
-      engine_rsp_valid <= engine_req_valid;
-    end
-  end
-
-  dr_regs #(
-      .CFG(CFG)
-  ) u_regs (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s_axil_awvalid    (awvalid),
-      .s_axil_awready    (awready),
-      .s_axil_awaddr     (awaddr),
-      .s_axil_wvalid     (wvalid),
-      .s_axil_wready     (wready),
-      .s_axil_wdata      (wdata),
-      .s_axil_wstrb      (wstrb),
-      .s_axil_bvalid     (bvalid),
-      .s_axil_bready     (bready),
-      .s_axil_bresp      (bresp),
-      .s_axil_arvalid    (arvalid),
-      .s_axil_arready    (arready),
-      .s_axil_araddr     (araddr),
-      .s_axil_rvalid     (rvalid),
-      .s_axil_rready     (rready),
-      .s_axil_rdata      (rdata),
-      .s_axil_rresp      (rresp),
-      .irq               (irq),
-      .path_cfg          (path_cfg),
-      .shadow_carriers   (shadow_carriers),
-      .commit            (commit),
-      .build_start       (build_start),
-      .build_busy        ('0),
-      .shadow_table      (shadow_table),
-      .shadow_path_enable(shadow_path_enable),
-      .commit_armed      (commit_armed),
-      .builds_busy       (builds_busy),
-      .commit_take       (commit_take),
-      .commit_apply      (commit_apply),
-      .timer_sync        (timer_sync),
-      .commit_deferred   (commit_deferred),
-      .table_late        (table_late),
-      .strobe_mismatch   (strobe_mismatch),
-      .strobe_missing    (strobe_missing),
-      .dpd_req_valid     (dpd_req_valid),
-      .dpd_req_ready     ('0),
-      .dpd_req           (dpd_req),
-      .dpd_rsp_valid     ('0),
-      .dpd_rsp           ('0),
-      .reg_req_valid     (engine_req_valid),
-      .reg_req_ready     (1'b1),
-      .reg_req           (engine_req),
-      .reg_rsp_valid     (engine_rsp_valid),
-      .reg_rsp           ('{error: 1'b1, rdata: '0}),
-      .event_pulse       ('0),
-      .rx_req_valid      (rx_req_valid),
-      .rx_req_ready      (rx_req_ready),
-      .rx_req            (rx_req),
-      .rx_rsp_valid      (rx_rsp_valid),
-      .rx_rsp            (rx_rsp),
-      .dpd_status        ('0),
-      .protect           ('0),
-      .pulse_valid       ('0),
-      .underflow         ('0),
-      .combiner_sat      ('0),
-      .cfr_dropped       ('0),
-      .dpd_sat           ('0),
-      .tx_sat            ('0),
-      .protect_event     ('0),
-      .meter_avg         ('0),
-      .meter_peak        ('0),
-      .protect_clear     (protect_clear),
-      .meter_peak_clear  (meter_peak_clear)
-  );
-
-  dr_tdd #(
-      .CFG(CFG)
-  ) u_tdd (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .frame_strobe      (frame_strobe),
-      .shadow_table      (shadow_table),
-      .shadow_path_enable(shadow_path_enable),
-      .commit_armed      (commit_armed),
-      .builds_busy       (builds_busy),
-      .commit_take       (commit_take),
-      .commit_apply      (commit_apply),
-      .timer_sync        (timer_sync),
-      .commit_deferred   (commit_deferred),
-      .table_late        (table_late),
-      .strobe_mismatch   (strobe_mismatch),
-      .strobe_missing    (strobe_missing),
-      .side              (side),
-      .rx_timing         (rx_timing),
-      .rx_side           (rx_side),
-      .rx_switch         (rx_switch)
-  );
-
-  dr_regs_rx #(
-      .CFG(CFG)
-  ) u_regs_rx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_valid   (rx_req_valid),
-      .req_ready   (rx_req_ready),
-      .req         (rx_req),
-      .rsp_valid   (rx_rsp_valid),
-      .rsp         (rx_rsp),
-      .commit_take (commit_take),
-      .commit_apply(commit_apply),
-      .cfg         (rx_cfg),
-      .events      (rx_events),
-      .status      ('0),
-      .epoch       (rx_epoch),
-      .irq         (rx_irq)
-  );
-
-  always_comb begin
-    for (int p = 0; p < P; p++) begin
-      rx_timing[p] = rx_cfg[p].timing;
-      rx_epoch[p]  = rx_side[p].epoch;
-    end
-  end
+  `include "tb_regs_core.svh"
+  `include "tb_rx_pages.svh"
 
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("ERROR rx_chains=%0d: %s", CFG.rx_chains, message);
   endfunction
 
-  task automatic axil_write(input logic [17:0] addr, input logic [31:0] data,
-                            output logic [1:0] resp, output int waited);
-    @(negedge clk);
-    awvalid = 1;
-    wvalid  = 1;
-    awaddr  = addr;
-    wdata   = data;
-    bready  = 1;
-    do @(posedge clk); while (!(awready && wready));
-    @(negedge clk);
-    awvalid = 0;
-    wvalid  = 0;
-    waited  = 0;
-    while (!bvalid) begin
-      @(posedge clk);
-      @(negedge clk);
-      waited++;
-    end
-    resp = bresp;
-    @(posedge clk);
-    @(negedge clk);
-    bready = 0;
-  endtask
-
-  task automatic axil_read(input logic [17:0] addr, output logic [31:0] data,
-                           output logic [1:0] resp);
-    @(negedge clk);
-    arvalid = 1;
-    araddr  = addr;
-    rready  = 1;
-    do @(posedge clk); while (!arready);
-    @(negedge clk);
-    arvalid = 0;
-    while (!rvalid) begin
-      @(posedge clk);
-      @(negedge clk);
-    end
-    data = rdata;
-    resp = rresp;
-    @(posedge clk);
-    @(negedge clk);
-    rready = 0;
-  endtask
-
   task automatic expect_write(input logic [17:0] addr, input logic [31:0] data,
                               input logic [1:0] expected);
     logic [1:0] resp;
-    int waited;
-    axil_write(addr, data, resp, waited);
+    int done_cycle;
+    axil_write(addr, data, resp, done_cycle);
     if (resp !== expected) fail($sformatf("write 0x%05h answered %0d", addr, resp));
   endtask
 
@@ -269,61 +59,24 @@ module rx_regs_axi_harness
     end
   endtask
 
-  localparam logic [7:0] OFFSETS[15] = '{
-      8'h00,
-      8'h04,
-      8'h08,
-      8'h10,
-      8'h14,
-      8'h20,
-      8'h24,
-      8'h30,
-      8'h34,
-      8'h40,
-      8'h44,
-      8'h50,
-      8'h54,
-      8'h58,
-      8'h5C
-  };
-  localparam logic [31:0] MASKS[15] = '{
-      32'h0000_00F3,
-      32'h03FF_03FF,
-      32'h0000_03FF,
-      32'hFFFF_0007,
-      32'hFFFF_FFFF,
-      32'hFFFF_0007,
-      32'hFFFF_FFFF,
-      32'hFFFF_0007,
-      32'hFFFF_FFFF,
-      32'hFFFF_0007,
-      32'hFFFF_FFFF,
-      32'hFF0F_3F01,
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF,
-      32'h00FF_3F3F
-  };
-
-  function automatic logic [17:0] page(int p, logic [7:0] offset);
-    return PAGE_BASE + 18'(p * 'h100) + 18'(offset);
-  endfunction
-
   // Every field through AXI4-Lite, the errors, a commit with a held write,
   // and a counter read
   task automatic test_chains();
-    logic [31:0] values[P][15];
+    logic [31:0] values[P][RX_SHADOW_COUNT];
     logic [17:0] bad[$];
     logic [1:0] resp;
-    int waited;
+    int start_cycle;
+    int done_cycle;
 
     for (int p = 0; p < P; p++) begin
-      foreach (OFFSETS[i]) begin
+      foreach (RX_SHADOW_OFFSETS[i]) begin
         values[p][i] = $urandom();
-        expect_write(page(p, OFFSETS[i]), values[p][i], OKAY);
+        expect_write(rx_page(p, RX_SHADOW_OFFSETS[i]), values[p][i], OKAY);
       end
     end
     for (int p = 0; p < P; p++) begin
-      foreach (OFFSETS[i]) expect_read(page(p, OFFSETS[i]), values[p][i] & MASKS[i], OKAY);
+      foreach (RX_SHADOW_OFFSETS[i])
+      expect_read(rx_page(p, RX_SHADOW_OFFSETS[i]), values[p][i] & RX_SHADOW_MASKS[i], OKAY);
     end
 
     // Unmapped offsets, missing paths, the reserved half and an unaligned address
@@ -332,7 +85,7 @@ module rx_regs_axi_harness
         18'h0A018,
         18'h0A0D4,
         18'h0A0DC,
-        page(P, 8'h00),
+        rx_page(P, 8'h00),
         18'h0A800,
         18'h0AFFC,
         18'h0A002
@@ -344,9 +97,9 @@ module rx_regs_axi_harness
 
     // A write with a byte strobe low answers SLVERR and changes nothing
     wstrb = 4'h7;
-    expect_write(page(0, 8'h54), 32'hDEAD_BEEF, SLVERR);
+    expect_write(rx_page(0, 8'h54), 32'hDEAD_BEEF, SLVERR);
     wstrb = 4'hF;
-    expect_read(page(0, 8'h54), values[0][12], OKAY);
+    expect_read(rx_page(0, 8'h54), values[0][12], OKAY);
 
     // The settings reach cfg only through a commit, taken here at a first
     // strobe that also synchronizes the timer
@@ -370,26 +123,28 @@ module rx_regs_axi_harness
     // out of the committed settings
     expect_write(18'h00008, 32'h1, OKAY);
     do @(posedge clk); while (!commit_take);
-    axil_write(page(1, 8'h54), 32'h0BAD_CAFE, resp, waited);
+    start_cycle = cycle;
+    axil_write(rx_page(1, 8'h54), 32'h0BAD_CAFE, resp, done_cycle);
     if (resp !== OKAY) fail("held page write answered an error");
-    if (waited < 500)
-      fail($sformatf("page write after the take answered after %0d cycles", waited));
+    if (done_cycle - start_cycle < 500)
+      fail($sformatf("page write after the take answered after %0d cycles", done_cycle - start_cycle
+           ));
     repeat (4) @(posedge clk);
     if (rx_cfg[1].agc.high_threshold !== values[1][12]) fail("held write reached cfg");
-    expect_read(page(1, 8'h54), 32'h0BAD_CAFE, OKAY);
+    expect_read(rx_page(1, 8'h54), 32'h0BAD_CAFE, OKAY);
 
     // Counter and interrupt bit through AXI4-Lite
     @(negedge clk);
     rx_events[1].fifo_drop[2] = 1'b1;
     repeat (5) @(negedge clk);
     rx_events[1].fifo_drop[2] = 1'b0;
-    expect_read(page(1, 8'hE8), 32'd5, OKAY);
-    expect_read(page(1, 8'hE8), 32'd0, OKAY);
-    expect_read(page(1, 8'h84), 32'h0000_0400, OKAY);
-    expect_write(page(1, 8'h88), 32'h0000_0400, OKAY);
+    expect_read(rx_page(1, 8'hE8), 32'd5, OKAY);
+    expect_read(rx_page(1, 8'hE8), 32'd0, OKAY);
+    expect_read(rx_page(1, 8'h84), 32'h0000_0400, OKAY);
+    expect_write(rx_page(1, 8'h88), 32'h0000_0400, OKAY);
     repeat (2) @(posedge clk);
     if (rx_irq !== 1'b1) fail("receive interrupt not raised");
-    expect_write(page(1, 8'h84), 32'h0000_0400, OKAY);
+    expect_write(rx_page(1, 8'h84), 32'h0000_0400, OKAY);
     repeat (2) @(posedge clk);
     if (rx_irq !== 1'b0) fail("receive interrupt not cleared");
   endtask
@@ -419,31 +174,10 @@ endmodule
 module tb_rx_regs_axi;
   timeunit 1ns; timeprecision 1ps;
   import dr_pkg::*;
+  import tb_unit_pkg::unit_cfg;
 
-  localparam dr_cfg_t CFG_RX = '{
-      paths: 2,
-      carriers: 4,
-      generators: 6,
-      pulse_taps: 255,
-      branches: 8,
-      lut_bins: 128,
-      coeffs: 32,
-      capture_depth: 8192,
-      memory_depth: 16,
-      rx_chains: 1
-  };
-  localparam dr_cfg_t CFG_NONE = '{
-      paths: 2,
-      carriers: 4,
-      generators: 6,
-      pulse_taps: 255,
-      branches: 8,
-      lut_bins: 128,
-      coeffs: 32,
-      capture_depth: 8192,
-      memory_depth: 16,
-      rx_chains: 0
-  };
+  localparam dr_cfg_t CFG_RX = unit_cfg(2, 1);
+  localparam dr_cfg_t CFG_NONE = unit_cfg(2, 0);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

@@ -6,10 +6,12 @@ RX_CTL_BENCH := $(BUILD)/rx_ctl_bench/tb_rx_ctl
 
 TESTS += rx_ctl
 
-$(RX_CTL_BENCH): $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv $(wildcard dv/model/*.svh)
+$(RX_CTL_BENCH): $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv $(wildcard dv/model/*.svh) \
+  $(wildcard dv/unit/common/tb_*.sv*)
 	@mkdir -p $(BUILD)/rx_ctl_bench
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_ctl -Mdir $(BUILD)/rx_ctl_bench \
-	  -Idv/model -o tb_rx_ctl $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv \
+	  -Idv/model -Idv/unit/common -o tb_rx_ctl $(RX_CTL_RTL) dv/unit/common/tb_unit_pkg.sv \
+	  $(RX_CTL_DIR)/tb_rx_ctl.sv \
 	  >$(BUILD)/rx_ctl_bench/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_ctl_bench/build.log; exit 1; }
 
 # Both tests share one binary, and the lock keeps parallel test makes from
@@ -42,6 +44,7 @@ TESTS += rx_regs_axi
 test-rx_regs_axi:
 	@mkdir -p $(BUILD)/rx_regs_axi
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_regs_axi -Mdir $(BUILD)/rx_regs_axi/obj \
-	  -o tb_rx_regs_axi $(RX_REGS_RTL) $(RX_CTL_DIR)/tb_rx_regs_axi.sv \
+	  -Idv/unit/common -o tb_rx_regs_axi $(RX_REGS_RTL) dv/unit/common/tb_unit_pkg.sv \
+	  $(RX_CTL_DIR)/tb_rx_regs_axi.sv \
 	  >$(BUILD)/rx_regs_axi/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_regs_axi/build.log; exit 1; }
 	$(BUILD)/rx_regs_axi/obj/tb_rx_regs_axi $(VL_RUN_FLAGS)
