@@ -492,6 +492,9 @@ comparing its unit cycle by cycle with the same model classes, except
        random tables, guards, continuous reception and offsets of both
        signs, and in ``rx_ctl_offsets`` with every offset range drawn
        alike so that offset 0 and the clamped offsets reach a switch point.
+       The third commit of both is drawn with no guard on any path, so that
+       every run meets boundaries without a guard, and the run fails if it
+       met none.
        ``rx_ctl`` also runs ``dr_regs_rx``: every counter against the event
        pulses, the clearing read, saturation with an increment in the cycle
        of the clearing read, and a write-one-to-clear against a set in the

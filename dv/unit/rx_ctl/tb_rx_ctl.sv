@@ -63,6 +63,17 @@ package tb_rx_ctl_pkg;
       };
       all_paths -> path_enable == '1;
       foreach (offset[p]) {
+        continuous[p] dist {
+          0 := 5,
+          1 := 1
+        };
+      }
+    }
+
+    // Turned off for a directed draw, because the solver picks a dist range
+    // before it sees an inline equality
+    constraint c_guards {
+      foreach (offset[p]) {
         guard_tx_rx[p] dist {
           [ 0 :   63] := 3,
           [64 : 1023] := 1
@@ -70,10 +81,6 @@ package tb_rx_ctl_pkg;
         guard_rx_tx[p] dist {
           [ 0 :   63] := 3,
           [64 : 1023] := 1
-        };
-        continuous[p] dist {
-          0 := 5,
-          1 := 1
         };
       }
     }
@@ -248,6 +255,10 @@ module tb_rx_ctl;
   localparam int P = CFG.paths;
   localparam int COMMITS = 36;
 
+  // This commit has no guards on any path, which the weighted draw reaches
+  // only now and then
+  localparam int UNGUARDED_COMMIT = 2;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -312,6 +323,7 @@ module tb_rx_ctl;
   int switches = 0;
   int negative_switches = 0;
   int resyncs = 0;
+  int unguarded_switches = 0;
   int window_cycles[P];
   bit auto_strobe = 0;
   int mismatch_per_million = 0;
@@ -500,6 +512,7 @@ module tb_rx_ctl;
         switch_cov.sample(int'($signed(prior[p].offset)), committed_ref[p].timing.continuous,
                           int'($signed(prior[p].offset)) < 0,
                           int'(committed_ref[p].timing.guard_tx_rx));
+        if (committed_ref[p].timing.guard_tx_rx == 0) unguarded_switches++;
       end
       if (taken) paths[p].pending = 1;
     end
@@ -804,7 +817,18 @@ module tb_rx_ctl;
     auto_strobe = 1;
     for (int n = 0; n < COMMITS; n++) begin
       int frames;
-      if (!item.randomize()) begin
+      bit drawn;
+      if (n == UNGUARDED_COMMIT) begin
+        item.c_guards.constraint_mode(0);
+        drawn = item.randomize() with {
+          foreach (guard_tx_rx[p]) guard_tx_rx[p] == 0;
+          foreach (guard_rx_tx[p]) guard_rx_tx[p] == 0;
+        };
+        item.c_guards.constraint_mode(1);
+      end else begin
+        drawn = item.randomize();
+      end
+      if (!drawn) begin
         fail("randomize failed");
         continue;
       end
@@ -852,10 +876,12 @@ module tb_rx_ctl;
     test_windows();
     $display("checks %0d, switches %0d (%0d with a negative offset), resyncs %0d", checks,
              switches, negative_switches, resyncs);
+    $display("%0d boundaries without a guard", unguarded_switches);
     for (int p = 0; p < P; p++) $display("path %0d: %0d window cycles", p, window_cycles[p]);
     if (switches < COMMITS) fail("too few receive switch points");
     if (negative_switches == 0) fail("no switch point with a negative offset");
     if (resyncs < 3) fail("too few resynchronizations");
+    if (unguarded_switches == 0) fail("no switch point without a guard");
     for (int p = 0; p < P; p++) begin
       if (window_cycles[p] == 0) fail($sformatf("path %0d never had its receive window open", p));
     end
