@@ -391,6 +391,14 @@ of ``dr_rx_axis_if`` (``tvalid`` low in reset, and ``tvalid`` and the beat
 held until taken) are on in every test, and the receive monitor checks
 that no stream offers a beat and ``rx_atten`` is zero over the reset span.
 
+``make regress`` also runs the receive tests that draw their settings from
+the seed: ``rx_basic``, ``rx_agc_leakage``, ``rx_frame_switch``,
+``rx_disable_held``, ``rx_reset``, ``rx_strobe_resync`` and the unit tests
+``rx_agc_tdd``, ``rx_agc_random``, ``rx_ctl``, ``rx_ctl_offsets`` and
+``ddc_random``. Each takes its draws from ``SEED`` through the simulator's
+seed, so every seed gives other settings. A seed that fails becomes a test
+of its own with the seed fixed in its target, as ``rx_agc_tdd_seed13``.
+
 Every receive test fails with fewer than 500 beats taken, fewer than 300
 nonzero ones, or any mismatch. The tests that end with a quiet phase turn
 every path off at a commit, silence the ADCs and then compare every
@@ -483,9 +491,11 @@ comparing its unit cycle by cycle with the same model classes, except
        block boundary in continuous reception, manual codes, ``adc_valid``
        drops, overload at code 63, random settings and reset in mid-run.
        Every run also checks that it saw what it claims
-   * - ``rx_agc_tdd_seed8``
-     - The ``tdd`` scenario on seed 8, kept as a case of its own because
-       that seed fails (see the known failures)
+   * - ``rx_agc_tdd_seed8``, ``rx_agc_tdd_seed13``, ``rx_agc_tdd_seed14``,
+       ``rx_agc_tdd_seed17``, ``rx_agc_tdd_seed34``, ``rx_agc_tdd_seed42``,
+       ``rx_agc_tdd_seed43``
+     - The ``tdd`` scenario on the seeds of ``make regress`` that fail, each
+       kept as a case of its own (see the known failures)
    * - ``rx_ctl``, ``rx_ctl_offsets``
      - The receive window, switch point, epoch and frame-start flag of
        ``dr_tdd_rx`` against a reference written from the TDD section, with

@@ -280,8 +280,9 @@ up to more than 32) have no top-level test yet.
 The adaptation tests draw their engine settings through ``dr_rand_engine``
 with every value held, which checks them against the legal space.
 
-``make regress SEEDS=<n>`` runs the random tests (``REGRESS_TESTS``) for
-seeds 1 to ``n`` outside CI, in ``build/regress``, with one result line per
+``make regress SEEDS=<n>`` runs the random tests (``REGRESS_TESTS``, the
+transmit and register tests and the receive tests that draw their settings)
+for seeds 1 to ``n`` outside CI, in ``build/regress``, with one result line per
 test and seed and a closing count. A run is named ``<test>_seed<n>`` and
 runs with ``SEED=<n>``, so one seed of a test can be run again with, for
 example, ``make test-tx_random SEED=17``.

@@ -13,6 +13,7 @@ $(RX_CTL_BENCH): $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv $(wildcard dv/model/*.
 	  -Idv/model -Idv/unit/common -o tb_rx_ctl $(RX_CTL_RTL) dv/unit/common/tb_unit_pkg.sv \
 	  $(RX_CTL_DIR)/tb_rx_ctl.sv \
 	  >$(BUILD)/rx_ctl_bench/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_ctl_bench/build.log; exit 1; }
+	@touch $@
 
 # Both tests share one binary, and the lock keeps parallel test makes from
 # building it at the same time

@@ -74,7 +74,7 @@ them the layouts and the whole-product synthesis.
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, tested through the top-level engine tests |
 | Software reads of the capture buffers in a fixed 9 cycles, answered `SLVERR` while the engine captures, aligns or correlates | built, checked cycle by cycle against the loop phase (`adapt_capture_read`) |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
-| Receive chain on every path, a build option (`CFG.rx_chains`, on in the product): ADC inputs registered once, a receive window per path in ADC time with guards, a signed DAC-to-ADC offset and continuous reception, and a receive switch point at the frame boundary in ADC time where the receive settings and window table take effect with a receive epoch | built, bit-exact against the model at the top level (`rx_basic`, `rx_frame_switch`, `rx_p8`) and in the unit bench `rx_ctl` |
+| Receive chain on every path, a build option (`CFG.rx_chains`, on in the product): ADC inputs registered once, a receive window per path in ADC time with guards, a signed DAC-to-ADC offset and continuous reception, and a receive switch point at the frame boundary in ADC time where the receive settings and window table take effect with a receive epoch | built, bit-exact against the model at the top level (`rx_basic`, `rx_frame_switch`, `rx_p8`), the window flag of every cycle across two mismatching strobes in consecutive cycles (`rx_strobe_resync`), and in the unit bench `rx_ctl` |
 | Receive gain control: peak and mean over blocks of 2^B in-window samples, attack on overrange or a high block peak with a hold-off, release after quiet blocks at the window close (or at a block boundary in continuous reception), overload at the largest code, manual mode, exact compensation 10^(a/20) switched after the programmed analog latency | built, unit bench `rx_agc_*` and top level `rx_agc_leakage` |
 | Four-carrier channelizing downconverter per path: 32-bit phase-continuous NCOs with the phase load from another path, three-multiplier mixers, one time-shared x3 decimator and one half-band engine with fixed per-carrier slots for decimation by 6, 12 or 24, gain, rounding and counted saturation, a nine-sample queue and an AXI4-Stream master per carrier | built, unit bench `ddc_*` and top level; disable and re-rate under a held beat (`rx_disable_held`), reset in mid-traffic (`rx_reset`) |
 | Receive register pages at `0x0A000 + 0x100 * p`, shadowed and committed with the rest, with saturating counters and interrupt bits | built, `rx_regs_axi` and the top-level receive tests |
@@ -357,7 +357,6 @@ open.
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The flow run of `dr_path` has not been repeated since `dr_dpd_arb` registered its software ready. The last run (`make synth SYNTH_TOP=dr_path` on `956b7a2`) had `sw_req_ready` at 1,145.5 ps, beyond the 800 ps output budget, because it followed the loop's request and lock from `dr_adapt` in the same cycle | The ready now leaves a flop. Its arrival in the flow is not yet measured, because the flow runs are the lead's and take hours |
 | The receive chain is new and has not been through `make regress`, the whole-suite `make coverage` or the layout flow. Its top-level tests ran on seed 1 in CI and on seeds 2 to 5 before their last changes. `rx_agc_tdd` fails on seed 8 (not a CI seed) in its leakage-overrange check, not yet analysed. The covergroup bin `rx_switch_cg.cp_guard.none` is no longer reached after the offset weighting of `rx_ctl` changed | Found late in the work that built the chain |
-| A probe of `rx_ctl` with two mismatching frame strobes in consecutive cycles (paths with offsets -37 and -19, continuous reception on path 0) saw the receive window low for one cycle on paths 0, 1 and 3, where the model keeps it open. The committed `rx_ctl` draws do not reach it | Not yet judged against the specification's resynchronization rule, and not yet a directed test |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Only `rx_numpy` (NumPy carriers and measurements) is independent, and it runs the gain control in manual mode with `tready` always high and the window held open | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,831 um2 (`dr_rx_path` in the flow), 44% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops, the compensation keeps the last 256 attenuator codes in 1,536 flops where a short queue of pending changes would do, and each path keeps three copies of its 343-bit receive settings (shadow, committed, active) | Area was not yet optimized. The flow run came before the settings staging of `dr_rx_path` (about 210 flops more) |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +569 ps, with the half-band engine as the worst unit |
