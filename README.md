@@ -168,7 +168,7 @@ These targets run outside CI:
 | Target | What it does | Last run |
 |---|---|---|
 | `make slow-tests` | The seven eight-path engine tests that CI leaves out for its time budget (`adapt_eight`, `adapt_protect_other`, `adapt_gain_step`, `adapt_tdd_commit`, `adapt_floor_p8`, `adapt_path_rejects`, `adapt_path_reload`), about 60 CPU-minutes | Not as one target. All seven passed in the `make coverage` run on `c6494db`, and `adapt_path_rejects` again on `c3653d8` |
-| `make regress SEEDS=N` | The random, retune and commit tests over seeds 1 to N, one line per test and seed | `e4d6282`: 450 passed over 50 seeds, and `tx_random_p8` 5 passed over 5 seeds |
+| `make regress SEEDS=N` | The random, retune and commit tests and the receive tests that draw their settings, over seeds 1 to N, one line per test and seed | `e4d6282`: 450 passed over 50 seeds, and `tx_random_p8` 5 passed over 5 seeds. The eleven receive tests alone on `df5a25a`: 543 of 550 passed over 50 seeds, and seven seeds of `rx_agc_tdd` failed (Known issues) |
 | `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `c6494db`, with four changed tests rerun on `c3653d8`: passed (see Measured results) |
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
@@ -216,6 +216,7 @@ customer's figures.
 | Line and branch coverage of the receive files (`rtl/rx/*.sv`, `dr_tdd_rx`, `dr_regs_rx`) over the 16 receive unit tests and the five two-path receive tests, read per file from the coverage data of `make coverage COVERAGE_TESTS="..."` on `6884ce5`. The whole-suite `make coverage` was not run again, and that run's own verdict failed because it judges all of `rtl/` | 100% of lines and branches in every receive file (804 lines, 212 branches), with no exclusion | 90% each | `make coverage` |
 | Covergroup bins in the same run | all 313 bins hit, and 3 more excluded as impossible in `dv/coverage/bin_exclusions.tsv` | every bin | `make coverage` |
 | Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5, on `e4d6282` | 450 passed, 0 failed (42 minutes on two cores), and 5 passed, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the nine tests, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
+| Receive tests that draw their settings, over seeds 1 to 50 (`rx_basic`, `rx_agc_leakage`, `rx_frame_switch`, `rx_disable_held`, `rx_reset`, `rx_strobe_resync`, `rx_agc_tdd`, `rx_agc_random`, `rx_ctl`, `rx_ctl_offsets`, `ddc_random`), one job at a time, on `df5a25a` | 543 passed, 7 failed, all seven in `rx_agc_tdd` (seeds 8, 13, 14, 17, 34, 42 and 43), in 47 minutes (29.5 CPU-minutes in the tests) | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the eleven tests |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -356,7 +357,7 @@ open.
 | `make gls` was not run on a routed `dr_txout` netlist of the current RTL | No `dr_txout` layout of this RTL finished |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The flow run of `dr_path` has not been repeated since `dr_dpd_arb` registered its software ready. The last run (`make synth SYNTH_TOP=dr_path` on `956b7a2`) had `sw_req_ready` at 1,145.5 ps, beyond the 800 ps output budget, because it followed the loop's request and lock from `dr_adapt` in the same cycle | The ready now leaves a flop. Its arrival in the flow is not yet measured, because the flow runs are the lead's and take hours |
-| The receive chain is new and has not been through `make regress`, the whole-suite `make coverage` or the layout flow. Its top-level tests ran on seed 1 in CI and on seeds 2 to 5 before their last changes. `rx_agc_tdd` fails on seed 8 (not a CI seed) in its leakage-overrange check, not yet analysed. The covergroup bin `rx_switch_cg.cp_guard.none` is no longer reached after the offset weighting of `rx_ctl` changed | Found late in the work that built the chain |
+| The receive chain has not been through the whole-suite `make coverage` or the layout flow. In `make regress` over seeds 1 to 50, `rx_agc_tdd` fails its own check of what the run reached on seeds 8, 13, 14, 34 and 43 (no leakage overrange outside the window) and on seeds 17 and 42 (no release after quiet blocks of several windows), with no mismatch against the model. Each seed is a test of its own (`rx_agc_tdd_seed<n>`) and a known failure | Under analysis |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Only `rx_numpy` (NumPy carriers and measurements) is independent, and it runs the gain control in manual mode with `tready` always high and the window held open | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,831 um2 (`dr_rx_path` in the flow), 44% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops, the compensation keeps the last 256 attenuator codes in 1,536 flops where a short queue of pending changes would do, and each path keeps three copies of its 343-bit receive settings (shadow, committed, active) | Area was not yet optimized. The flow run came before the settings staging of `dr_rx_path` (about 210 flops more) |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +569 ps, with the half-band engine as the worst unit |
