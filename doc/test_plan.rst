@@ -391,6 +391,14 @@ of ``dr_rx_axis_if`` (``tvalid`` low in reset, and ``tvalid`` and the beat
 held until taken) are on in every test, and the receive monitor checks
 that no stream offers a beat and ``rx_atten`` is zero over the reset span.
 
+``make regress`` also runs the receive tests that draw their settings from
+the seed: ``rx_basic``, ``rx_agc_leakage``, ``rx_frame_switch``,
+``rx_disable_held``, ``rx_reset``, ``rx_strobe_resync`` and the unit tests
+``rx_agc_tdd``, ``rx_agc_random``, ``rx_ctl``, ``rx_ctl_offsets`` and
+``ddc_random``. Each takes its draws from ``SEED`` through the simulator's
+seed, so every seed gives other settings. A seed that fails becomes a test
+of its own with the seed fixed in its target, as ``rx_agc_tdd_seed13``.
+
 Every receive test fails with fewer than 500 beats taken, fewer than 300
 nonzero ones, or any mismatch. The tests that end with a quiet phase turn
 every path off at a commit, silence the ADCs and then compare every
@@ -441,6 +449,19 @@ receive counter of every path with the model's count.
        issued and every consumer is ready. The write must read back, and
        the run after the reset is compared like the one before it
      - Reset in mid-traffic on every stream
+   * - ``rx_strobe_resync``
+     - Two frame strobes in consecutive cycles at frame position 3000, both
+       mismatching, with path 0 in continuous reception at offset -37 and
+       path 1 in its TDD windows at offset -19, every carrier running.
+       Carriers 0 to 2 run at 122.88 MS/s behind consumers that are always
+       ready, so their beats carry the window flag of every cycle. The test
+       reads that flag back 28 cycles after the cycle at ``dr_rx_path`` and
+       compares it with the model's window in every cycle from the first
+       switch point on, with no cycle left out. It also needs the mismatch
+       bit of ``EVENT_STATUS`` and two switch points after the
+       resynchronization
+     - A resynchronization while every window is open, and a second one
+       before the first has closed them
 
 The receive units also have benches of their own in ``dv/unit``, each
 comparing its unit cycle by cycle with the same model classes, except
@@ -470,12 +491,20 @@ comparing its unit cycle by cycle with the same model classes, except
        block boundary in continuous reception, manual codes, ``adc_valid``
        drops, overload at code 63, random settings and reset in mid-run.
        Every run also checks that it saw what it claims
+   * - ``rx_agc_tdd_seed8``, ``rx_agc_tdd_seed13``, ``rx_agc_tdd_seed14``,
+       ``rx_agc_tdd_seed17``, ``rx_agc_tdd_seed34``, ``rx_agc_tdd_seed42``,
+       ``rx_agc_tdd_seed43``
+     - The ``tdd`` scenario on the seeds of ``make regress`` that fail, each
+       kept as a case of its own (see the known failures)
    * - ``rx_ctl``, ``rx_ctl_offsets``
      - The receive window, switch point, epoch and frame-start flag of
        ``dr_tdd_rx`` against a reference written from the TDD section, with
        random tables, guards, continuous reception and offsets of both
        signs, and in ``rx_ctl_offsets`` with every offset range drawn
        alike so that offset 0 and the clamped offsets reach a switch point.
+       The third commit of both is drawn with no guard on any path, so that
+       every run meets boundaries without a guard, and the run fails if it
+       met none.
        ``rx_ctl`` also runs ``dr_regs_rx``: every counter against the event
        pulses, the clearing read, saturation with an increment in the cycle
        of the clearing read, and a write-one-to-clear against a set in the

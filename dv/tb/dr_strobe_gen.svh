@@ -2,7 +2,8 @@
 //
 // A strobe "at cycle n" is sampled high at the port at edge n. move_next
 // shifts only the next strobe and the later ones follow it, skip_next leaves
-// one out.
+// one out. double_next adds a strobe in the cycle after the next one, and the
+// later strobes follow the added one.
 //
 // dr_dfe registers the port strobe once, so the listeners hear each strobe
 // at n + 1, the cycle the block counts from. The register is held clear
@@ -13,15 +14,16 @@ class dr_strobe_gen;
   localparam int unsigned RELEASE_EDGES = 3;
 
   virtual dr_sys_if      sys;
-  dr_listener            listeners    [$];
+  dr_listener            listeners      [$];
 
   longint unsigned       frame_length;
-  longint unsigned       strobes      [$];
-  longint unsigned       seen         [$];
+  longint unsigned       strobes        [$];
+  longint unsigned       seen           [$];
 
   local bit              running;
   local longint unsigned next_cycle;
   local bit              skip_pending;
+  local bit              double_pending;
   local longint unsigned driven_cycle;
   local bit              registered;
   local int unsigned     high_edges;
@@ -63,6 +65,10 @@ class dr_strobe_gen;
     skip_pending = 1;
   endfunction
 
+  function void double_next();
+    double_pending = 1;
+  endfunction
+
   task wait_strobe();
     int unsigned count = strobes.size();
     while (strobes.size() == count) @(posedge sys.clk);
@@ -102,6 +108,10 @@ class dr_strobe_gen;
         driven_cycle = cycle + 1;
       end
       next_cycle = cycle + 1 + frame_length;
+      if (double_pending && driven_cycle == cycle + 1) begin
+        double_pending = 0;
+        next_cycle = cycle + 2;
+      end
     end else begin
       sys.frame_strobe <= 0;
     end
