@@ -10,6 +10,12 @@ module tb_rx_agc;
   localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned PATH_PORT_DELAY = 2;
 
+  // Leakage that clips the ADC at code 63 (gain 1/37.58) on the leakage
+  // sample nearest its peak (cos 12.8 degrees, 0.975), even against the
+  // largest carrier. The attenuator cannot take it below full scale, so every
+  // closed window overranges whatever code the blocker left behind.
+  localparam int unsigned LEAKAGE_FLOOR = 1_300_000;
+
   // AGC settings of one commit
   class agc_setting;
     rand bit [ 4:0] mode_draw;
@@ -104,7 +110,7 @@ module tb_rx_agc;
     constraint c_levels {
       carrier_amplitude inside {[200 : 6000]};
       blocker_amplitude inside {[20000 : 3000000]};
-      leakage_amplitude inside {[40000 : 200000]};
+      leakage_amplitude inside {[LEAKAGE_FLOOR : 2 * LEAKAGE_FLOOR]};
       blocker_on inside {[500 : 8000]};
       blocker_off inside {[2000 : 20000]};
     }
@@ -260,19 +266,35 @@ module tb_rx_agc;
   function void draw_setting();
     bit ok;
     case (test_name)
-      // Long blocks and counts, so that a release can need the quiet blocks
-      // of more than one window. The block dist is switched off for the
-      // draw, because Verilator picks a dist range before the inline limit.
+      // The quiet blocks of a release take more than one window and at most
+      // three, and the carrier alone is quiet at every code. The dist
+      // constraints are switched off for the draw, because Verilator picks a
+      // dist range before it applies the inline limits.
       "tdd": begin
+        int unsigned window;
+        int unsigned carrier_power;
+        longint      span;
+        window = scene.window_cycles;
+        carrier_power = (scene.carrier_amplitude + 1) * (scene.carrier_amplitude + 1);
         setting.c_block.constraint_mode(0);
+        setting.c_steps.constraint_mode(0);
         ok = setting.randomize() with {
           enable == 1;
           manual == 0;
           continuous == 0;
           block_log2 inside {[6 : 10]};
           quiet_blocks inside {[2 : 8]};
+          (32'(quiet_blocks) << (block_log2 - 1)) > window;
+          (32'(quiet_blocks) << (block_log2 - 1)) <= 3 * window;
+          attack_step inside {[1 : 16]};
+          release_step <= 6;
+          low_threshold > carrier_power;
         };
         setting.c_block.constraint_mode(1);
+        setting.c_steps.constraint_mode(1);
+        span = quiet_span(setting.value());
+        if (ok && (span <= window || span > 3 * window))
+          $fatal(1, "quiet span %0d against window %0d", span, window);
       end
       "continuous":
       ok = setting.randomize() with {
@@ -306,10 +328,20 @@ module tb_rx_agc;
       };
       "overload": ok = scene.randomize() with {blocker_amplitude >= 1500000;};
       "manual": ok = scene.randomize() with {commit_gap inside {[1000 : 4000]};};
+      // A blocker of 40,000 clips at code 0 even against the largest
+      // carrier, and it is on through the first window, so the run attacks
+      // at once. Its first off time then holds the block in progress, quiet
+      // blocks of three windows and the close, which is six periods, and the
+      // first commit after reset comes later. There are no valid drops,
+      // because a drop would take counted cycles from the quiet blocks.
       "tdd":
       ok = scene.randomize() with {
-        blocker_amplitude <= 300000;
+        blocker_amplitude inside {[40000 : 300000]};
         window_cycles <= 800;
+        blocker_on >= window_cycles;
+        blocker_off >= 6 * period;
+        commit_gap >= blocker_on + blocker_off;
+        drop_chance == 0;
       };
       default: ok = scene.randomize() with {blocker_amplitude <= 300000;};
     endcase
@@ -520,6 +552,9 @@ module tb_rx_agc;
     $display("  %0d leakage overranges, %0d code changes, %0d manual commits, %0d resets",
              leakage_overranges, code_changes, manual_codes, resets);
     $display("  %0d releases after quiet blocks spread over several windows", spread_releases);
+    $display("  period %0d, window %0d, carrier %0d, blocker %0d, leakage %0d", scene.period,
+             scene.window_cycles, scene.carrier_amplitude, scene.blocker_amplitude,
+             scene.leakage_amplitude);
 
     case (test_name)
       "tdd": begin
