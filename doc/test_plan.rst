@@ -494,8 +494,9 @@ comparing its unit cycle by cycle with the same model classes, except
    * - ``rx_agc_tdd_seed8``, ``rx_agc_tdd_seed13``, ``rx_agc_tdd_seed14``,
        ``rx_agc_tdd_seed17``, ``rx_agc_tdd_seed34``, ``rx_agc_tdd_seed42``,
        ``rx_agc_tdd_seed43``
-     - The ``tdd`` scenario on the seeds of ``make regress`` that fail, each
-       kept as a case of its own (see the known failures)
+     - The ``tdd`` scenario on seeds that once ended without a leakage
+       overrange (8, 13, 14, 34, 43) or without a release over several
+       windows (17, 42), each kept as a case of its own
    * - ``rx_ctl``, ``rx_ctl_offsets``
      - The receive window, switch point, epoch and frame-start flag of
        ``dr_tdd_rx`` against a reference written from the TDD section, with
@@ -539,6 +540,54 @@ comparing its unit cycle by cycle with the same model classes, except
        across every step. It then gives the measurement twelve altered
        copies of the recording, and each of them must fail. The run takes
        about 55 CPU-seconds, of which the build is about 30
+
+Gain-control TDD scene
+----------------------
+
+``rx_agc_tdd`` fails unless its run sees a leakage overrange outside the
+receive window and a release whose quiet blocks take more than one window
+(``N * 2^(B-1)`` counted cycles above the window length). Both depend on
+the scene more than on the settings, so the bench draws every TDD scene and
+every setting of the run under the rules below, and every seed reaches both.
+The leakage rule holds for the scenes of the other scenarios as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Rule
+     - Reason
+   * - Leakage from 1,300,000 to 2,600,000 ADC codes at code 0
+     - At code 63 (a gain of 1/37.58) the leakage sample nearest its peak
+       still clips against a carrier of 6,000. Outside the window the code
+       stays where the blocker left it, which can be any code up to 63, so
+       every closed window overranges
+   * - Blocker from 40,000 to 300,000, on from the first cycle for at least
+       one window, attack step 1 to 16
+     - The blocker clips at code 0 in the first window, so the run attacks
+       at once and the code leaves 0
+   * - Window at most 800 cycles, ``B`` from 6 to 10, ``N`` from 2 to 8,
+       quiet blocks of more than one window and at most three
+     - Every release of the run counts as one over several windows
+   * - Low threshold above ``(carrier + 1)^2``
+     - The carrier alone is quiet at every code, and its peak stays under
+       the smallest high threshold (``2^27``), so only the blocker stops
+       the quiet count
+   * - Blocker off for at least six periods, first commit after the first
+       on and off times, no ``adc_valid`` drops
+     - The block in progress and the quiet blocks take at most 4.5 windows
+       of counted cycles, so the release is due within five periods of the
+       blocker going off and the close follows in the sixth
+
+Either a release comes while the blocker is on, or the code is still above
+0 when it goes off and the quiet phase releases it. For example seed 8 draws
+a period of 2,243 cycles, a window of 624, a blocker of 119,724 and leakage
+of 2,384,334, and its first setting counts 8 blocks of 128 cycles (1,024
+cycles, 1.6 windows). Seeds 8, 13, 14, 17, 34, 42 and 43 stay in the suite
+as ``rx_agc_tdd_seed<n>``. Under the earlier draw, leakage from 40,000 to
+200,000 stayed below full scale at the codes that the blocker held, and
+quiet blocks could fit in one window or need more cycles than came before
+the next commit.
 
 Adaptation tests
 ================
