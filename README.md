@@ -168,7 +168,7 @@ These targets run outside CI:
 | Target | What it does | Last run |
 |---|---|---|
 | `make slow-tests` | The seven eight-path engine tests that CI leaves out for its time budget (`adapt_eight`, `adapt_protect_other`, `adapt_gain_step`, `adapt_tdd_commit`, `adapt_floor_p8`, `adapt_path_rejects`, `adapt_path_reload`), about 60 CPU-minutes | Not as one target. All seven passed in the `make coverage` run on `c6494db`, and `adapt_path_rejects` again on `c3653d8` |
-| `make regress SEEDS=N` | The random, retune and commit tests and the receive tests that draw their settings, over seeds 1 to N, one line per test and seed | `e4d6282`: 450 passed over 50 seeds, and `tx_random_p8` 5 passed over 5 seeds. The eleven receive tests alone on `df5a25a`: 543 of 550 passed over 50 seeds, and seven seeds of `rx_agc_tdd` failed (Known issues) |
+| `make regress SEEDS=N` | The random, retune and commit tests and the receive tests that draw their settings, over seeds 1 to N, one line per test and seed | `e4d6282`: 450 passed over 50 seeds, and `tx_random_p8` 5 passed over 5 seeds. The eleven receive tests alone on `df5a25a`: 543 of 550 passed over 50 seeds, and seven seeds of `rx_agc_tdd` failed. `6301e69`: `rx_agc_tdd` and `rx_agc_random` 50 passed each |
 | `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `c6494db`, with four changed tests rerun on `c3653d8`: passed (see Measured results) |
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
@@ -217,6 +217,7 @@ customer's figures.
 | Covergroup bins in the same run | all 313 bins hit, and 3 more excluded as impossible in `dv/coverage/bin_exclusions.tsv` | every bin | `make coverage` |
 | Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5, on `e4d6282` | 450 passed, 0 failed (42 minutes on two cores), and 5 passed, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the nine tests, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
 | Receive tests that draw their settings, over seeds 1 to 50 (`rx_basic`, `rx_agc_leakage`, `rx_frame_switch`, `rx_disable_held`, `rx_reset`, `rx_strobe_resync`, `rx_agc_tdd`, `rx_agc_random`, `rx_ctl`, `rx_ctl_offsets`, `ddc_random`), one job at a time, on `df5a25a` | 543 passed, 7 failed, all seven in `rx_agc_tdd` (seeds 8, 13, 14, 17, 34, 42 and 43), in 47 minutes (29.5 CPU-minutes in the tests) | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the eleven tests |
+| `rx_agc_tdd` and `rx_agc_random` over seeds 1 to 50, after the TDD scene rules of the test plan (section "Gain-control TDD scene"), on `6301e69` | 50 passed each, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS=rx_agc_tdd`, and the same for `rx_agc_random` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms, with four 30.72 MS/s carriers on path 0.
@@ -359,7 +360,7 @@ open.
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | `make elab` fails in its unit-boundary check on one chain through two units: `frame_strobe`, `commit_armed` and `builds_busy` reach `commit_take` of `dr_tdd` combinationally, `commit_take` reaches `req_ready` of `dr_regs_rx` (a shadow write is held from the decision cycle on), and the ready ends in flops of `dr_regs`. Neither unit run times the whole path | Found by the check when it was added. `dr_regs_rx` must take its hold from a flop, which moves a receive shadow write near a commit and needs a rule in the specification, or the two units must be timed together |
 | The flow run of `dr_path` has not been repeated since `dr_dpd_arb` registered its software ready. The last run (`make synth SYNTH_TOP=dr_path` on `956b7a2`) had `sw_req_ready` at 1,145.5 ps, beyond the 800 ps output budget, because it followed the loop's request and lock from `dr_adapt` in the same cycle | The ready now leaves a flop. Its arrival in the flow is not yet measured, because the flow runs are the lead's and take hours |
-| The receive chain has not been through the whole-suite `make coverage` or the layout flow. In `make regress` over seeds 1 to 50, `rx_agc_tdd` fails its own check of what the run reached on seeds 8, 13, 14, 34 and 43 (no leakage overrange outside the window) and on seeds 17 and 42 (no release after quiet blocks of several windows), with no mismatch against the model. Each seed is a test of its own (`rx_agc_tdd_seed<n>`) and a known failure | Under analysis |
+| The receive chain has not been through the whole-suite `make coverage` or the layout flow | Not run since the chain was added |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Only `rx_numpy` (NumPy carriers and measurements) is independent, and it runs the gain control in manual mode with `tready` always high and the window held open | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,831 um2 (`dr_rx_path` in the flow), 44% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops, and each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | The flow run came before the settings staging of `dr_rx_path` (about 210 flops more) and before the compensation kept a queue of 54 code changes instead of 256 codes (1,657 to 1,256 um2 in a Yosys and ABC mapping of the unit alone). The second carrier copy stays, because the committed copy can change within five cycles of a switch point (receive gain control design, section "Settings in the receive path") |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +569 ps, with the half-band engine as the worst unit |
