@@ -376,7 +376,12 @@ bench runs ``dr_regs`` and ``dr_tdd`` together and steps ``dr_tdd_model``,
 the class that ``dr_tx_model`` uses for the commit decision, the events, the
 epoch and the sideband. It compares every sideband field, ``commit_take``
 and ``commit`` in every cycle, and ``EVENT_STATUS``, ``STATUS`` and the
-shadow read-back at its reads. Which units keep a
+shadow read-back at its reads. ``dr_tdd`` holds the block's strobe register,
+so the bench's strobe schedule names the cycles in which the timer sees a
+strobe, the port is driven one cycle earlier, and the model steps on the
+bench's own copy of the register. The register output and
+``decision_slot`` are compared with that copy and the model in every
+cycle. Which units keep a
 bench, and why, is given in the test plan, section "Unit tests".
 
 The correlator and solver benches read their cases from files that NumPy

@@ -82,7 +82,11 @@ Register pages
 answers one cycle later from a registered read mux, so a clearing read
 returns exactly the value it cleared. Shadow writes copy ``dr_regs``' hold
 rule (take or taken, until the cycle after the apply pulse) and refuse the
-request while it holds, which keeps the forwarding port waiting.
+request while it holds, which keeps the forwarding port waiting. The take
+term of the hold is rebuilt from the timer's ``decision_slot`` and the
+``commit_armed`` and ``builds_busy`` flops of ``dr_regs``, so ``req_ready``
+has no path through ``dr_tdd`` ("Top level, registers and TDD timer",
+section "Commit timing").
 
 The committed copy loads on ``commit_take`` rather than on the apply pulse,
 because a negative offset can put the receive switch point up to 512 cycles
@@ -109,10 +113,14 @@ against the timer model and a receive reference written from the
 specification. Tables, guards, offsets of both signs and the continuous bit
 come from a constrained class, with mismatching and missing strobes, short
 frames that drop the timer out of sync, and checks of every cycle's side
-and switch, and of ``cfg`` at each switch point. The page part writes and
-reads back every field, checks the commit hold, counter saturation and
-clear on read, W1C against a set in the same cycle, the interrupt output
-and the responder built without receive chains. ``rx_regs_axi`` reaches
+and switch, and of ``cfg`` at each switch point. The bench drives
+``frame_strobe`` at the port of ``dr_tdd`` one cycle before the strobe it
+wants the timer to see, because the timer holds the block's strobe
+register, and steps the timer model on its own copy of that register. It
+also compares the register and ``decision_slot`` in every cycle. The page
+part writes and reads back every field, checks the commit hold, counter
+saturation and clear on read, W1C against a set in the same cycle, the
+interrupt output and the responder built without receive chains. ``rx_regs_axi`` reaches
 the pages over AXI4-Lite through ``dr_regs``, built with and without
 receive chains, and checks the answers, the byte-strobe rule, a page write
 held by a taken commit, and a counter and interrupt bit.

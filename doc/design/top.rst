@@ -1,11 +1,12 @@
 Top level, registers and TDD timer
 ==================================
 
-``dr_dfe`` is a thin shell. It synchronizes the reset, registers the frame
-strobe, holds one register file (``dr_regs``), one TDD timer (``dr_tdd``),
-one ``dr_path`` per transmit path and the adaptation engine ``dr_adapt``, and
-routes the NCO phases between paths for NCO synchronization. Everything runs on ``clk``, and every
-block below the reset synchronizer is reset by its output.
+``dr_dfe`` is a thin shell. It synchronizes the reset, holds one register
+file (``dr_regs``), one TDD timer (``dr_tdd``, which also registers the
+frame strobe for the whole block), one ``dr_path`` per transmit path and the
+adaptation engine ``dr_adapt``, and routes the NCO phases between paths for
+NCO synchronization. Everything runs on ``clk``, and every block below the
+reset synchronizer is reset by its output.
 
 .. code-block:: text
 
@@ -72,6 +73,12 @@ The top-level ports are given in the interface specification, section
    * - Port
      - Dir
      - Description
+   * - ``frame_strobe``
+     - in
+     - The port strobe, straight from the pin
+   * - ``frame_strobe_q``
+     - out
+     - The strobe input register, the strobe of every other unit
    * - ``shadow_table``, ``shadow_path_enable``
      - in
      - The shadow window table and path enables from ``dr_regs``
@@ -79,6 +86,9 @@ The top-level ports are given in the interface specification, section
      - in
      - ``COMMIT_ARM`` masked by ``COMMIT_TAKEN``, and the OR of every path's
        build activity, both flops of ``dr_regs``
+   * - ``decision_slot``
+     - out
+     - High in the cycles in which a commit can be decided, from flops only
    * - ``commit_take``
      - out
      - Combinational pulse in the decision cycle of a taken commit
@@ -134,8 +144,18 @@ The hold on shadow writes is ``taken_q`` OR ``commit_take``. The
 combinational term matters because a write that would take effect in the
 decision cycle must not slip into the commit after the timer has already
 loaded the table. ``commit_take`` is made from flops of ``dr_regs`` and
-``dr_tdd`` and from the strobe register of ``dr_dfe``, and the hold ends in
-flops, so the path is one way and the AXI4-Lite readies never see it.
+``dr_tdd`` (the strobe register among them), and the hold ends in flops, so
+the path is one way and the AXI4-Lite readies never see it.
+
+``dr_regs_rx`` holds the receive shadows by the same rule, but its hold
+drives ``req_ready``, which ends in ``dr_regs``. To keep ``dr_tdd`` out of
+that path it does not use ``commit_take`` for the hold. It rebuilds the take
+as ``decision_slot && commit_armed && !builds_busy`` from the timer's
+decision slot and the two flops of ``dr_regs``, which is the timer's own
+expression. The assertion ``a_take_copy`` at the end of ``dr_regs_rx``
+checks in every cycle that the copy equals ``commit_take``.
+``commit_take`` still loads the committed receive settings, because it only
+enables flops there.
 
 Pulse builds
 ------------
@@ -235,13 +255,23 @@ TDD timer
 The exact rules are in the interface specification, section "TDD timer".
 Here we explain how the RTL gets there.
 
-``frame_strobe`` goes through one flop at the top of ``dr_dfe``, cleared by
-the synchronized reset, and ``dr_tdd`` and every ``dr_path`` take only that
-flop's output. Without it, ``commit_take`` followed the pin in the same cycle
-and enabled about 2,700 committed flops in ``dr_regs_rx``, so the pin would
-have needed a large fan-out and an early arrival. Now the pin drives one
-flop, and the whole block sees every strobe one cycle later, which the
-interface specification counts from.
+``frame_strobe`` goes through one flop, the input register of ``dr_tdd``,
+cleared by the synchronized reset. The timer and every ``dr_path`` take only
+that flop's output (``frame_strobe_q``). Without it, ``commit_take`` followed
+the pin in the same cycle and enabled about 2,700 committed flops in
+``dr_regs_rx``, so the pin would have needed a large fan-out and an early
+arrival. Now the pin drives one flop, and the whole block sees every strobe
+one cycle later, which the interface specification counts from. The register
+used to sit in ``dr_dfe`` itself. We moved it into the timer so that the
+strobe term of the decision comes from a flop of the unit that uses it, which
+keeps the decision slot below free of unit inputs.
+
+A commit can only be decided in a boundary cycle (``boundary_q``) or in the
+cycle of a first strobe (the strobe register high while ``sync_q`` is low).
+The timer exports the OR of the two as ``decision_slot``. It is made from
+flops only, so another unit can combine it with its own inputs without a
+path through ``dr_tdd``. ``dr_regs_rx`` does this for its hold (see "Commit
+timing").
 
 The timer has three parts:
 
@@ -357,32 +387,34 @@ between the units.
      - Outputs
      - Where the outputs end
    * - ``dr_tdd``
-     - ``frame_strobe``, ``commit_armed``, ``builds_busy``
+     - ``commit_armed``, ``builds_busy``
      - ``commit_take``, ``commit_apply``, ``commit_deferred``
-     - Flops of ``dr_regs``, and ``commit_take`` also the hold of
-       ``dr_regs_rx``
-   * - ``dr_tdd``
-     - ``frame_strobe``
-     - ``strobe_mismatch``, ``strobe_missing``
-     - Sticky bits of ``dr_regs``
+     - Flops of ``dr_regs`` and ``dr_regs_rx``
    * - ``dr_tdd``
      - ``commit_armed``
      - ``table_late``
      - Sticky bit of ``dr_regs``
    * - ``dr_regs_rx``
-     - ``req``, ``commit_take``
+     - ``req``, ``decision_slot``, ``commit_armed``, ``builds_busy``
      - ``req_ready``
      - Flops of ``dr_regs``
 
 The commit decision is made in the strobe cycle, so ``dr_tdd`` cannot
-register it without moving the commit. ``dr_regs_rx`` refuses a shadow
-write from the decision cycle on, as ``dr_regs`` holds its own. Together
-these two rows make the one chain the check finds today:
+register it without moving the commit. Its strobe term comes from the
+timer's own strobe register and its boundary flag, so only the two flops of
+``dr_regs`` pass through the unit. ``dr_regs_rx`` refuses a shadow write
+from the decision cycle on, as ``dr_regs`` holds its own, and it forms the
+take itself from ``decision_slot`` and the same two flops. Every input of
+these rows therefore leaves a flop of the unit that drives it, and no row
+ends in a port that feeds another row.
+
+Before the strobe register moved into ``dr_tdd``, the strobe came from a
+flop of ``dr_dfe`` into the timer's input, and ``dr_regs_rx`` held its
+writes on ``commit_take``. The check then found one chain, from
 ``frame_strobe``, ``commit_armed`` or ``builds_busy`` through ``dr_tdd`` to
-``commit_take``, through ``dr_regs_rx`` to ``req_ready``, and into the
-forwarding port of ``dr_regs``. ``make elab`` fails on it, and it is a
-known issue until ``dr_regs_rx`` takes its hold from a flop or the two
-units are timed together.
+``commit_take``, through ``dr_regs_rx`` to ``req_ready`` and into the
+forwarding port of ``dr_regs``. The copy of the take removed it without
+moving any cycle at the ports.
 
 The arrivals below are those of ``make synth-units`` at the slow corner
 before placement (see "Build and flow", section "Synthesis results").
@@ -506,9 +538,9 @@ requires none.
 ``dr_regs`` registers the OR of the paths' flags once more, so the end of a
 build reaches the decision two cycles later than it did with the
 combinational check. ``commit_take`` is still combinational in ``dr_tdd``,
-from the strobe register and other flops, and it ends in flops of
-``dr_regs`` and ``dr_regs_rx``, so ``dr_regs`` and ``dr_tdd`` are each timed
-on their own.
+from its own flops (the strobe register among them) and the two flops of
+``dr_regs``, and it ends in flops of ``dr_regs`` and ``dr_regs_rx``, so
+``dr_regs`` and ``dr_tdd`` are each timed on their own.
 
 Two outputs that feed a path arrived later than 800 ps in their own unit
 runs (``make synth-units``, see "Build and flow", section "Synthesis

@@ -22,6 +22,9 @@ module dr_regs_rx
     output reg_rsp_t rsp,
 
     // Commit
+    input logic decision_slot,
+    input logic commit_armed,
+    input logic builds_busy,
     input logic commit_take,
     input logic commit_apply,
 
@@ -117,15 +120,19 @@ module dr_regs_rx
       end
     end
 
-    // Commit hold, the same rule as the shadows of dr_regs
+    // Commit hold, the same rule as the shadows of dr_regs. We rebuild the
+    // timer's take from its decision slot and the flops of dr_regs, so that
+    // req_ready has no path through dr_tdd.
     logic taken_q;
     logic applied_q;
+    logic take_copy;
     logic hold;
     logic shadowed;
     logic take_req;
     logic take_write;
 
-    assign hold = taken_q || commit_take;
+    assign take_copy = decision_slot && commit_armed && !builds_busy;
+    assign hold = taken_q || take_copy;
     assign shadowed = sel.id inside {RX_CTRL, RX_GUARD, RX_OFFSET, RX_CAR_CFG, RX_CAR_NCO,
                                      RX_AGC_CTRL, RX_AGC_HIGH, RX_AGC_LOW, RX_AGC_STEP};
     assign req_ready = !(req.write && shadowed && hold);
@@ -375,6 +382,9 @@ module dr_regs_rx
         req
     ));
 
+    a_take_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) take_copy == commit_take);
+
     a_no_shadow_write_in_hold :
     assert property (@(posedge clk) disable iff (!rst_n) take_write && shadowed |-> !hold);
 
@@ -403,7 +413,8 @@ module dr_regs_rx
     assign rsp = '0;
 
     logic unused;
-    assign unused = ^{req, commit_take, commit_apply, events, status, epoch};
+    assign unused = ^{req, decision_slot, commit_armed, builds_busy, commit_take, commit_apply,
+                      events, status, epoch};
   end
 
 endmodule

@@ -1,7 +1,8 @@
 // TDD timer and per-path sideband generator.
-// One timer serves every path. It locks to the first frame strobe, then counts
-// the frame position of the pair that reaches the DAC LOOKAHEAD cycles later
-// and checks each later strobe against that prediction. Window membership is
+// One timer serves every path, and its input register holds the port strobe
+// for every other unit as well. It locks to the first strobe, then counts the
+// frame position of the pair that reaches the DAC LOOKAHEAD cycles later and
+// checks each later strobe against that prediction. Window membership is
 // computed at that far position, delayed through a FLAG_SPAN-cycle flag line
 // per path, and the near end of the line turns flag edges into window, ramp
 // and sequence fields, so a ramp-down can start before the window closes.
@@ -10,15 +11,17 @@ module dr_tdd
 #(
     parameter dr_cfg_t CFG = DR_CFG_DEFAULT
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic frame_strobe,
+    input  logic clk,
+    input  logic rst_n,
+    input  logic frame_strobe,
+    output logic frame_strobe_q,
 
     // Commit control
     input  dr_tdd_cfg_t                 shadow_table,
     input  logic        [CFG.paths-1:0] shadow_path_enable,
     input  logic                        commit_armed,
     input  logic                        builds_busy,
+    output logic                        decision_slot,
     output logic                        commit_take,
     output logic                        commit_apply,
     output logic                        timer_sync,
@@ -94,9 +97,20 @@ module dr_tdd
   assign shadow_frame_ok = shadow_table.frame_length >= time_t'(FRAME_MIN);
   assign frame_ok = table_q.frame_length >= time_t'(FRAME_MIN);
 
-  // Commit decision
-  assign first_strobe = frame_strobe && !sync_q;
-  assign decide = (boundary_q || first_strobe) && commit_armed;
+  // Strobe input register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_strobe_q <= 1'b0;
+    end else begin
+      frame_strobe_q <= frame_strobe;
+    end
+  end
+
+  // Commit decision. The slot comes from flops only, so that dr_regs_rx can
+  // form its own copy of the take without a path through this unit.
+  assign first_strobe = frame_strobe_q && !sync_q;
+  assign decision_slot = boundary_q || first_strobe;
+  assign decide = decision_slot && commit_armed;
   assign take_sync = boundary_q && decide && !builds_busy;
   assign take_first = first_strobe && decide && !builds_busy;
   assign load_table = take_sync || take_first;
@@ -105,9 +119,9 @@ module dr_tdd
   assign commit_apply = take_first || (waiting_q && apply_count == '0);
 
   // Strobe check
-  assign resync = frame_strobe && sync_q && !predicted_q;
+  assign resync = frame_strobe_q && sync_q && !predicted_q;
   assign strobe_mismatch = resync;
-  assign strobe_missing = predicted_q && !frame_strobe;
+  assign strobe_missing = predicted_q && !frame_strobe_q;
   assign table_late = commit_armed && !armed_prev && sync_q && !waiting_q &&
       look_count <= time_t'(LOOKAHEAD);
 
@@ -437,6 +451,9 @@ module dr_tdd
   assign unused = ^table_q.ramp_log2;
 
 `ifndef SYNTHESIS
+  a_strobe_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_strobe |=> frame_strobe_q);
+
   // Timer invariants
   a_take_once :
   assert property (@(posedge clk) disable iff (!rst_n) commit_take |=> !commit_take);

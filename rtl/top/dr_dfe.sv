@@ -70,16 +70,8 @@ module dr_dfe
       .rst_n_sync(rst_sync_n)
   );
 
-  // Frame strobe, registered at the port for every internal user
+  // Frame strobe, registered once at the input of dr_tdd for every user
   logic frame_strobe_q;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      frame_strobe_q <= 1'b0;
-    end else begin
-      frame_strobe_q <= frame_strobe;
-    end
-  end
 
   // Registers and commit
   dr_path_cfg_t [CFG.paths-1:0] path_cfg;
@@ -91,6 +83,7 @@ module dr_dfe
   logic [CFG.paths-1:0] shadow_path_enable;
   logic commit_armed;
   logic builds_busy;
+  logic decision_slot;
   logic commit_take;
   logic commit_apply;
   logic timer_sync;
@@ -218,11 +211,13 @@ module dr_dfe
   ) u_tdd (
       .clk               (clk),
       .rst_n             (rst_sync_n),
-      .frame_strobe      (frame_strobe_q),
+      .frame_strobe      (frame_strobe),
+      .frame_strobe_q    (frame_strobe_q),
       .shadow_table      (shadow_table),
       .shadow_path_enable(shadow_path_enable),
       .commit_armed      (commit_armed),
       .builds_busy       (builds_busy),
+      .decision_slot     (decision_slot),
       .commit_take       (commit_take),
       .commit_apply      (commit_apply),
       .timer_sync        (timer_sync),
@@ -355,20 +350,23 @@ module dr_dfe
       .reg_req_t(dr_reg_req_t),
       .reg_rsp_t(dr_reg_rsp_t)
   ) u_regs_rx (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .req_valid   (rx_req_valid),
-      .req_ready   (rx_req_ready),
-      .req         (rx_req),
-      .rsp_valid   (rx_rsp_valid),
-      .rsp         (rx_rsp),
-      .commit_take (commit_take),
-      .commit_apply(commit_apply),
-      .cfg         (rx_cfg),
-      .events      (rx_events),
-      .status      (rx_status),
-      .epoch       (rx_epoch),
-      .irq         (rx_irq)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .req_valid    (rx_req_valid),
+      .req_ready    (rx_req_ready),
+      .req          (rx_req),
+      .rsp_valid    (rx_rsp_valid),
+      .rsp          (rx_rsp),
+      .decision_slot(decision_slot),
+      .commit_armed (commit_armed),
+      .builds_busy  (builds_busy),
+      .commit_take  (commit_take),
+      .commit_apply (commit_apply),
+      .cfg          (rx_cfg),
+      .events       (rx_events),
+      .status       (rx_status),
+      .epoch        (rx_epoch),
+      .irq          (rx_irq)
   );
 
   always_comb begin

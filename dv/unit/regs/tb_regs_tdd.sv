@@ -36,6 +36,7 @@ module tb_regs_tdd;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic frame_strobe = 1'b0;
+  logic block_strobe = 1'b0;
   int cycle = 0;
   int errors = 0;
 
@@ -71,6 +72,8 @@ module tb_regs_tdd;
   logic [P-1:0] shadow_path_enable;
   logic commit_armed;
   logic builds_busy;
+  logic timer_strobe;
+  logic decision_slot;
   logic commit_take;
   logic commit_apply;
   logic timer_sync;
@@ -184,10 +187,12 @@ module tb_regs_tdd;
       .clk               (clk),
       .rst_n             (rst_n),
       .frame_strobe      (frame_strobe),
+      .frame_strobe_q    (timer_strobe),
       .shadow_table      (shadow_table),
       .shadow_path_enable(shadow_path_enable),
       .commit_armed      (commit_armed),
       .builds_busy       (builds_busy),
+      .decision_slot     (decision_slot),
       .commit_take       (commit_take),
       .commit_apply      (commit_apply),
       .timer_sync        (timer_sync),
@@ -478,10 +483,17 @@ module tb_regs_tdd;
   bit model_request_arm;
   int model_request_length;
 
-  // Strobe schedule
+  // Strobe schedule. strobe_at marks the cycles in which the block sees a
+  // strobe, so the port is driven one cycle earlier and the model steps on
+  // our own copy of the strobe register.
   bit strobe_at[CYCLES];
 
-  always @(posedge clk) frame_strobe <= (cycle + 1 < CYCLES) ? strobe_at[cycle+1] : 1'b0;
+  always @(posedge clk) frame_strobe <= (cycle + 2 < CYCLES) ? strobe_at[cycle+2] : 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) block_strobe <= 1'b0;
+    else block_strobe <= frame_strobe;
+  end
 
   // Model steps and per-cycle checks
   bit stepping = 0;
@@ -499,8 +511,19 @@ module tb_regs_tdd;
         if (model_request_arm) tdd.arm(cycle);
         tdd.start_build(cycle, model_request_length);
       end
-      tdd.cycle(cycle, frame_strobe, shadow_table_model, taken, applied);
+      if (decision_slot !== (tdd.boundary() || (!tdd.sync && block_strobe))) begin
+        $display("ERROR cycle %0d decision_slot %b, model boundary %b sync %b strobe %b", cycle,
+                 decision_slot, tdd.boundary(), tdd.sync, block_strobe);
+        errors++;
+      end
+      tdd.cycle(cycle, block_strobe, shadow_table_model, taken, applied);
       if (applied) regs.commit_applied();
+
+      if (timer_strobe !== block_strobe) begin
+        $display("ERROR cycle %0d strobe register %b, expected %b", cycle, timer_strobe,
+                 block_strobe);
+        errors++;
+      end
 
       // dr_regs pulses commit one cycle before the paths apply it
       if (commit_take !== taken || commit !== (tdd.apply_cycle == cycle + 1)) begin

@@ -229,9 +229,11 @@ package tb_rx_ctl_pkg;
       next_timing = after_timing;
     endfunction
 
+    // A second resynchronization before the first has closed the window
+    // does not move the close
     function void resync(longint t);
       if (switch_at >= t + RESYNC_DELAY) switch_at = -1;
-      live_off_at = t + RESYNC_DELAY;
+      if (live_off_at <= t) live_off_at = t + RESYNC_DELAY;
     endfunction
   endclass
 endpackage
@@ -273,6 +275,8 @@ module tb_rx_ctl;
   dr_rx_status_t [P-1:0] status = '0;
 
   // Design outputs
+  logic timer_strobe;
+  logic decision_slot;
   logic commit_take;
   logic commit_apply;
   logic timer_sync;
@@ -297,10 +301,12 @@ module tb_rx_ctl;
       .clk               (clk),
       .rst_n             (rst_n),
       .frame_strobe      (frame_strobe),
+      .frame_strobe_q    (timer_strobe),
       .shadow_table      (shadow_table),
       .shadow_path_enable(shadow_path_enable),
       .commit_armed      (commit_armed),
       .builds_busy       (1'b0),
+      .decision_slot     (decision_slot),
       .commit_take       (commit_take),
       .commit_apply      (commit_apply),
       .timer_sync        (timer_sync),
@@ -324,20 +330,23 @@ module tb_rx_ctl;
   dr_regs_rx #(
       .CFG(CFG)
   ) u_regs_rx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_valid   (req_valid),
-      .req_ready   (req_ready),
-      .req         (req),
-      .rsp_valid   (rsp_valid),
-      .rsp         (rsp),
-      .commit_take (commit_take),
-      .commit_apply(commit_apply),
-      .cfg         (cfg),
-      .events      (events),
-      .status      (status),
-      .epoch       (rx_epoch),
-      .irq         (irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req          (req),
+      .rsp_valid    (rsp_valid),
+      .rsp          (rsp),
+      .decision_slot(decision_slot),
+      .commit_armed (commit_armed),
+      .builds_busy  (1'b0),
+      .commit_take  (commit_take),
+      .commit_apply (commit_apply),
+      .cfg          (cfg),
+      .events       (events),
+      .status       (status),
+      .epoch        (rx_epoch),
+      .irq          (irq)
   );
 
   // A page block built without receive chains answers every request with
@@ -365,20 +374,23 @@ module tb_rx_ctl;
   dr_regs_rx #(
       .CFG(CFG_NONE)
   ) u_regs_none (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_valid   (req_valid),
-      .req_ready   (none_req_ready),
-      .req         (req),
-      .rsp_valid   (none_rsp_valid),
-      .rsp         (none_rsp),
-      .commit_take (commit_take),
-      .commit_apply(commit_apply),
-      .cfg         (none_cfg),
-      .events      (events),
-      .status      (status),
-      .epoch       (rx_epoch),
-      .irq         (none_irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (req_valid),
+      .req_ready    (none_req_ready),
+      .req          (req),
+      .rsp_valid    (none_rsp_valid),
+      .rsp          (none_rsp),
+      .decision_slot(decision_slot),
+      .commit_armed (commit_armed),
+      .builds_busy  (1'b0),
+      .commit_take  (commit_take),
+      .commit_apply (commit_apply),
+      .cfg          (none_cfg),
+      .events       (events),
+      .status       (status),
+      .epoch        (rx_epoch),
+      .irq          (none_irq)
   );
 
   // Reference state
@@ -394,6 +406,8 @@ module tb_rx_ctl;
   int resyncs = 0;
   int window_cycles[P];
   bit auto_strobe = 0;
+  bit block_strobe = 0;
+  bit take_sampled = 0;
   int mismatch_per_million = 0;
   int missing_permille = 0;
   bit accepted;
@@ -498,6 +512,7 @@ module tb_rx_ctl;
     bit was_sync;
     longint was_count;
     bit resync;
+    bit slot;
     dr_tdd_model::timer_table_t load;
     dr_rx_timing_t prior[P];
 
@@ -573,11 +588,17 @@ module tb_rx_ctl;
     was_sync = timer.sync;
     was_count = timer.count;
     for (int p = 0; p < P; p++) prior[p] = committed_ref[p].timing;
-    timer.cycle(t, frame_strobe, load, taken, applied);
+    if (timer_strobe !== block_strobe)
+      fail("the strobe register differs from the port a cycle ago");
+    slot = was_boundary || (!was_sync && block_strobe);
+    if (decision_slot !== slot)
+      fail($sformatf("decision_slot %0b, model %0b", decision_slot, slot));
+    timer.cycle(t, block_strobe, load, taken, applied);
     if (commit_take !== taken) fail($sformatf("commit_take %0b, model %0b", commit_take, taken));
+    take_sampled = commit_take;
 
-    resync = (frame_strobe && !was_sync) ||
-        (frame_strobe && was_sync && was_count != dr_tdd_model::LOOKAHEAD) ||
+    resync = (block_strobe && !was_sync) ||
+        (block_strobe && was_sync && was_count != dr_tdd_model::LOOKAHEAD) ||
         (was_boundary && taken && load.table_.frame_length < dr_tdd_model::FRAME_MIN);
 
     if (taken) begin
@@ -618,11 +639,13 @@ module tb_rx_ctl;
     @(posedge clk);
     #0.1;
     t++;
+    block_strobe = frame_strobe;
 
-    // Strobes and arm of the next cycle
+    // Strobes and arm of the next cycle. The timer sees the port strobe one
+    // cycle later, so we drive the strobe that the model predicts for t + 1.
     if (auto_strobe) begin
       bit predicted;
-      predicted = timer.sync && timer.count == dr_tdd_model::LOOKAHEAD;
+      predicted = timer.sync && !block_strobe && timer.count == dr_tdd_model::LOOKAHEAD - 1;
       frame_strobe = predicted;
       if (predicted && $urandom_range(999) < missing_permille) frame_strobe = 1'b0;
       if (!predicted && timer.sync && $urandom_range(999999) < mismatch_per_million) begin
@@ -739,15 +762,17 @@ module tb_rx_ctl;
     end
 
     // A first strobe takes the armed commit, and a shadow write offered in
-    // that cycle waits until the apply
+    // that cycle waits until the apply. The strobe reaches the timer one
+    // cycle after the port.
     shadow_table = '0;
     timer.arm(t);
     commit_armed = 1'b1;
     tick();
     frame_strobe = 1'b1;
+    tick();
     req_valid = 1'b1;
     req.write = 1'b1;
-    req.addr = PAGE_BASE + 18'h054;
+    req.addr  = PAGE_BASE + 18'h054;
     req.wdata = 32'h1234_5678;
     begin
       int waited;
@@ -756,7 +781,7 @@ module tb_rx_ctl;
       seen_take = 0;
       do begin
         tick();
-        if (commit_take) seen_take = 1;
+        if (take_sampled) seen_take = 1;
         waited++;
       end while (!accepted && waited < 20);
       req_valid = 1'b0;

@@ -45,6 +45,7 @@ module rx_regs_axi_harness
   logic [P-1:0] shadow_path_enable;
   logic commit_armed;
   logic builds_busy;
+  logic decision_slot;
   logic commit_take;
   logic commit_apply;
   logic timer_sync;
@@ -158,10 +159,12 @@ module rx_regs_axi_harness
       .clk               (clk),
       .rst_n             (rst_n),
       .frame_strobe      (frame_strobe),
+      .frame_strobe_q    (),
       .shadow_table      (shadow_table),
       .shadow_path_enable(shadow_path_enable),
       .commit_armed      (commit_armed),
       .builds_busy       (builds_busy),
+      .decision_slot     (decision_slot),
       .commit_take       (commit_take),
       .commit_apply      (commit_apply),
       .timer_sync        (timer_sync),
@@ -178,20 +181,23 @@ module rx_regs_axi_harness
   dr_regs_rx #(
       .CFG(CFG)
   ) u_regs_rx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_valid   (rx_req_valid),
-      .req_ready   (rx_req_ready),
-      .req         (rx_req),
-      .rsp_valid   (rx_rsp_valid),
-      .rsp         (rx_rsp),
-      .commit_take (commit_take),
-      .commit_apply(commit_apply),
-      .cfg         (rx_cfg),
-      .events      (rx_events),
-      .status      ('0),
-      .epoch       (rx_epoch),
-      .irq         (rx_irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (rx_req_valid),
+      .req_ready    (rx_req_ready),
+      .req          (rx_req),
+      .rsp_valid    (rx_rsp_valid),
+      .rsp          (rx_rsp),
+      .decision_slot(decision_slot),
+      .commit_armed (commit_armed),
+      .builds_busy  (builds_busy),
+      .commit_take  (commit_take),
+      .commit_apply (commit_apply),
+      .cfg          (rx_cfg),
+      .events       (rx_events),
+      .status       ('0),
+      .epoch        (rx_epoch),
+      .irq          (rx_irq)
   );
 
   always_comb begin

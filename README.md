@@ -352,17 +352,16 @@ open.
 | Issue | Reason |
 |---|---|
 | Two of the three unit layouts asked for have not passed. `dr_dpd_branch` passed on its third run. `dr_txout` had three runs: its best is still the first (routed with no DRC violation, hold -3.2 ps at the fast corner), and the third was stopped in its second detailed-routing pass with 2,674 violations left. `dr_cap` had two runs: the second reached +638.2 ps setup after global routing and its detailed routing was killed twice by the machine's memory. The whole product was not laid out | Listed as misses with their best figures after the attempts the work allowed (see Layout and gate level). Each detailed routing takes 8.5 GB (`dr_txout`) and 12.4 GB (`dr_cap`) and about an hour, which did not fit beside the simulations of the session. The product is about 8.5 million cells, some 280 hours of routing here |
-| `make synth` was not run on the whole product, neither at full size nor with two paths, and `dr_tdd`, which gained the receive window, was not run again | A full-size run needs an idle machine for hours, and the whole-path and engine runs alone took 106 to 108 minutes each on the shared machine. The unit runs cover the chains between units, because each output now leaves a register or arrives within its budget in its own run (design description, section "Outputs between units"), except the chain from `dr_tdd` through `dr_regs_rx` below |
+| `make synth` was not run on the whole product, neither at full size nor with two paths, and `dr_tdd`, which gained the receive window, was not run again | A full-size run needs an idle machine for hours, and the whole-path and engine runs alone took 106 to 108 minutes each on the shared machine. The unit runs cover the chains between units, because each output now leaves a register or arrives within its budget in its own run (design description, section "Outputs between units") |
 | `make gls` was not run on a routed `dr_txout` netlist of the current RTL | No `dr_txout` layout of this RTL finished |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
-| `make elab` fails in its unit-boundary check on one chain through two units: `frame_strobe`, `commit_armed` and `builds_busy` reach `commit_take` of `dr_tdd` combinationally, `commit_take` reaches `req_ready` of `dr_regs_rx` (a shadow write is held from the decision cycle on), and the ready ends in flops of `dr_regs`. Neither unit run times the whole path | Found by the check when it was added. `dr_regs_rx` must take its hold from a flop, which moves a receive shadow write near a commit and needs a rule in the specification, or the two units must be timed together |
 | The flow run of `dr_path` has not been repeated since `dr_dpd_arb` registered its software ready. The last run (`make synth SYNTH_TOP=dr_path` on `956b7a2`) had `sw_req_ready` at 1,145.5 ps, beyond the 800 ps output budget, because it followed the loop's request and lock from `dr_adapt` in the same cycle | The ready now leaves a flop. Its arrival in the flow is not yet measured, because the flow runs are the lead's and take hours |
 | The receive chain is new and has not been through `make regress`, the whole-suite `make coverage` or the layout flow. Its top-level tests ran on seed 1 in CI and on seeds 2 to 5 before their last changes. `rx_agc_tdd` fails on seed 8 (not a CI seed) in its leakage-overrange check, not yet analysed. The covergroup bin `rx_switch_cg.cp_guard.none` is no longer reached after the offset weighting of `rx_ctl` changed | Found late in the work that built the chain |
-| A probe of `rx_ctl` with two mismatching frame strobes in consecutive cycles (paths with offsets -37 and -19, continuous reception on path 0) saw the receive window low for one cycle on paths 0, 1 and 3, where the model keeps it open. The committed `rx_ctl` draws do not reach it | Not yet judged against the specification's resynchronization rule, and not yet a directed test |
+| Two mismatching frame strobes in consecutive cycles close the receive window from the first one's cycle plus three, as specified. The `rx_ctl` bench's receive reference used to keep the later close, and its seed-1 draws reach the case (strobes in cycles 239,735 and 239,736) since the bench drives the port strobe a cycle ahead of the timer. The bench reference now keeps the earliest close, and `rx_ctl` and `rx_ctl_offsets` pass | Not yet a directed test, and the top-level receive model was not changed here |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Only `rx_numpy` (NumPy carriers and measurements) is independent, and it runs the gain control in manual mode with `tready` always high and the window held open | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,831 um2 (`dr_rx_path` in the flow), 44% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops, the compensation keeps the last 256 attenuator codes in 1,536 flops where a short queue of pending changes would do, and each path keeps three copies of its 343-bit receive settings (shadow, committed, active) | Area was not yet optimized. The flow run came before the settings staging of `dr_rx_path` (about 210 flops more) |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +569 ps, with the half-band engine as the worst unit |
-| `commit_take` of `dr_tdd` is combinational from `frame_strobe` and enables about 2,700 committed receive flops in `dr_regs_rx`. A resynchronization closes the receive window at once, because the receive side has no look-ahead. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD section, "Receive window and switch point"). The first was not timed in a joint run |
+| `commit_take` of `dr_tdd` is combinational from `commit_armed` and `builds_busy` of `dr_regs` and enables about 2,700 committed receive flops in `dr_regs_rx`. A resynchronization closes the receive window at once, because the receive side has no look-ahead. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD section, "Receive window and switch point"). The first was not timed in a joint run |
 | Verilator 5.052 never counts an `if` branch whose body is a `return` in a function. The two clip functions of `dr_ddc` assign instead, but three more files under `rtl/` have such branches and may be under-counted in the coverage figures | Found while closing the receive coverage |
 | The whole `.ci/run` on two cores took 166.7 CPU-minutes and 104 minutes on `fb135c3`, over the 150 CPU-minute budget and close to the 120-minute limit | The receive chain added two top-level binaries (two and eight paths), 23 tests and eight fault rows. Moving `rx_p8` and the eight-path transmit tests to `make slow-tests`, or sharing one binary between more tests, would bring it back; not done yet |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
