@@ -364,8 +364,8 @@ two units into one path, and such units must be timed together.
 
 ``make elab`` checks this at the ports of every unit that ``dr_dfe``
 instantiates: ``dr_regs``, ``dr_tdd``, ``dr_path``, ``dr_adapt``,
-``dr_regs_rx``, ``dr_rx_path`` and ``dr_reset_sync``. Yosys reads each unit
-flattened and, for every output port, lists the input ports in its
+``dr_regs_rx``, ``dr_rx_path``, ``dr_nco_sync_select`` and
+``dr_reset_sync``. Yosys reads each unit flattened and, for every output port, lists the input ports in its
 combinational cone, cut at flops, memory macros and the write side of flop
 arrays. A flop array read at a variable index is crossed from the address
 to the data, as its read multiplexer would be. ``syn/boundary_paths.tsv``
