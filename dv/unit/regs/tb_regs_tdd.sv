@@ -285,10 +285,11 @@ module tb_regs_tdd;
   bit model_request_arm;
   int model_request_length;
 
-  // Strobe schedule
+  // Strobe schedule. strobe_at marks the cycles in which the timer sees a
+  // strobe, so the port is driven one cycle earlier.
   bit strobe_at[CYCLES];
 
-  always @(posedge clk) frame_strobe <= (cycle + 1 < CYCLES) ? strobe_at[cycle+1] : 1'b0;
+  always @(posedge clk) frame_strobe <= (cycle + 2 < CYCLES) ? strobe_at[cycle+2] : 1'b0;
 
   // Model steps and per-cycle checks
   bit stepping = 0;
@@ -302,11 +303,17 @@ module tb_regs_tdd;
     if (stepping) begin
       bit taken;
       bit applied;
+      string slot_error;
       if (cycle == model_request_cycle) begin
         if (model_request_arm) tdd.arm(cycle);
         tdd.start_build(cycle, model_request_length);
       end
-      tdd.cycle(cycle, frame_strobe, shadow_table_model, taken, applied);
+      slot_error = timer_slot_error(tdd.boundary(), tdd.sync);
+      if (slot_error != "") begin
+        $display("ERROR cycle %0d %s", cycle, slot_error);
+        errors++;
+      end
+      tdd.cycle(cycle, block_strobe, shadow_table_model, taken, applied);
       if (applied) regs.commit_applied();
 
       // dr_regs pulses commit one cycle before the paths apply it
