@@ -9,20 +9,23 @@
   dr_regs_rx #(
       .CFG(CFG)
   ) u_regs_rx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_valid   (rx_req_valid),
-      .req_ready   (rx_req_ready),
-      .req         (rx_req),
-      .rsp_valid   (rx_rsp_valid),
-      .rsp         (rx_rsp),
-      .commit_take (commit_take),
-      .commit_apply(commit_apply),
-      .cfg         (rx_cfg),
-      .events      (rx_events),
-      .status      (rx_status),
-      .epoch       (rx_epoch),
-      .irq         (rx_irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (rx_req_valid),
+      .req_ready    (rx_req_ready),
+      .req          (rx_req),
+      .rsp_valid    (rx_rsp_valid),
+      .rsp          (rx_rsp),
+      .decision_slot(decision_slot),
+      .commit_armed (commit_armed),
+      .builds_busy  (builds_busy),
+      .commit_take  (commit_take),
+      .commit_apply (commit_apply),
+      .cfg          (rx_cfg),
+      .events       (rx_events),
+      .status       (rx_status),
+      .epoch        (rx_epoch),
+      .irq          (rx_irq)
   );
 
   always_comb begin

@@ -296,20 +296,23 @@ module tb_rx_ctl;
   dr_regs_rx #(
       .CFG(CFG_NONE)
   ) u_regs_none (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_valid   (rx_req_valid),
-      .req_ready   (none_req_ready),
-      .req         (rx_req),
-      .rsp_valid   (none_rsp_valid),
-      .rsp         (none_rsp),
-      .commit_take (commit_take),
-      .commit_apply(commit_apply),
-      .cfg         (none_cfg),
-      .events      (rx_events),
-      .status      (rx_status),
-      .epoch       (rx_epoch),
-      .irq         (none_irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (rx_req_valid),
+      .req_ready    (none_req_ready),
+      .req          (rx_req),
+      .rsp_valid    (none_rsp_valid),
+      .rsp          (none_rsp),
+      .decision_slot(decision_slot),
+      .commit_armed (commit_armed),
+      .builds_busy  (builds_busy),
+      .commit_take  (commit_take),
+      .commit_apply (commit_apply),
+      .cfg          (none_cfg),
+      .events       (rx_events),
+      .status       (rx_status),
+      .epoch        (rx_epoch),
+      .irq          (none_irq)
   );
 
   // Reference state
@@ -326,6 +329,7 @@ module tb_rx_ctl;
   int unguarded_switches = 0;
   int window_cycles[P];
   bit auto_strobe = 0;
+  bit take_sampled = 0;
   int mismatch_per_million = 0;
   int missing_permille = 0;
   bit accepted;
@@ -416,6 +420,7 @@ module tb_rx_ctl;
     bit was_sync;
     longint was_count;
     bit resync;
+    string slot_error;
     dr_tdd_model::timer_table_t load;
     dr_rx_timing_t prior[P];
 
@@ -492,11 +497,14 @@ module tb_rx_ctl;
     was_sync = timer.sync;
     was_count = timer.count;
     for (int p = 0; p < P; p++) prior[p] = committed_ref[p].timing;
-    timer.cycle(t, frame_strobe, load, taken, applied);
+    slot_error = timer_slot_error(was_boundary, was_sync);
+    if (slot_error != "") fail(slot_error);
+    timer.cycle(t, block_strobe, load, taken, applied);
     if (commit_take !== taken) fail($sformatf("commit_take %0b, model %0b", commit_take, taken));
+    take_sampled = commit_take;
 
-    resync = (frame_strobe && !was_sync) ||
-        (frame_strobe && was_sync && was_count != dr_tdd_model::LOOKAHEAD) ||
+    resync = (block_strobe && !was_sync) ||
+        (block_strobe && was_sync && was_count != dr_tdd_model::LOOKAHEAD) ||
         (was_boundary && taken && load.table_.frame_length < dr_tdd_model::FRAME_MIN);
 
     if (taken) begin
@@ -539,10 +547,11 @@ module tb_rx_ctl;
     #0.1;
     t++;
 
-    // Strobes and arm of the next cycle
+    // Strobes and arm of the next cycle. The timer sees the port strobe one
+    // cycle later, so we drive the strobe that the model predicts for t + 1.
     if (auto_strobe) begin
       bit predicted;
-      predicted = timer.sync && timer.count == dr_tdd_model::LOOKAHEAD;
+      predicted = timer.sync && !block_strobe && timer.count == dr_tdd_model::LOOKAHEAD - 1;
       frame_strobe = predicted;
       if (predicted && $urandom_range(999) < missing_permille) frame_strobe = 1'b0;
       if (!predicted && timer.sync && $urandom_range(999999) < mismatch_per_million) begin
@@ -642,12 +651,14 @@ module tb_rx_ctl;
     end
 
     // A first strobe takes the armed commit, and a shadow write offered in
-    // that cycle waits until the apply
+    // that cycle waits until the apply. The strobe reaches the timer one
+    // cycle after the port.
     shadow_table = '0;
     timer.arm(t);
     commit_armed = 1'b1;
     tick();
     frame_strobe = 1'b1;
+    tick();
     rx_req_valid = 1'b1;
     rx_req.write = 1'b1;
     rx_req.addr  = rx_page(0, 8'h54);
@@ -659,7 +670,7 @@ module tb_rx_ctl;
       seen_take = 0;
       do begin
         tick();
-        if (commit_take) seen_take = 1;
+        if (take_sampled) seen_take = 1;
         waited++;
       end while (!accepted && waited < 20);
       rx_req_valid = 1'b0;
