@@ -119,7 +119,7 @@ section "Latency").
 | `rtl/` | RTL, one folder per unit, `.f` file lists, `rtl/dr_dfe.f` is the product |
 | `rtl/sim/` | Simulation models of the ASAP7 memory macros |
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Class-based testbench, transaction-level reference model, top-level tests |
-| `dv/unit/` | Unit testbenches of the shared blocks, the DUC, CFR and register timer (all stepping `dv/model`), the engine units, the engine registers, the actuator arbiter, and the receive units (`ddc`, `rx_agc`, `rx_ctl`, `rx_numpy`) |
+| `dv/unit/` | Unit testbenches of the shared blocks, the DUC, CFR and register timer (all stepping `dv/model`), the engine units, the engine registers, the actuator arbiter, and the receive units (`ddc`, `rx_agc`, `rx_ctl`, `rx_numpy`, `rx_numpy_agc`) |
 | `dv/py/` | NumPy and SciPy references and measurements |
 | `dv/gls/` | Gate-level check of `dr_txout` |
 | `dv/coverage/` | Cover points, coverage configuration and exclusions |
@@ -192,6 +192,9 @@ customer's figures.
 | Per-carrier EVM through the receive chain, NumPy carriers at all three rates beside a blocker, seeds 1 and 2 | 0.078 to 0.105 % rms | 1 % or less | `make test-rx_numpy` |
 | Tone in each alias band, in the carrier's output | 75.5 dB down at worst | 60 dB or more | `make test-rx_numpy` |
 | Carrier level across an attenuation step (manual codes 0, 12, 5) | within 0.002 dB | within 0.1 dB | `make test-rx_numpy` |
+| Per-carrier EVM through the receive chain with the gain control in automatic mode, TDD windows, a blocker that comes and goes, transmit leakage outside the window and random `tready`, measured in NumPy only, seeds 1 to 8 | 0.116 to 0.231 % rms (seed 1: 0.225, 0.140, 0.179 and 0.170 %) | 1 % or less | `make test-rx_numpy_agc` |
+| Carrier level across every automatic attenuation step in the same runs (47 steps per carrier on seed 1) | within 0.016 dB | within 0.1 dB | `make test-rx_numpy_agc` |
+| Attacks and releases of the same runs checked against the gain-control rules from the recorded codes alone (seed 1: 21 attacks, 26 releases, 32,004 overrange cycles outside the window causing no attack) | every change kept its rule, and a replay of the rules matched `rx_atten` on every cycle | every rule | `make test-rx_numpy_agc` |
 | DUC worst image or NCO spur, tones at all rates | -70.1 dBc | none set | `make test-duc_spectrum` |
 | Solver cycles for 32 unknowns | 13,902 | 60,000 budget | `make test-solve_numpy` |
 | Gram and vector accumulation, 8,192 pairs, 32 terms | 287,458 cycles | 290,000 budget | `make test-corr_numpy` |
@@ -360,7 +363,7 @@ open.
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The flow run of `dr_path` has not been repeated since `dr_dpd_arb` registered its software ready. The last run (`make synth SYNTH_TOP=dr_path` on `956b7a2`) had `sw_req_ready` at 1,145.5 ps, beyond the 800 ps output budget, because it followed the loop's request and lock from `dr_adapt` in the same cycle | The ready now leaves a flop. Its arrival in the flow is not yet measured, because the flow runs are the lead's and take hours |
 | The receive chain has not been through the whole-suite `make coverage` or the layout flow | Not run since the chain was added |
-| The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Only `rx_numpy` (NumPy carriers and measurements) is independent, and it runs the gain control in manual mode with `tready` always high and the window held open | The receive model was written from the specification without reading the RTL |
+| The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Two tests are independent of the model, `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`), and both drive `dr_rx_path` alone, with the receive window computed by the testbench, so `dr_tdd` is checked only against the model | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,831 um2 (`dr_rx_path` in the flow), 44% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops, and each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | The flow run came before the settings staging of `dr_rx_path` (about 210 flops more) and before the compensation kept a queue of 54 code changes instead of 256 codes (1,657 to 1,256 um2 in a Yosys and ABC mapping of the unit alone). The second carrier copy stays, because the committed copy can change within five cycles of a switch point (receive gain control design, section "Settings in the receive path") |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +569 ps, with the half-band engine as the worst unit |
 | `commit_take` of `dr_tdd` starts from the registered strobe inside `dr_tdd` and enables about 2,700 committed receive flops in `dr_regs_rx`. Receive shadow writes are held on a flop-only copy of the take. A resynchronization closes the receive window at once, because the receive side has no look-ahead. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD section, "Receive window and switch point"). The first was not timed in a joint run |
