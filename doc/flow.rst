@@ -627,6 +627,89 @@ on the same work folder. Its worst path lies in the basis generator
 (``u_basis``, 328,890 cells and 35,227 um2 of the unit), and the sixteen
 ``dr_cmul3`` MACs keep +1,325 ps.
 
+Runs of the registered arbiter, the timer and the receive area
+--------------------------------------------------------------
+
+These runs followed the registered software ready of ``dr_dpd_arb``, the
+frame-strobe register and decision slot of ``dr_tdd`` with the receive
+pages' own copy of the take, and the compensation queue of ``dr_rx_agc``.
+Each ran with ``make synth SYNTH_TOP=<unit>`` on a copy of the commit named,
+one core each, while a layout and the team's simulations used the other
+cores. ``dr_rx_path`` ran twice, before (``68b2213``) and after
+(``23ab4f6``) the compensation queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 11 10 10 15 22 8 12
+
+   * - ``SYNTH_TOP=``
+     - Cells
+     - Area
+     - Slack (ps)
+     - Failing endpoints
+     - Latest output (ps)
+     - Minutes
+     - Commit
+   * - ``dr_path``
+     - 959,704
+     - 132,113
+     - +933
+     - 0 of 92,659
+     - 351 (``dpd_status``)
+     - 57
+     - ``d6b5223``
+   * - ``dr_tdd``
+     - 35,557
+     - 5,701
+     - +1,363
+     - 0 of 8,004
+     - 1,240 (``commit_take``)
+     - 3
+     - ``525cbd1``
+   * - ``dr_regs_rx``
+     - 45,331
+     - 6,886
+     - +986
+     - 0 of 11,969
+     - 1,445 (``req_ready``)
+     - 6
+     - ``525cbd1``
+   * - ``dr_rx_path``
+     - 424,586
+     - 58,126
+     - +491
+     - 0 of 47,526
+     - 453 (``events``)
+     - 32
+     - ``68b2213``
+   * - ``dr_rx_path``
+     - 417,537
+     - 57,232
+     - +656
+     - 0 of 46,788
+     - 421 (``events``)
+     - 31
+     - ``23ab4f6``
+
+The software ready no longer appears among the late outputs of
+``dr_path``, whose latest output is now a status bit at 351 ps. The
+commit outputs of ``dr_tdd`` and ``req_ready`` of ``dr_regs_rx`` arrive
+after the 800 ps output budget. Both are paths from an input to an output
+that the boundary table lists (design description, section "Outputs between
+units"), and the inputs they start from leave flops of ``dr_regs`` or
+``dr_tdd``. Counted from the 800 ps input delay of the unit run, they spend
+440 ps and 645 ps in the unit. Their receivers keep more than that as slack
+in their own runs: ``dr_regs_rx`` +986 ps against ``commit_take`` 440 ps
+late, and ``dr_regs`` +1,211 ps (on ``956b7a2``) against ``req_ready``
+645 ps late. The joint paths were not timed in one run.
+
+The compensation queue saves 677 um2 in ``u_agc.u_comp`` (2,331 to
+1,654 um2), and the whole receive path 894 um2 (58,126 to 57,232 um2). The
+half-band engine is the largest part of the path (167,252 cells and
+25,003 um2) and holds its delay lines in flops. ``dr_tdd`` grew from
+1,444 um2 to 5,701 um2 since its last run, nearly all of it the receive
+window of every path (``g_rx.u_rx``, 4,242 um2).
+
 Earlier runs
 ------------
 
