@@ -245,34 +245,50 @@ commit and the latest output arrival of each unit.
 | `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 144,163 | 23,094 | +1,263 | 0 of 12,273 |
 | `dr_txout` (one per path) | 29,157 | 3,723 | +463 | 0 of 2,235 |
 | `dr_regs` | 55,953 | 7,609 | +1,211 | 0 of 14,256 |
-| `dr_tdd` | 8,553 | 1,444 | +771 | 0 of 2,699 |
-| `dr_dpd_arb` (one per path) | 278 | 27 | +936 | 0 of 127 |
+| `dr_tdd`, with the receive window of every path | 35,557 | 5,701 | +1,363 | 0 of 8,004 |
+| `dr_regs_rx`, the receive pages of every path | 45,331 | 6,886 | +986 | 0 of 11,969 |
+| `dr_dpd_arb` (one per path), before its holding register, now counted in the `dr_path` run | 278 | 27 | +936 | 0 of 127 |
 | `dr_cap` (eight `fakeram7_2048x39`) | 12,644 | 28,440 | +1,273 | 0 of 1,486 |
 | `dr_align` | 211,328 | 27,005 | +676 | 0 of 14,661 |
 | `dr_adapt_regs` | 16,295 | 2,329 | +1,381 | 0 of 4,063 |
 | `dr_solve` | 61,955 | 10,785 | +1,004 | 0 of 6,718 |
 | `dr_loop` | 69,716 | 11,913 | +789 | 0 of 11,258 |
 | `dr_corr` | 556,938 | 64,541 | +407 | 0 of 23,302 |
-| `dr_path`, a whole path, with its actuator arbiter | 959,157 | 132,046 | +933 | 0 of 92,540 |
-| `dr_rx_path`, a whole receive path (one per path) | 423,154 | 57,831 | +569 | 0 of 47,313 |
+| `dr_path`, a whole path, with its actuator arbiter | 959,704 | 132,113 | +933 | 0 of 92,659 |
+| `dr_rx_path`, a whole receive path (one per path) | 417,537 | 57,232 | +656 | 0 of 46,788 |
 
 Every unit meets 2,713 ps before placement. One path, as a sum of the unit
 runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`, `dr_cfr_pulse`,
 `dr_clip`, `dr_dpd_act` and `dr_txout`), is 936,245 cells and 128,784 um2.
 The whole `dr_path`, synthesized as one unit with its actuator arbiter, is
-959,157 cells and 132,046 um2 and meets with +933 ps. The receive path
-(`dr_rx_path`) adds 423,154 cells and 57,831 um2 per path, so with receive
-chains a path is about 189,900 um2, and the receive chains are 30% of it.
-The whole product, eight paths with their receive chains and the shared
-units, comes to about 12 million cells and 1.67 mm2, a sum of the unit
-runs. `dr_dfe` was not run through the flow.
+959,704 cells and 132,113 um2 and meets with +933 ps. The receive path
+(`dr_rx_path`) adds 417,537 cells and 57,232 um2 per path, so with receive
+chains a path is about 189,300 um2, and the receive chain is 30% of it (43%
+of a transmit path). The compensation queue of the gain control took the
+receive path from 58,126 um2 on `68b2213` to 57,232 um2 on `23ab4f6`, both
+runs of `make synth SYNTH_TOP=dr_rx_path` (the queue alone from 2,331 to
+1,654 um2). The whole product, eight paths with their receive chains and
+the shared units, comes to about 12.1 million cells and 1.68 mm2, a sum of
+the unit runs. `dr_dfe` was not run through the flow. At about 12 million
+cells before mapping, and with one whole path taking about an hour of
+Yosys here, a full-size run would not fit in a session, so it is not
+asked for. The boundary check of `make elab` covers the chains between
+units instead.
 
-Every output of `dr_regs` leaves a flop, and the pulse builders' busy flags
-are registered in each path, so the commit build check no longer runs from
-one unit into another and back (design description, section "Outputs
-between units"). The software ready of the actuator arbiter in `dr_path`,
-which arrived at 1,146 ps, now leaves the arbiter's holding register. The
-path's flow run has not been repeated since (Known issues).
+No input reaches an output through two units. `make elab` reads every
+unit of `dr_dfe`, lists the paths from an input port to an output port
+that no flop cuts, compares them with the table `syn/boundary_paths.tsv`,
+and fails on an unlisted path, a listed path that is gone, and two listed
+paths that join across a connection of `dr_dfe` (design description,
+section "Outputs between units"). The software ready of the actuator
+arbiter leaves a flop, and `dr_path`'s latest output is now a status bit
+at 351 ps. Two listed paths arrive after the 800 ps output budget in their
+unit runs, the commit outputs of `dr_tdd` (1,240 ps) and `req_ready` of
+`dr_regs_rx` (1,445 ps). Each starts at a flop of another unit and ends in
+flops of the receiving units, whose own runs keep more slack than the
+overrun
+(flow notes, "Build and flow", section "Runs of the registered arbiter,
+the timer and the receive area").
 
 `make area AREA_TOP=<unit>` maps with Yosys and ABC without buffering, so a
 net with a large fanout is timed as one small gate. It is a quick estimate
