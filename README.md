@@ -374,20 +374,19 @@ open.
 | Issue | Reason |
 |---|---|
 | Two of the three unit layouts asked for have not passed. `dr_dpd_branch` passed on its third run. `dr_txout` had three runs: its best is still the first (routed with no DRC violation, hold -3.2 ps at the fast corner), and the third was stopped in its second detailed-routing pass with 2,674 violations left. `dr_cap` had two runs: the second reached +638.2 ps setup after global routing and its detailed routing was killed twice by the machine's memory. The whole product was not laid out | Listed as misses with their best figures after the attempts the work allowed (see Layout and gate level). Each detailed routing takes 8.5 GB (`dr_txout`) and 12.4 GB (`dr_cap`) and about an hour, which did not fit beside the simulations of the session. The product is about 8.5 million cells, some 280 hours of routing here |
-| `make synth` was not run on the whole product, neither at full size nor with two paths, and `dr_tdd`, which gained the receive window, was not run again | A full-size run needs an idle machine for hours, and the whole-path and engine runs alone took 106 to 108 minutes each on the shared machine. The unit runs cover the chains between units, because each output now leaves a register or arrives within its budget in its own run (design description, section "Outputs between units") |
+| `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, and every unit of `dr_dfe` has its own run |
 | `make gls` was not run on a routed `dr_txout` netlist of the current RTL | No `dr_txout` layout of this RTL finished |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
-| The flow run of `dr_path` has not been repeated since `dr_dpd_arb` registered its software ready. The last run (`make synth SYNTH_TOP=dr_path` on `956b7a2`) had `sw_req_ready` at 1,145.5 ps, beyond the 800 ps output budget, because it followed the loop's request and lock from `dr_adapt` in the same cycle | The ready now leaves a flop. Its arrival in the flow is not yet measured, because the flow runs are the lead's and take hours |
 | The receive chain has not been through the whole-suite `make coverage` or the layout flow | Not run since the chain was added |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Two tests are independent of the model, `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`), and both drive `dr_rx_path` alone, with the receive window computed by the testbench, so `dr_tdd` is checked only against the model | The receive model was written from the specification without reading the RTL |
-| The receive path is 57,831 um2 (`dr_rx_path` in the flow), 44% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops, and each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | The flow run came before the settings staging of `dr_rx_path` (about 210 flops more) and before the compensation kept a queue of 54 code changes instead of 256 codes (1,657 to 1,256 um2 in a Yosys and ABC mapping of the unit alone). The second carrier copy stays, because the committed copy can change within five cycles of a switch point (receive gain control design, section "Settings in the receive path") |
-| The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +569 ps, with the half-band engine as the worst unit |
-| `commit_take` of `dr_tdd` starts from the registered strobe inside `dr_tdd` and enables about 2,700 committed receive flops in `dr_regs_rx`. Receive shadow writes are held on a flop-only copy of the take. A resynchronization closes the receive window at once, because the receive side has no look-ahead. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD section, "Receive window and switch point"). The first was not timed in a joint run |
+| The receive path is 57,232 um2 (`dr_rx_path` in the flow), 43% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops. The compensation queue holds 54 code changes (756 flops), because releases may come one per block end, eight cycles apart, whatever the analog latency. Each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | Only the compensation was made smaller (894 um2 per path). The second carrier copy stays, because the committed copy can change within five cycles of a switch point, for example with a commit at the first strobe and another at the next boundary (receive gain control design, section "Settings in the receive path"). Dropping it would need a limit on the receive offset or a longer hold of the committed copy, both changes to the timer's specified behaviour |
+| The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +656 ps, with the half-band engine as the worst unit |
+| A strobe realignment closes the receive window of every open path from three cycles after the mismatching strobe, continuous reception included, and the window stays closed until the next frame position 0. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD timer, "Receive window and switch point" and "Closed window"), because the receive side has no look-ahead to place the new frame's windows. Two mismatching strobes in consecutive cycles close the window from the first one (`rx_strobe_resync`). Keeping continuous reception open across a realignment would change a written rule and needs a review |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
 | The loop proof is bounded at depth 24 and covers `dr_loop_regen` with `dr_loop_writer` only. The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide the clipper bound within 29 minutes. It follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
 | Six fault rows (m020, m022, m024, m025, m026, m033) are proved equal to the original by a register-matching miter in SymbiYosys, not by eqy or mcy as the requirements name | eqy did not finish within the 600-second row limit on `dr_duc_halfband`, `dr_duc_x3`, `dr_cfr_pulse`, `dr_dpd_branch` or `dr_loop_regen`. The miter is also a formal equivalence proof, and m033 holds only from the all-zero state (see Proofs and faults) |
-| Mutant m017 (loop bound in the NCO sync select of `dr_dfe`) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
+| Mutant m017 (loop bound in `dr_nco_sync_select`, the NCO phase select that the transmit and receive sides share) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | Row m014 of the fault table names `clear` and `!clear` in `dr_corr_mac` since the split of `dr_corr`, an operator the draw script does not produce | The statement it faults moved into `dr_corr_mac`, where the parent's `state == S_SETUP` arrives as the port `clear`. The fault still inverts the same energy clear |
 | Some checks rest on seed 1 or on one setting. `adapt_drift` needs the drift to push the last good set past the margin, `adapt_structure` needs the old basis to fit more than 0.5 dB worse than the new one, and `tx_cfr_burst` predicts its counts from peaks at the centre of each impulse, which was worked out from the filter and pulse taps and holds on seeds 1 to 7 but is not proved for every allowed setting | The tests fail, rather than pass, when their premise does not hold. None of them is in `make regress` |
 | `adapt_gain_step` counts divergences, rollbacks and identity reloads from 1,000 cycles after the step's strobe, and `regs_access` sees only two read-to-clear counters nonzero (the rest have no event source in that test and are preset only in `regs_saturation`). The scoreboard's floor of nonzero window samples uses the model's own window flag | An event in the first 1,000 cycles would not be counted. The counters' counting is checked by `regs_counters` and the transmit tests |
