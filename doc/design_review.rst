@@ -364,3 +364,57 @@ bench against the reference model.
        cancels the switch points. The RTL already did this. The model kept
        only the latest resynchronization and must keep the earliest.
      - ``rx_strobe_resync`` (top level)
+
+Review of the registered strobe, the arbiter register and the compensation queue
+================================================================================
+
+Registering the frame strobe at the timer, holding the software actuator
+request in the arbiter, deciding the receive-page hold from a flop-only
+decision slot, letting the earliest of two close resynchronizations decide,
+and replacing the compensation's code history with a queue of changes were
+reviewed together, against the requirements, the plan and the changed
+specification only. The reviewer worked through port strobes around the
+reset release, first strobes with a commit, two-cycle strobes, mismatches in
+a boundary cycle, actuator writes with the lock rising and falling in each
+cycle from ``h + 1`` on, back-to-back actuator writes, a commit armed in the
+cycle before the decision, and strobes in consecutive cycles, and found no
+fault there. Two findings concern the compensation queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R17
+     - At the gain control's own ports, commits in every cycle from 10 to
+       65 in manual mode set codes 1 to 56 with ``D = 2`` and an analog
+       latency of 200. Changes 1 and 2 are pushed out. For the input cycle
+       whose exact code is 0, the specification's full-queue rule gave
+       code 1 from one sentence and code 0 from the next, while the queue
+       it describes gives code 2.
+     - low
+     - The rule now says that an input cycle whose exact code lies before
+       the newest change pushed out gets the base code, with this example.
+       The RTL already did so. The product cannot reach the case, because
+       ``dr_rx_path`` spaces commits at least 44 cycles apart.
+     - No test drives commits closer than 44 cycles. The assertion
+       ``a_queue_never_full`` of the compensation holds in every receive
+       test
+   * - R18
+     - With ``D = 2`` and an analog latency of 255, an input cycle reads the
+       code of ``rx_atten`` 257 cycles back, so the bound on changes would
+       have to hold over 258 cycles, where the table's reasoning allows 56,
+       not 54. No reachable trace was found.
+     - low
+     - No change. The queue takes the code as the converter sees it, ``D``
+       cycles after ``rx_atten``, so ages count from the converter and any
+       255 consecutive cycles bound what the queue must hold. The
+       specification now says where the queue is fed.
+     - The compensation's assertions ``a_queue_never_full`` and
+       ``a_one_code_applied``, on in every receive test, and
+       ``rx_numpy_agc``, which checks the level across every step from
+       NumPy

@@ -379,9 +379,12 @@ of ``cfg.analog_latency`` at a commit moves this point at once, so software
 changes it only while the code is steady, for example in manual mode.
 
 The unit does not keep a code per cycle. It keeps a queue of the latest
-code changes, each with its age, and the code before the oldest of them. A
-change that finds the queue full pushes the oldest change out into that
-code. The control rules bound how many changes any 255 consecutive cycles
+changes of the code as the converter sees it, that is ``D`` cycles after
+``rx_atten``, each with its age, and the *base code*, the code before the
+oldest of them. Ages therefore count from the converter, and a change of
+age 255 or more is seen by every analog latency. A change that finds the
+queue full pushes the oldest change out, and the code after it becomes the
+base code. The control rules bound how many changes any 255 consecutive cycles
 can hold, provided ``commit`` pulses are at least 44 cycles apart, which
 ``dr_rx_path`` guarantees:
 
@@ -413,9 +416,11 @@ The queue holds the sum, 56 changes with ``D = 0`` and 54 with ``D = 2``
 stays exact. Software reaches ``cfg.manual_code`` only through the shadow
 registers, so in the product a manual code changes at most once per receive
 switch point. Commits closer than 44 cycles at the unit's own ports can push
-a change out earlier. From then on every input cycle that the rule above
-compensates with the code from before that change gets the code after it,
-and every other input cycle keeps its exact compensation.
+changes out earlier. An input cycle whose exact code lies before the newest
+change pushed out so far is then compensated with the base code, and every
+other input cycle keeps its exact compensation. For example, after changes
+from 0 to 1 and from 1 to 2 have both been pushed out, an input cycle whose
+exact code is 0 gets code 2.
 
 Reset
 ~~~~~
