@@ -465,7 +465,10 @@ receive counter of every path with the model's count.
 
 The receive units also have benches of their own in ``dv/unit``, each
 comparing its unit cycle by cycle with the same model classes, except
-``rx_numpy`` and ``rx_numpy_agc``, which measure against NumPy.
+``rx_numpy`` and ``rx_numpy_agc``, which measure against NumPy. These two
+share ``dv/unit/common/tb_rx_numpy.svh``, which places ``dr_rx_path`` with the
+ADC and its attenuator and reads the stimulus file. Each bench adds its own
+settings lines and row format.
 
 .. list-table::
    :header-rows: 1

@@ -480,25 +480,30 @@ def self_check(seed):
     return good
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["generate", "measure", "selfcheck"])
-    parser.add_argument("folder", type=Path, nargs="?", default=Path("build/rx_numpy"))
+def command_line(description, default_folder, generate_mode, checks, what, errors):
+    """Run the mode the command line names and print PASS or FAIL."""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("mode", choices=["generate", *checks])
+    parser.add_argument("folder", type=Path, nargs="?", default=Path(default_folder))
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     try:
         if args.mode == "generate":
-            generate(args.folder, args.seed)
+            generate_mode(args.folder, args.seed)
             return 0
-        if args.mode == "selfcheck":
-            good = self_check(args.seed)
-        else:
-            good = measure(args.folder)
-    except (OSError, ValueError, KeyError) as error:
-        print(f"receive figures could not be computed: {error}")
+        good = checks[args.mode](args)
+    except errors as error:
+        print(f"{what} could not be computed: {error}")
         good = False
     print("PASS" if good else "FAIL")
     return 0 if good else 1
+
+
+def main():
+    checks = {"measure": lambda args: measure(args.folder),
+              "selfcheck": lambda args: self_check(args.seed)}
+    return command_line(__doc__, "build/rx_numpy", generate, checks, "receive figures",
+                        (OSError, ValueError, KeyError))
 
 
 if __name__ == "__main__":

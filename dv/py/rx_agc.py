@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Automatic receive gain control on NumPy carriers (EVM, level, attack and release rules)."""
 
-import argparse
 import sys
 from pathlib import Path
 
@@ -857,21 +856,10 @@ def faults(folder):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["generate", "measure", "faults"])
-    parser.add_argument("folder", type=Path, nargs="?", default=Path("build/rx_numpy_agc"))
-    parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args()
-    try:
-        if args.mode == "generate":
-            generate(args.folder, args.seed)
-            return 0
-        good = measure(args.folder) if args.mode == "measure" else faults(args.folder)
-    except (OSError, ValueError, KeyError, IndexError) as error:
-        print(f"gain control figures could not be computed: {error}")
-        good = False
-    print("PASS" if good else "FAIL")
-    return 0 if good else 1
+    checks = {"measure": lambda args: measure(args.folder),
+              "faults": lambda args: faults(args.folder)}
+    return rx.command_line(__doc__, "build/rx_numpy_agc", generate, checks,
+                           "gain control figures", (OSError, ValueError, KeyError, IndexError))
 
 
 if __name__ == "__main__":

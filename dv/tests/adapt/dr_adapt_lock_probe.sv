@@ -9,19 +9,12 @@ package dr_lock_probe_pkg;
   dr_lock_change_t changes[$];
   int probes = 0;
 
+  `include "dr_adapt_probe_search.svh"
+
   function automatic bit lock_at(int path, longint cycle);
-    int low;
-    int high;
-    if (changes.size() == 0 || changes[0].cycle > cycle) return 0;
-    low  = 0;
-    high = changes.size() - 1;
-    while (low < high) begin
-      int middle;
-      middle = (low + high + 1) / 2;
-      if (changes[middle].cycle <= cycle) low = middle;
-      else high = middle - 1;
-    end
-    return changes[low].lock[path];
+    int index;
+    index = change_index(cycle);
+    return index < 0 ? 1'b0 : changes[index].lock[path];
   endfunction
 endpackage
 

@@ -9,19 +9,12 @@ package dr_phase_probe_pkg;
   dr_phase_change_t changes[$];
   int probes = 0;
 
+  `include "dr_adapt_probe_search.svh"
+
   function automatic int phase_at(longint cycle);
-    int low;
-    int high;
-    if (changes.size() == 0 || changes[0].cycle > cycle) return 0;
-    low  = 0;
-    high = changes.size() - 1;
-    while (low < high) begin
-      int middle;
-      middle = (low + high + 1) / 2;
-      if (changes[middle].cycle <= cycle) low = middle;
-      else high = middle - 1;
-    end
-    return changes[low].phase;
+    int index;
+    index = change_index(cycle);
+    return index < 0 ? 0 : changes[index].phase;
   endfunction
 endpackage
 

@@ -33,119 +33,30 @@ module tb_rx_numpy;
     logic [DR_ATTEN_W-1:0] code;
   } switch_t;
 
-  logic clk = 0;
-  logic rst_n = 0;
-  always #1 clk = !clk;
+  `include "tb_rx_numpy.svh"
 
-  dr_rx_cfg_t                                     cfg;
-  logic                                           rx_switch;
-  dr_rx_side_t                                    side;
-  dr_iq_t        [DR_LANES-1:0]                   adc_data;
-  logic                                           adc_valid;
-  logic                                           adc_overrange;
-  logic          [DR_ATTEN_W-1:0]                 rx_atten;
-  logic          [DR_MAX_CARRIERS-1:0][31:0]      nco_sync_phase;
-  logic          [DR_MAX_CARRIERS-1:0][31:0]      nco_phase;
-  logic          [CARRIERS-1:0]                   m_axis_tvalid;
-  logic          [CARRIERS-1:0]                   m_axis_tready;
-  logic          [CARRIERS-1:0][31:0]             m_axis_tdata;
-  logic          [CARRIERS-1:0][DR_RX_TUSER_W-1:0] m_axis_tuser;
-  dr_rx_event_t                                   events;
-  dr_rx_status_t                                  status;
+  // Manual code switches of the stimulus
+  switch_t switches[$];
 
-  dr_rx_path #(
-      .CFG(CFG)
-  ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg           (cfg),
-      .rx_switch     (rx_switch),
-      .side          (side),
-      .adc_data      (adc_data),
-      .adc_valid     (adc_valid),
-      .adc_overrange (adc_overrange),
-      .rx_atten      (rx_atten),
-      .nco_sync_phase(nco_sync_phase),
-      .nco_phase     (nco_phase),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tuser  (m_axis_tuser),
-      .events        (events),
-      .status        (status)
-  );
-
-  // Stimulus: settings, manual code switches and the ADC codes at 0 dB
-  dr_rx_cfg_t   loaded;
-  switch_t      switches[$];
-  int           samples[$][4];
-  longint       cycles;
-
-  function automatic bit read_stimulus(string path);
-    int fd;
-    string word;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("cannot open stimulus %s", path);
-      return 0;
-    end
-    loaded = '0;
-    loaded.enable = 1;
-    cycles = 0;
-    while ($fscanf(fd, "%s", word) == 1) begin
-      if (word == "cycles") begin
-        void'($fscanf(fd, "%d", cycles));
-      end else if (word == "carrier") begin
-        int c;
-        int enable;
-        int rate;
-        int gain;
-        longint step;
-        if ($fscanf(fd, "%d %d %d %d %d", c, enable, rate, gain, step) != 5 || c >= CARRIERS) begin
-          $display("bad carrier line in %s", path);
-          return 0;
-        end
-        loaded.ddc.carrier[c].enable = 1'(enable);
-        loaded.ddc.carrier[c].rate = dr_rate_e'(rate);
-        loaded.ddc.carrier[c].gain = DR_GAIN_W'(gain);
-        loaded.ddc.carrier[c].nco_step = 32'(step);
-      end else if (word == "switch") begin
-        switch_t entry;
-        int code;
-        void'($fscanf(fd, "%d %d", entry.cycle, code));
-        entry.code = DR_ATTEN_W'(code);
-        switches.push_back(entry);
-      end else if (word == "data") begin
-        break;
-      end else begin
-        $display("unknown setting %s in %s", word, path);
-        return 0;
-      end
-    end
-    for (longint k = 0; k < cycles; k++) begin
-      int row[4];
-      if ($fscanf(fd, "%d %d %d %d", row[0], row[1], row[2], row[3]) != 4) begin
-        $display("stimulus %s ends at cycle %0d of %0d", path, k, cycles);
-        return 0;
-      end
-      samples.push_back(row);
-    end
-    $fclose(fd);
-    return cycles > 0 && switches.size() > 0 && switches[0].cycle == 0;
+  function automatic bit read_setting(int fd, string word);
+    switch_t entry;
+    int code;
+    if (word != "switch") return 0;
+    void'($fscanf(fd, "%d %d", entry.cycle, code));
+    entry.code = DR_ATTEN_W'(code);
+    switches.push_back(entry);
+    return 1;
   endfunction
 
-  // ADC with its attenuator. The path sees the ADC through one register at
-  // the top level, so the pair it gets in cycle k was taken with the code on
-  // rx_atten in cycle k - 1 - L.
-  logic [DR_ATTEN_W-1:0] atten_history[$];
+  function automatic bit read_row(int fd);
+    int row[4];
+    if ($fscanf(fd, "%d %d %d %d", row[0], row[1], row[2], row[3]) != 4) return 0;
+    samples.push_back(row);
+    return 1;
+  endfunction
 
-  function automatic dr_real_t attenuate(int code_value, int unsigned code, output bit clipped);
-    real scaled;
-    longint rounded;
-    scaled = real'(code_value) * (10.0 ** (-real'(code) / 40.0));
-    rounded = longint'($floor(scaled + 0.5));
-    clipped = rounded > 32767 || rounded < -32768;
-    return dr_saturate(64'(rounded));
+  function automatic bit stimulus_complete();
+    return switches.size() > 0 && switches[0].cycle == 0;
   endfunction
 
   // Every output against the receive path model, when asked for
@@ -195,27 +106,15 @@ module tb_rx_numpy;
 
   initial begin
     rx_numpy_settings settings;
-    string stimulus;
     string output_path;
     int out;
     int unsigned seed;
-    longint beats[CARRIERS];
-    longint drops;
-    longint saturations;
     int unsigned applied;
     int unsigned latency;
     bit failed;
 
     failed = 0;
-    if (!$value$plusargs("stimulus=%s", stimulus) || !$value$plusargs("output=%s", output_path)) begin
-      $display("usage: +stimulus=<file> +output=<file>");
-      $display("FAIL");
-      $finish;
-    end
-    if (!read_stimulus(stimulus)) begin
-      $display("FAIL");
-      $finish;
-    end
+    read_plusargs("file", output_path);
     out = $fopen(output_path, "w");
     if (out == 0) begin
       $display("cannot write %s", output_path);
@@ -240,28 +139,16 @@ module tb_rx_numpy;
     latency = settings.agc.analog_latency;
     $display("analog latency %0d, block_log2 %0d, %0d cycles, %0d switches", latency,
              settings.agc.block_log2, cycles, switches.size());
+    set_atten_gain(1);
 
-    cfg = '0;
-    rx_switch = 0;
-    side = '0;
-    adc_data = '0;
-    adc_valid = 0;
-    adc_overrange = 0;
-    nco_sync_phase = '0;
-    m_axis_tready = '1;
-    foreach (beats[c]) beats[c] = 0;
-    drops = 0;
-    saturations = 0;
     applied = 0;
     // Inputs change and outputs are sampled at the falling edge, so every
     // value read belongs to the cycle being driven
-    repeat (4) @(negedge clk);
-    rst_n = 1;
+    reset_path('1);
 
     // Cycle -START_CYCLE is the first with rst_n high
     for (longint k = -longint'(START_CYCLE); k < cycles + longint'(DRAIN_CYCLES); k++) begin
       int unsigned code;
-      bit clipped;
       bit switching;
       if (k > -longint'(START_CYCLE)) @(negedge clk);
 
@@ -271,7 +158,7 @@ module tb_rx_numpy;
         loaded.agc.manual_code = switches[0].code;
         void'(switches.pop_front());
       end
-      code = (atten_history.size() > latency) ? atten_history[latency] : 0;
+      code = atten_code(latency);
       if (code != applied) $fdisplay(out, "atten %0d %0d", k, code);
       applied = code;
 
@@ -280,36 +167,11 @@ module tb_rx_numpy;
       side.window = k >= 0;
       side.frame_start = switching;
       if (switching) side.epoch = !side.epoch;
-      adc_valid = 1;
-      clipped = 0;
-      for (int lane = 0; lane < DR_LANES; lane++) begin
-        bit clipped_i;
-        bit clipped_q;
-        int i_value;
-        int q_value;
-        i_value = (k >= 0 && k < cycles) ? samples[k][2*lane] : 0;
-        q_value = (k >= 0 && k < cycles) ? samples[k][2*lane+1] : 0;
-        adc_data[lane].i = attenuate(i_value, code, clipped_i);
-        adc_data[lane].q = attenuate(q_value, code, clipped_q);
-        clipped |= clipped_i || clipped_q;
-      end
-      adc_overrange = clipped;
+      drive_adc(k, code);
 
       // Outputs of this cycle
-      atten_history.push_front(rx_atten);
-      if (atten_history.size() > 300) void'(atten_history.pop_back());
-      for (int c = 0; c < CARRIERS; c++) begin
-        if (m_axis_tvalid[c] && m_axis_tready[c]) begin
-          int beat_i;
-          int beat_q;
-          beat_i = int'($signed(m_axis_tdata[c][15:0]));
-          beat_q = int'($signed(m_axis_tdata[c][31:16]));
-          $fdisplay(out, "beat %0d %0d %0d %0d %0d", c, k, beat_i, beat_q, m_axis_tuser[c]);
-          beats[c]++;
-        end
-        if (events.fifo_drop[c]) drops++;
-        if (events.saturation[c]) saturations++;
-      end
+      record_atten();
+      take_outputs(k, out, "beat ");
       if (check_model) compare(k);
     end
     $fclose(out);

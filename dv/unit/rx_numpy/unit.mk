@@ -15,7 +15,7 @@ rx-numpy-build:
 	@test -f rtl/rx/rx.f || { echo "rtl/rx/rx.f is missing"; echo FAIL; exit 1; }
 	@mkdir -p $(RX_NUMPY_OUT)
 	flock $(RX_NUMPY_OUT)/build.lock $(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_numpy \
-	  -Mdir $(RX_NUMPY_OUT)/obj -o tb_rx_numpy -Idv/model \
+	  -Mdir $(RX_NUMPY_OUT)/obj -o tb_rx_numpy -Idv/model -Idv/unit/common \
 	  -f rtl/common/common.f -f rtl/sim/sim.f -f rtl/duc/dr_duc.f -f rtl/rx/rx.f dv/model/dr_model_pkg.sv \
 	  $(RX_NUMPY_DIR)/tb_rx_numpy.sv >$(RX_NUMPY_OUT)/build.log 2>&1 \
 	  || { tail -n 40 $(RX_NUMPY_OUT)/build.log; echo FAIL; exit 1; }

@@ -7,7 +7,6 @@ module tb_rx_numpy_agc;
   localparam int unsigned START_CYCLE = 16;
   localparam int unsigned DRAIN_CYCLES = 1200;
   localparam int unsigned PACING_CYCLES = 12000;
-  localparam int unsigned HISTORY_DEPTH = 300;
 
   // The stimulus holds the ADC input at 0 dB in units of 1/16 code, so that
   // its own rounding stays well under the ADC's
@@ -96,47 +95,7 @@ module tb_rx_numpy_agc;
     longint         low_threshold;
   } commit_t;
 
-  logic clk = 0;
-  logic rst_n = 0;
-  always #1 clk = !clk;
-
-  dr_rx_cfg_t                                             cfg;
-  logic                                                   rx_switch;
-  dr_rx_side_t                                            side;
-  dr_iq_t        [       DR_LANES-1:0]                    adc_data;
-  logic                                                   adc_valid;
-  logic                                                   adc_overrange;
-  logic          [     DR_ATTEN_W-1:0]                    rx_atten;
-  logic          [DR_MAX_CARRIERS-1:0][             31:0] nco_sync_phase;
-  logic          [DR_MAX_CARRIERS-1:0][             31:0] nco_phase;
-  logic          [       CARRIERS-1:0]                    m_axis_tvalid;
-  logic          [       CARRIERS-1:0]                    m_axis_tready;
-  logic          [       CARRIERS-1:0][             31:0] m_axis_tdata;
-  logic          [       CARRIERS-1:0][DR_RX_TUSER_W-1:0] m_axis_tuser;
-  dr_rx_event_t                                           events;
-  dr_rx_status_t                                          status;
-
-  dr_rx_path #(
-      .CFG(CFG)
-  ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg           (cfg),
-      .rx_switch     (rx_switch),
-      .side          (side),
-      .adc_data      (adc_data),
-      .adc_valid     (adc_valid),
-      .adc_overrange (adc_overrange),
-      .rx_atten      (rx_atten),
-      .nco_sync_phase(nco_sync_phase),
-      .nco_phase     (nco_phase),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tuser  (m_axis_tuser),
-      .events        (events),
-      .status        (status)
-  );
+  `include "tb_rx_numpy.svh"
 
   // Coverage of the run
   covergroup cg_run with function sample (
@@ -165,112 +124,59 @@ module tb_rx_numpy_agc;
   cg_run      run_cov = new();
   cg_stream   stream_cov = new();
 
-  // Stimulus
-  dr_rx_cfg_t loaded;
-  commit_t    commits            [$];
-  int         samples            [$] [4];
-  byte        sides              [$];
-  longint     cycles;
-  int         quiet_limit;
+  // Commits, timing and side bits of the stimulus
+  commit_t commits[$];
+  byte     sides  [$];
+  int      quiet_limit;
 
-  function automatic bit read_stimulus(string path);
-    int fd;
-    string word;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("cannot open stimulus %s", path);
+  function automatic bit read_setting(int fd, string word);
+    if (word == "timing") begin
+      int guard_tx_rx;
+      int guard_rx_tx;
+      int offset;
+      void'($fscanf(fd, "%d %d %d", guard_tx_rx, guard_rx_tx, offset));
+      loaded.timing.guard_tx_rx = DR_RX_GUARD_W'(guard_tx_rx);
+      loaded.timing.guard_rx_tx = DR_RX_GUARD_W'(guard_rx_tx);
+      loaded.timing.offset = DR_RX_OFFSET_W'(offset);
+    end else if (word == "quiet_limit") begin
+      void'($fscanf(fd, "%d", quiet_limit));
+    end else if (word == "commit") begin
+      commit_t entry;
+      int continuous;
+      void'($fscanf(
+          fd, "%d %d %d %d", entry.cycle, continuous, entry.high_threshold, entry.low_threshold
+      ));
+      entry.continuous = 1'(continuous);
+      commits.push_back(entry);
+    end else begin
       return 0;
     end
-    loaded = '0;
-    loaded.enable = 1;
-    cycles = 0;
-    while ($fscanf(
-        fd, "%s", word
-    ) == 1) begin
-      if (word == "cycles") begin
-        void'($fscanf(fd, "%d", cycles));
-      end else if (word == "carrier") begin
-        int c;
-        int enable;
-        int rate;
-        int gain;
-        longint step;
-        if ($fscanf(fd, "%d %d %d %d %d", c, enable, rate, gain, step) != 5 || c >= CARRIERS) begin
-          $display("bad carrier line in %s", path);
-          return 0;
-        end
-        loaded.ddc.carrier[c].enable = 1'(enable);
-        loaded.ddc.carrier[c].rate = dr_rate_e'(rate);
-        loaded.ddc.carrier[c].gain = DR_GAIN_W'(gain);
-        loaded.ddc.carrier[c].nco_step = 32'(step);
-      end else if (word == "timing") begin
-        int guard_tx_rx;
-        int guard_rx_tx;
-        int offset;
-        void'($fscanf(fd, "%d %d %d", guard_tx_rx, guard_rx_tx, offset));
-        loaded.timing.guard_tx_rx = DR_RX_GUARD_W'(guard_tx_rx);
-        loaded.timing.guard_rx_tx = DR_RX_GUARD_W'(guard_rx_tx);
-        loaded.timing.offset = DR_RX_OFFSET_W'(offset);
-      end else if (word == "quiet_limit") begin
-        void'($fscanf(fd, "%d", quiet_limit));
-      end else if (word == "commit") begin
-        commit_t entry;
-        int continuous;
-        void'($fscanf(
-            fd, "%d %d %d %d", entry.cycle, continuous, entry.high_threshold, entry.low_threshold
-        ));
-        entry.continuous = 1'(continuous);
-        commits.push_back(entry);
-      end else if (word == "data") begin
-        break;
-      end else begin
-        $display("unknown setting %s in %s", word, path);
-        return 0;
-      end
-    end
-    for (longint k = 0; k < cycles; k++) begin
-      int row[4];
-      int side_bits;
-      if ($fscanf(fd, "%d %d %d %d %d", row[0], row[1], row[2], row[3], side_bits) != 5) begin
-        $display("stimulus %s ends at cycle %0d of %0d", path, k, cycles);
-        return 0;
-      end
-      samples.push_back(row);
-      sides.push_back(8'(side_bits));
-    end
-    $fclose(fd);
-    return cycles > 0 && commits.size() > 0 && commits[0].cycle == 0;
+    return 1;
   endfunction
 
-  // ADC with its attenuator, behind the one input register of the top level.
-  // The pair that the path sees in cycle k was converted in cycle k - 1 with
-  // the code that rx_atten showed analog_latency cycles before that.
-  real                   atten_gain   [DR_ATTEN_MAX+1];
-  logic [DR_ATTEN_W-1:0] atten_history[             $];
+  function automatic bit read_row(int fd);
+    int row[4];
+    int side_bits;
+    if ($fscanf(fd, "%d %d %d %d %d", row[0], row[1], row[2], row[3], side_bits) != 5) return 0;
+    samples.push_back(row);
+    sides.push_back(8'(side_bits));
+    return 1;
+  endfunction
 
-  function automatic dr_real_t convert(int value, int unsigned code, output bit clipped);
-    longint rounded;
-    rounded = longint'($floor(real'(value) * atten_gain[code] + 0.5));
-    clipped = rounded > 32767 || rounded < -32768;
-    if (rounded > 32767) rounded = 32767;
-    if (rounded < -32768) rounded = -32768;
-    return dr_real_t'(rounded);
+  function automatic bit stimulus_complete();
+    return commits.size() > 0 && commits[0].cycle == 0;
   endfunction
 
   initial begin
     agc_settings        settings;
     ready_pacing        pacing          [CARRIERS];
-    string              stimulus;
     string              output_path;
     int                 out_cycles;
     int                 out_beats;
     int                 out_run;
     int unsigned        seed;
     int unsigned        latency;
-    longint             beats           [CARRIERS];
     longint             stalls          [CARRIERS];
-    longint             drops;
-    longint             saturations;
     longint             protocol_errors;
     longint             segments;
     bit                 held_valid      [CARRIERS];
@@ -280,19 +186,7 @@ module tb_rx_numpy_agc;
     bit                 failed;
 
     failed = 0;
-    if (!$value$plusargs(
-            "stimulus=%s", stimulus
-        ) || !$value$plusargs(
-            "output=%s", output_path
-        )) begin
-      $display("usage: +stimulus=<file> +output=<folder>");
-      $display("FAIL");
-      $finish;
-    end
-    if (!read_stimulus(stimulus)) begin
-      $display("FAIL");
-      $finish;
-    end
+    read_plusargs("folder", output_path);
     out_cycles = $fopen({output_path, "/cycles.txt"}, "w");
     out_beats = $fopen({output_path, "/beats.txt"}, "w");
     out_run = $fopen({output_path, "/run.txt"}, "w");
@@ -335,33 +229,20 @@ module tb_rx_numpy_agc;
              settings.block_log2, settings.analog_latency, settings.attack_step,
              settings.release_step, settings.quiet_blocks);
 
-    for (int code = 0; code <= DR_ATTEN_MAX; code++)
-    atten_gain[code] = (10.0 ** (-real'(code) / 40.0)) / real'(STIMULUS_SCALE);
+    set_atten_gain(STIMULUS_SCALE);
     foreach (pacing[c]) begin
       pacing[c] = new();
       void'(pacing[c].srandom(seed * 4 + c));
     end
 
-    cfg = '0;
-    rx_switch = 0;
-    side = '0;
-    adc_data = '0;
-    adc_valid = 0;
-    adc_overrange = 0;
-    nco_sync_phase = '0;
-    m_axis_tready = '0;
-    foreach (beats[c]) begin
-      beats[c] = 0;
+    foreach (stalls[c]) begin
       stalls[c] = 0;
       held_valid[c] = 0;
     end
-    drops = 0;
-    saturations = 0;
     protocol_errors = 0;
     segments = 0;
     continuous_now = 0;
-    repeat (4) @(negedge clk);
-    rst_n = 1;
+    reset_path('0);
 
     // Inputs change and outputs are sampled at the falling edge. Cycle
     // -START_CYCLE is the first with rst_n high.
@@ -405,25 +286,12 @@ module tb_rx_numpy_agc;
       end
 
       // ADC pair of this cycle
-      code = (atten_history.size() > latency) ? atten_history[latency] : 0;
-      adc_valid = 1;
-      adc_overrange = 0;
-      for (int lane = 0; lane < DR_LANES; lane++) begin
-        bit clipped_i;
-        bit clipped_q;
-        int i_value;
-        int q_value;
-        i_value = (k >= 0 && k < cycles) ? samples[k][2*lane] : 0;
-        q_value = (k >= 0 && k < cycles) ? samples[k][2*lane+1] : 0;
-        adc_data[lane].i = convert(i_value, code, clipped_i);
-        adc_data[lane].q = convert(q_value, code, clipped_q);
-        adc_overrange |= clipped_i || clipped_q;
-      end
+      code = atten_code(latency);
+      drive_adc(k, code);
       foreach (pacing[c]) m_axis_tready[c] = (k >= 0) ? pacing[c].next() : 1'b1;
 
       // Outputs of this cycle
-      atten_history.push_front(rx_atten);
-      if (atten_history.size() > HISTORY_DEPTH) void'(atten_history.pop_back());
+      record_atten();
       for (int lane = 0; lane < DR_LANES; lane++) begin
         adc_values[2*lane]   = int'($signed(adc_data[lane].i));
         adc_values[2*lane+1] = int'($signed(adc_data[lane].q));
@@ -448,18 +316,9 @@ module tb_rx_numpy_agc;
         held_data[c]  = m_axis_tdata[c];
         held_user[c]  = m_axis_tuser[c];
 
-        if (m_axis_tvalid[c] && m_axis_tready[c]) begin
-          int beat_i;
-          int beat_q;
-          beat_i = int'($signed(m_axis_tdata[c][15:0]));
-          beat_q = int'($signed(m_axis_tdata[c][31:16]));
-          $fdisplay(out_beats, "%0d %0d %0d %0d %0d", c, k, beat_i, beat_q, m_axis_tuser[c]);
-          beats[c]++;
-        end
         if (m_axis_tvalid[c] && !m_axis_tready[c]) stalls[c]++;
-        if (events.fifo_drop[c]) drops++;
-        if (events.saturation[c]) saturations++;
       end
+      take_outputs(k, out_beats, "");
     end
 
     $fdisplay(out_run, "stalls %0d %0d %0d %0d", stalls[0], stalls[1], stalls[2], stalls[3]);

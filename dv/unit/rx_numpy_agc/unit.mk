@@ -12,7 +12,7 @@ rx-numpy-agc-build:
 	@test -f rtl/rx/rx.f || { echo "rtl/rx/rx.f is missing"; echo FAIL; exit 1; }
 	@mkdir -p $(RX_NUMPY_AGC_OUT)
 	flock $(RX_NUMPY_AGC_OUT)/build.lock $(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_numpy_agc \
-	  -Mdir $(RX_NUMPY_AGC_OUT)/obj -o tb_rx_numpy_agc \
+	  -Mdir $(RX_NUMPY_AGC_OUT)/obj -o tb_rx_numpy_agc -Idv/unit/common \
 	  -f rtl/common/common.f -f rtl/sim/sim.f -f rtl/duc/dr_duc.f -f rtl/rx/rx.f \
 	  $(RX_NUMPY_AGC_DIR)/tb_rx_numpy_agc.sv >$(RX_NUMPY_AGC_OUT)/build.log 2>&1 \
 	  || { tail -n 40 $(RX_NUMPY_AGC_OUT)/build.log; echo FAIL; exit 1; }
