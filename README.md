@@ -286,9 +286,8 @@ at 351 ps. Two listed paths arrive after the 800 ps output budget in their
 unit runs, the commit outputs of `dr_tdd` (1,240 ps) and `req_ready` of
 `dr_regs_rx` (1,445 ps). Each starts at a flop of another unit and ends in
 flops of the receiving units, whose own runs keep more slack than the
-overrun
-(flow notes, "Build and flow", section "Runs of the registered arbiter,
-the timer and the receive area").
+overrun (flow notes, "Build and flow", section "Runs of the registered
+arbiter, the timer and the receive area").
 
 `make area AREA_TOP=<unit>` maps with Yosys and ABC without buffering, so a
 net with a large fanout is timed as one small gate. It is a quick estimate
