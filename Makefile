@@ -71,6 +71,7 @@ all: test
 # CI past its budget, run with make slow-tests and in make coverage.
 TESTS :=
 SLOW_TESTS :=
+DR_NO_COVERAGE_TESTS :=
 -include $(wildcard dv/unit/*/unit.mk dv/tests/*.mk)
 
 .PHONY: test list-tests slow-tests
@@ -241,7 +242,8 @@ area:
 # The tests run again in an instrumented build folder of their own, and the
 # target fails when that make test fails or the coverage falls short.
 
-COVERAGE_TESTS ?= $(TESTS) $(SLOW_TESTS)
+# Tests that simulate nothing leave no coverage data and are left out.
+COVERAGE_TESTS ?= $(filter-out $(DR_NO_COVERAGE_TESTS),$(TESTS) $(SLOW_TESTS))
 
 .PHONY: coverage
 

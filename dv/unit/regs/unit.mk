@@ -13,8 +13,10 @@ test-regs_tdd:
 	  >$(BUILD)/regs_tdd/build.log 2>&1 || { tail -n 40 $(BUILD)/regs_tdd/build.log; exit 1; }
 	$(BUILD)/regs_tdd/obj/tb_regs_tdd $(VL_RUN_FLAGS)
 
-# Every output of dr_regs from flops only, by a cone query in Yosys
+# Every output of dr_regs from flops only, by a cone query in Yosys. It
+# simulates nothing, so make coverage leaves it out.
 TESTS += regs_outputs
+DR_NO_COVERAGE_TESTS += regs_outputs
 
 .PHONY: test-regs_outputs
 test-regs_outputs:
