@@ -305,7 +305,8 @@ nonzero values stays as well.
        to 15 (drawn as 8 and written as the code), each with one to four
        windows. The next three have three windows each, with ramp code 0,
        one of 1 to 3 and one of 4 to 6. The last four have eight periods
-       with one or two windows of 64 to 320 cycles. Path 0 runs two
+       with one or two windows of 64 to 320 cycles, the first of them with
+       two windows and a ramp code of 1 to 3. Path 0 runs two
        122.88 MS/s carriers, three 30.72 MS/s carriers or 61.44 MS/s
        carriers alone, with both CFR thresholds at ``0x4000`` or above and
        a first half window of 32.
@@ -481,7 +482,9 @@ settings lines and row format.
        and disable carriers in mid-traffic with random ``tready`` and
        samples at the 22-bit limits, a disable and a re-rate that meet a
        held beat, and reset in mid-traffic with a commit in the first cycle
-       after it
+       after it. The first commit of ``ddc_random`` enables every carrier
+       with rate code ``(c + 2) mod 3`` for carrier ``c``, so that the
+       carriers start on all three rates
    * - ``ddc_clip``
      - Bursts of full-scale samples shaped by the x3 and half-band taps, so
        that the first half-band pass clips in both directions, bit-exact
@@ -493,6 +496,10 @@ settings lines and row format.
        close with quiet blocks over several short windows, releases at a
        block boundary in continuous reception, manual codes, ``adc_valid``
        drops, overload at code 63, random settings and reset in mid-run.
+       In ``rx_agc_continuous`` the window also closes, as after a
+       resynchronization, from the cycle after the first hit of each blocker
+       burst to the next frame start, so the attack for that hit comes out
+       with the window low and the continuous bit set.
        Every run also checks that it saw what it claims
    * - ``rx_agc_tdd_seed8``, ``rx_agc_tdd_seed13``, ``rx_agc_tdd_seed14``,
        ``rx_agc_tdd_seed17``, ``rx_agc_tdd_seed34``, ``rx_agc_tdd_seed42``,
@@ -534,15 +541,30 @@ settings lines and row format.
        then a high threshold that the carriers alone exceed at every code,
        which drives the code to 63, and last the first settings again.
        ``tready`` of each carrier comes from a constrained-random pacing
-       class. From the recording alone, NumPy checks the ADC samples against
-       the stimulus and the recorded codes, replays the gain control rules
-       on the recorded ADC and window and checks every code change against
-       them (step, cause inside the window, hold-off, quiet blocks, release
+       class. Its steady mode holds ``tready`` high and ends any stall left
+       from the draw before. From the recording alone, NumPy checks the ADC
+       samples against the stimulus and the recorded codes, replays the
+       gain control rules on the recorded ADC and window and checks every
+       code change against them (step, cause inside the window, hold-off, quiet blocks, release
        at a close or a block end, overload), checks the window and
        frame-start flags of every beat, and measures the EVM and the level
        across every step. It then gives the measurement twelve altered
        copies of the recording, and each of them must fail. The run takes
        about 55 CPU-seconds, of which the build is about 30
+
+The draws of ``ddc_random``, ``rx_agc_continuous`` and
+``tx_corner_tables`` described above reach three covergroup bins that the
+whole-suite coverage run had left unhit. We reran these tests, the other
+``rx_agc`` scenarios and ``rx_numpy_agc`` on the coverage build with
+``SEED`` 1, one result target each, and read the bins from their data.
+``cg_commit.x_mix`` of carrier 2 at rate code 1 was hit once,
+``cg_agc.x_attack_window`` of an attack with the window low and the
+continuous bit set 15 times, and ``cg_tdd.x_ramp_windows`` of a ramp code of
+1 to 3 with two windows 3 times. No bin or RTL point that the earlier data
+hit was lost. Every rerun test also passed with ``SEED`` 1 in the normal
+build. The steady crosses of ``cg_stream.x_handshake`` with ``tready`` low
+cannot be reached, because the steady pacing never drives ``tready`` low, and
+they are excluded with that reason.
 
 Gain-control TDD scene
 ----------------------

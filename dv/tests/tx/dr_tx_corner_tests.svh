@@ -45,14 +45,18 @@ class dr_tx_corner_tables_test extends dr_tx_test_base;
     end
   endtask
 
-  // Eight periods a frame, each with one or two short windows
+  // Eight periods a frame, each with one or two short windows. The first
+  // burst table takes both windows and a ramp code of 1 to 3.
   task burst_table(int frame);
     longint frame_cycles;
+    bit first;
     frame_cycles = frame_length;
+    first = frame == LONG_FRAMES + SHORT_FRAMES;
     tdd.require(tdd.randomize() with {
       frame_length == frame_cycles;
       repeats == 8;
       ramp_log2 inside {[0 : 3]};
+      first -> window_enable[1] == 1 && ramp_log2 != 0;
       window_enable[0] == 1;
       window_enable[2] == 0;
       window_enable[3] == 0;

@@ -303,6 +303,11 @@ module tb_ddc;
           rate != previous.rate;
         };
         "enable": ok = carrier_rand[c].randomize() with {enable == 1;};
+        "spread":
+        ok = carrier_rand[c].randomize() with {
+          enable == 1;
+          rate == (c + 2) % 3;
+        };
         default: ok = carrier_rand[c].randomize();
       endcase
       if (!ok) begin
@@ -411,8 +416,9 @@ module tb_ddc;
 
     case (test_name)
       "random": begin
-        // Commits in mid-traffic that enable, re-rate and disable carriers
-        commit_random("enable");
+        // Commits in mid-traffic that enable, re-rate and disable carriers.
+        // The first spreads the carriers over the three rates.
+        commit_random("spread");
         run(1500);
         commit_random("any");
         run(1200);

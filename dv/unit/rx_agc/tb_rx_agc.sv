@@ -101,6 +101,7 @@ module tb_rx_agc;
     rand int unsigned drop_chance;
     rand int unsigned drop_length;
     rand int unsigned commit_gap;
+    bit               resync;
 
     constraint c_frame {
       period inside {[400 : 3000]};
@@ -232,6 +233,8 @@ module tb_rx_agc;
   real            blocker_phase = 0.0;
   real            leakage_phase = 0.0;
   bit             blocker_active = 0;
+  bit             burst_clipped = 0;
+  bit             closed = 0;
   longint         blocker_toggle = 0;
   int unsigned    atten_history          [HISTORY];
 
@@ -246,6 +249,8 @@ module tb_rx_agc;
   longint         manual_codes = 0;
   longint         code_changes = 0;
   longint         resets = 0;
+  longint         resyncs = 0;
+  longint         closed_attacks = 0;
 
   // Cycles of the quiet blocks that make a release due. Block sizes below
   // 2^4 samples count as 2^4, and a quiet count of zero as one.
@@ -346,6 +351,7 @@ module tb_rx_agc;
       default: ok = scene.randomize() with {blocker_amplitude <= 300000;};
     endcase
     if (!ok) $fatal(1, "scene randomize failed");
+    scene.resync = test_name == "continuous";
   endfunction
 
   // One ADC sample through the attenuator, rounded and clipped
@@ -373,6 +379,7 @@ module tb_rx_agc;
   // Inputs of one cycle. The attenuator acts analog_latency cycles after
   // rx_atten, as the programmed latency says.
   task automatic drive();
+    bit          open;
     bit          window;
     bit          clipped;
     int unsigned code;
@@ -389,14 +396,21 @@ module tb_rx_agc;
       if (setting.manual && setting.enable) manual_codes++;
     end
 
+    // A resynchronization closes the window until the next frame start, the
+    // continuous bit notwithstanding. The continuous test takes one in the
+    // cycle after the first hit of each blocker burst, so that the attack
+    // for that hit comes out with the window closed.
     position = (position + 1) % scene.period;
-    window = continuous || (position < scene.window_cycles);
+    if (position == 0) closed = 0;
+    open = continuous || (position < scene.window_cycles);
+    window = open && !closed;
     side.window = window;
     side.epoch = (cycles / 5000) % 2 == 1;
     side.frame_start = position == 0;
 
     if (cycles >= blocker_toggle) begin
       blocker_active = !blocker_active;
+      burst_clipped = 0;
       blocker_toggle = cycles + longint'(blocker_active ? scene.blocker_on : scene.blocker_off);
     end
 
@@ -416,11 +430,11 @@ module tb_rx_agc;
       real q;
       i = scene.carrier_amplitude * $cos(carrier_phase);
       q = scene.carrier_amplitude * $sin(carrier_phase);
-      if (blocker_active && window) begin
+      if (blocker_active && open) begin
         i += scene.blocker_amplitude * $cos(blocker_phase);
         q += scene.blocker_amplitude * $sin(blocker_phase);
       end
-      if (!window) begin
+      if (!open) begin
         i += scene.leakage_amplitude * $cos(leakage_phase);
         q += scene.leakage_amplitude * $sin(leakage_phase);
       end
@@ -430,7 +444,13 @@ module tb_rx_agc;
       leakage_phase += 2.0 * PI * 0.0713;
     end
     adc_overrange = clipped;
-    if (clipped && !window && adc_valid) leakage_overranges++;
+    if (clipped && !open && adc_valid) leakage_overranges++;
+
+    if (scene.resync && blocker_active && clipped && window && adc_valid && !burst_clipped) begin
+      burst_clipped = 1;
+      closed = 1;
+      resyncs++;
+    end
   endtask
 
   // Outputs of the cycle against the model, then the model takes the inputs
@@ -467,6 +487,7 @@ module tb_rx_agc;
            ));
 
     attacks += events.attack;
+    closed_attacks += events.attack && !side.window;
     releases += events.release_step;
     if (events.release_step && !continuous && quiet_span(cfg) > longint'(scene.window_cycles))
       spread_releases++;
@@ -552,6 +573,8 @@ module tb_rx_agc;
     $display("  %0d leakage overranges, %0d code changes, %0d manual commits, %0d resets",
              leakage_overranges, code_changes, manual_codes, resets);
     $display("  %0d releases after quiet blocks spread over several windows", spread_releases);
+    $display("  %0d resynchronizations, %0d attacks with the window closed", resyncs,
+             closed_attacks);
     $display("  period %0d, window %0d, carrier %0d, blocker %0d, leakage %0d", scene.period,
              scene.window_cycles, scene.carrier_amplitude, scene.blocker_amplitude,
              scene.leakage_amplitude);
@@ -566,6 +589,7 @@ module tb_rx_agc;
       "continuous": begin
         require(attacks > 0, "an attack");
         require(releases > 0, "a release");
+        require(resyncs > 0, "a resynchronization after a hit");
       end
       "manual": require(manual_codes > 1 && code_changes > 0, "manual code changes");
       "drops": require(drops > 10, "adc_valid drops");

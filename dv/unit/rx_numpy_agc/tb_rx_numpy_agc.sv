@@ -63,6 +63,14 @@ module tb_rx_numpy_agc;
       stall_max inside {[1 : 18]};
     }
 
+    // A stall left over from the previous draw ends at a steady draw
+    function void post_randomize();
+      if (mode == READY_ALWAYS) begin
+        stall_left   = 0;
+        recover_left = 0;
+      end
+    endfunction
+
     function bit next();
       if (stall_left > 0) begin
         stall_left--;
