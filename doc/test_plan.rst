@@ -555,13 +555,14 @@ settings lines and row format.
 The draws of ``ddc_random``, ``rx_agc_continuous`` and
 ``tx_corner_tables`` described above reach three covergroup bins that the
 whole-suite coverage run had left unhit. We reran these tests, the other
-``rx_agc`` scenarios and ``rx_numpy_agc`` on the coverage build with
-``SEED`` 1, one result target each, and read the bins from their data.
+``rx_agc`` scenarios and ``rx_numpy_agc`` on the coverage build, one
+result target each with ``SEED`` 1 or the fixed seed of its target, and
+read the bins from their data.
 ``cg_commit.x_mix`` of carrier 2 at rate code 1 was hit once,
 ``cg_agc.x_attack_window`` of an attack with the window low and the
 continuous bit set 15 times, and ``cg_tdd.x_ramp_windows`` of a ramp code of
 1 to 3 with two windows 3 times. No bin or RTL point that the earlier data
-hit was lost. Every rerun test also passed with ``SEED`` 1 in the normal
+hit was lost. Every rerun test also passed on the same seed in the normal
 build. The steady crosses of ``cg_stream.x_handshake`` with ``tready`` low
 cannot be reached, because the steady pacing never drives ``tready`` low, and
 they are excluded with that reason.
