@@ -169,7 +169,7 @@ These targets run outside CI:
 |---|---|---|
 | `make slow-tests` | The seven eight-path engine tests that CI leaves out for its time budget (`adapt_eight`, `adapt_protect_other`, `adapt_gain_step`, `adapt_tdd_commit`, `adapt_floor_p8`, `adapt_path_rejects`, `adapt_path_reload`), about 60 CPU-minutes | Not as one target. All seven passed in the `make coverage` run on `c6494db`, and `adapt_path_rejects` again on `c3653d8` |
 | `make regress SEEDS=N` | The random, retune and commit tests and the receive tests that draw their settings, over seeds 1 to N, one line per test and seed | `e4d6282`: 450 passed over 50 seeds, and `tx_random_p8` 5 passed over 5 seeds. The eleven receive tests alone on `df5a25a`: 543 of 550 passed over 50 seeds, and seven seeds of `rx_agc_tdd` failed. `6301e69`: `rx_agc_tdd` and `rx_agc_random` 50 passed each |
-| `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `c6494db`, with four changed tests rerun on `c3653d8`: passed (see Measured results) |
+| `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `a0bc7df`, with four tests changed after it rerun on `339e0f6` (same RTL): passed (see Measured results) |
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
 | `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `d6b5223` for `dr_path`, `525cbd1` for `dr_tdd` and `dr_regs_rx`, `68b2213` and `23ab4f6` for `dr_rx_path`, `b977676` for `dr_loop` and `dr_corr`, `956b7a2` for `dr_regs`, earlier commits for the other units: every unit run met (see Area and timing) |
@@ -214,10 +214,9 @@ customer's figures.
 | Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
 | Residual NMSE after the first update following a structure change (16 to 20 terms), against `numpy.linalg.lstsq` on the same capture with the new basis | -59.06 dB against -59.17 dB (seed 1) | within 0.5 dB | `make test-adapt_structure` |
-| Line and branch coverage of `rtl/` over the whole suite, the 100 tests of CI and the seven slow tests, exclusions in `dv/coverage/exclusions.tsv`. The suite ran on `c6494db` in 42 minutes on five cores (170 CPU-minutes), and the four tests changed after it (`tx_nco_sync_p8`, `tx_corner_swaps`, `tx_corner_tables`, `adapt_path_rejects`) were rerun alone in the same build folder on `c3653d8`, where `make coverage`'s judgement passed | 99.6% of lines (6,556 of 6,584), 97.8% of branches (1,432 of 1,464) | 90% each | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite, the tests of CI and the seven slow tests (141 tests with data, the Yosys query `regs_outputs` left out), exclusions in `dv/coverage/exclusions.tsv`. The suite ran on `a0bc7df` in 41 minutes on four cores, every test passed, and the four tests changed after it for the bins below (`ddc_random`, `rx_agc_continuous`, `rx_numpy_agc`, `tx_corner_tables`) were rerun with coverage on `339e0f6`, whose RTL is the same, and their data replaced the suite's before the judgement | 99.7% of lines (7,475 of 7,497), 98.1% of branches (1,686 of 1,718), the receive files and the timer at 100% of both | 90% each | `make coverage` |
 | Cover points of the test plan in the same run | 35 of 35 | all 35 | `make coverage` |
-| Line and branch coverage of the receive files (`rtl/rx/*.sv`, `dr_tdd_rx`, `dr_regs_rx`) over the 16 receive unit tests and the five two-path receive tests, read per file from the coverage data of `make coverage COVERAGE_TESTS="..."` on `6884ce5`. The whole-suite `make coverage` was not run again, and that run's own verdict failed because it judges all of `rtl/` | 100% of lines and branches in every receive file (804 lines, 212 branches), with no exclusion | 90% each | `make coverage` |
-| Covergroup bins in the same run | all 313 bins hit, and 3 more excluded as impossible in `dv/coverage/bin_exclusions.tsv` | every bin | `make coverage` |
+| Covergroup bins in the same run | all 473 bins hit, and 6 more excluded as impossible in `dv/coverage/bin_exclusions.tsv`, each with its reason | every bin | `make coverage` |
 | Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5, on `e4d6282` | 450 passed, 0 failed (42 minutes on two cores), and 5 passed, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the nine tests, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
 | Receive tests that draw their settings, over seeds 1 to 50 (`rx_basic`, `rx_agc_leakage`, `rx_frame_switch`, `rx_disable_held`, `rx_reset`, `rx_strobe_resync`, `rx_agc_tdd`, `rx_agc_random`, `rx_ctl`, `rx_ctl_offsets`, `ddc_random`), one job at a time, on `df5a25a` | 543 passed, 7 failed, all seven in `rx_agc_tdd` (seeds 8, 13, 14, 17, 34, 42 and 43), in 47 minutes (29.5 CPU-minutes in the tests) | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the eleven tests |
 | `rx_agc_tdd` and `rx_agc_random` over seeds 1 to 50, after the TDD scene rules of the test plan (section "Gain-control TDD scene"), on `6301e69` | 50 passed each, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS=rx_agc_tdd`, and the same for `rx_agc_random` |
@@ -376,7 +375,7 @@ open.
 | Two of the three unit layouts asked for have not passed. `dr_dpd_branch` passed on its third run. `dr_txout` had three runs: its best is still the first (routed with no DRC violation, hold -3.2 ps at the fast corner), and the third was stopped in its second detailed-routing pass with 2,674 violations left. `dr_cap` had two runs: the second reached +638.2 ps setup after global routing and its detailed routing was killed twice by the machine's memory. The whole product was not laid out | Listed as misses with their best figures after the attempts the work allowed (see Layout and gate level). Each detailed routing takes 8.5 GB (`dr_txout`) and 12.4 GB (`dr_cap`) and about an hour, which did not fit beside the simulations of the session. The product is about 8.5 million cells, some 280 hours of routing here |
 | `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, and every unit of `dr_dfe` has its own run |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
-| The receive chain has not been through the whole-suite `make coverage` or the layout flow | Not run since the chain was added |
+| The receive chain has not been through the layout flow | The receive path is 417,537 cells, far above the size that the flow routes here in a session |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Two tests are independent of the model, `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`), and both drive `dr_rx_path` alone, with the receive window computed by the testbench, so `dr_tdd` is checked only against the model | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,232 um2 (`dr_rx_path` in the flow), 43% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops. The compensation queue holds 54 code changes (756 flops), because releases may come one per block end, eight cycles apart, whatever the analog latency. Each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | Only the compensation was made smaller (894 um2 per path). The second carrier copy stays, because the committed copy can change within five cycles of a switch point, for example with a commit at the first strobe and another at the next boundary (receive gain control design, section "Settings in the receive path"). Dropping it would need a limit on the receive offset or a longer hold of the committed copy, both changes to the timer's specified behaviour |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +656 ps, with the half-band engine as the worst unit |
