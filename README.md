@@ -214,7 +214,7 @@ customer's figures.
 | Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
 | Residual NMSE after the first update following a structure change (16 to 20 terms), against `numpy.linalg.lstsq` on the same capture with the new basis | -59.06 dB against -59.17 dB (seed 1) | within 0.5 dB | `make test-adapt_structure` |
-| Line and branch coverage of `rtl/` over the whole suite, the tests of CI and the seven slow tests (141 tests with data, the Yosys query `regs_outputs` left out), exclusions in `dv/coverage/exclusions.tsv`. The suite ran on `a0bc7df` in 41 minutes on four cores, every test passed, and the four tests changed after it for the bins below (`ddc_random`, `rx_agc_continuous`, `rx_numpy_agc`, `tx_corner_tables`) were rerun with coverage on `339e0f6`, whose RTL is the same, and their data replaced the suite's before the judgement | 99.7% of lines (7,475 of 7,497), 98.1% of branches (1,686 of 1,718), the receive files and the timer at 100% of both | 90% each | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite, the tests of CI and the seven slow tests (141 tests with data, the Yosys query `regs_outputs` left out), exclusions in `dv/coverage/exclusions.tsv`. The suite ran on `a0bc7df` in 36 minutes on four cores, every test passed, and the four tests changed after it for the bins below (`ddc_random`, `rx_agc_continuous`, `rx_numpy_agc`, `tx_corner_tables`) were rerun with coverage on `339e0f6`, whose RTL is the same, and their data replaced the suite's before the judgement | 99.7% of lines (7,475 of 7,497), 98.1% of branches (1,686 of 1,718), the receive files and the timer at 100% of both | 90% each | `make coverage` |
 | Cover points of the test plan in the same run | 35 of 35 | all 35 | `make coverage` |
 | Covergroup bins in the same run | all 473 bins hit, and 6 more excluded as impossible in `dv/coverage/bin_exclusions.tsv`, each with its reason | every bin | `make coverage` |
 | Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5, on `e4d6282` | 450 passed, 0 failed (42 minutes on two cores), and 5 passed, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the nine tests, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
