@@ -302,8 +302,43 @@ violations left. Its die is 83.8 um square, with a core of 6,327 um2 and
 2,882 um2 of cells (46 %). Both ``fakeregfile_128x64`` macros are placed and
 locked inside the core, one at each side, with the 2 um halo.
 
-Each unit has had two layout attempts, and neither passed sign-off. They
-are kept as misses with the figures above and were not run a third time.
+Later runs, with the port delays on the virtual I/O clock, are summarized
+below. ``dr_dpd_branch`` passed on its third run. ``dr_cap`` passed on its
+third run, started alone at the start of the work, after two runs whose
+detailed routing the machine's memory had ended. Its detailed routing took
+60 minutes on two threads and peaked at 16.6 GB, so a layout of this size
+needs the machine to itself while it routes.
+
+.. list-table:: Later layouts (``make pnr PNR_TOP=<unit>``)
+   :header-rows: 1
+
+   * - Unit and commit
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Router DRC
+     - Verdict
+   * - ``dr_dpd_branch``, ``d7f4b24``
+     - +740.7 / +1,340.7
+     - +79.7 / +8.1
+     - 0
+     - passed
+   * - ``dr_cap``, ``68b2213``
+     - +769.3 / +1,221.4
+     - +74.9 / +16.2
+     - 0
+     - passed
+   * - ``dr_txout``, ``ce417d4``, hold margin 20 ps
+     - +193.9 / +981.8
+     - +79.9 / -20.2 (TNS -544.5)
+     - 0
+     - fails fast-corner hold
+
+The fourth ``dr_txout`` run closed hold at the slow corner with 4,127 hold
+buffers from clock tree synthesis, but the fast corner still misses on
+register-to-register paths of the output pipeline, as in the first run
+(-3.2 ps). The flow repairs hold before detailed routing, and the routed
+parasitics at the fast corner then fall short of the margin. ``make gls
+GLS_NETLIST=routed`` passed on this run's netlist.
 
 Gate-level check
 ================
