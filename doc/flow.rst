@@ -336,8 +336,9 @@ needs the machine to itself while it routes.
 The fourth ``dr_txout`` run closed hold at the slow corner with 4,127 hold
 buffers from clock tree synthesis, but the fast corner still misses on
 register-to-register paths of the output pipeline, as in the first run
-(-3.2 ps). The flow repairs hold before detailed routing, and the routed
-parasitics at the fast corner then fall short of the margin. ``make gls
+(-3.2 ps). Most likely the routed parasitics at the fast corner eat the
+margin, because the flow repairs hold before detailed routing. We did not
+check this path by path. ``make gls
 GLS_NETLIST=routed`` passed on this run's netlist.
 
 Gate-level check
