@@ -179,7 +179,7 @@ These targets run outside CI:
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
 | `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `d6b5223` for `dr_path`, `525cbd1` for `dr_tdd` and `dr_regs_rx`, `68b2213` and `23ab4f6` for `dr_rx_path`, `b977676` for `dr_loop` and `dr_corr`, `956b7a2` for `dr_regs`, earlier commits for the other units: every unit run met (see Area and timing) |
-| `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_dpd_branch` on `d7f4b24`: passed. `dr_txout` on `d7f4b24` and `dr_cap` on `74a6d7c`: unfinished (see Layout and gate level) |
+| `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_dpd_branch` on `d7f4b24`, `dr_cap` on `68b2213` and `dr_txout` on `77ee4a1` (with `HOLD_SLACK_MARGIN=50`): passed (see Layout and gate level) |
 | `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL, or with `GLS_NETLIST=routed` the netlist of its layout | `df5de7f`: passed on the synthesized netlist. `ce417d4`: passed on the routed netlist of the fourth `dr_txout` layout (3,996 cycles compared, no mismatch, no unknown output) |
 | `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only | Earlier commits, estimates only |
 
@@ -307,6 +307,7 @@ meets with +835 ps in the flow.
 | `dr_txout` layout with a 20 ps hold margin | Stopped unfinished after its first detailed-routing pass (5,411 violations left) | `make pnr PNR_TOP=dr_txout` |
 | `dr_txout` layout, third run, on `d7f4b24` (its RTL is unchanged since) | The first try was killed by the machine's memory at 70% of the first detailed-routing pass, while the team's simulations ran beside it. The second, with the port delays on the virtual I/O clock, needed 4,127 hold buffers in clock tree synthesis (5,189 before), reached +173.8 ps setup after global routing, and ended its first detailed-routing pass with 5,634 violations. It was stopped at 60% of the second pass (2,674 violations), because it could not finish before the session's end and its 8.5 GB put the final CI run at risk | `make pnr PNR_TOP=dr_txout` |
 | `dr_txout` layout, fourth run, on `ce417d4` (its RTL is unchanged since `d7f4b24`), with the same 20 ps hold margin | Routed with no router DRC violation, core 9,265 um2 at 45.0% utilization, 4,127 hold buffers from clock tree synthesis. Setup +193.9 ps (WC) and +981.8 ps (BC), hold +79.9 ps (WC) and -20.2 ps, TNS -544.5 ps (BC). Power 14.92 mW (WC), 24.92 mW (BC). Detailed routing took 35 minutes and peaked at 9.1 GB. It fails sign-off on fast-corner hold. `make gls GLS_NETLIST=routed` passed on its netlist | `make pnr PNR_TOP=dr_txout` |
+| `dr_txout` layout, fifth run, on `77ee4a1` (same RTL), with a 50 ps hold margin | Passed: every net routed with no router DRC violation, core 9,265 um2 at 48.6% utilization, 8,806 hold buffers from clock tree synthesis. Setup +190.6 ps (WC) and +979.2 ps (BC), hold +114.0 ps (WC) and +3.5 ps (BC), no negative slack. Power 15.45 mW (WC), 25.76 mW (BC). Detailed routing took 35 minutes on two threads and peaked at 9.5 GB | `make pnr PNR_TOP=dr_txout HOLD_SLACK_MARGIN=50` |
 | `dr_dpd_branch` layout (two `fakeregfile_128x64`), first two runs | The first stopped in clock tree synthesis at the resizer's buffer limit. The second, with the limit raised, placed and locked both macros and reached global routing at +749.8 ps setup (WC), and was stopped in detailed routing with 834 violations left | `make pnr PNR_TOP=dr_dpd_branch` |
 | `dr_dpd_branch` layout, third run, on `d7f4b24` (its RTL is unchanged since), with the port constraints of that commit | Passed: every net routed with no router DRC violation, both macros placed in the core, core 6,327 um2 at 45.6% utilization. Setup +740.7 ps (WC) and +1,340.7 ps (BC), hold +79.7 ps (WC) and +8.1 ps (BC), no negative slack. Power 5.32 mW (WC), 5.94 mW (BC). 87 minutes on two threads of a loaded machine | `make pnr PNR_TOP=dr_dpd_branch` |
 | `dr_cap` layout (eight `fakeram7_2048x39`), on `74a6d7c` | The first run stopped in clock tree synthesis at the resizer's buffer limit, with 7,299 hold buffers and a hold slack still at -306 ps, nearly all at input ports timed against the ideal clock at the port. The second, with the port delays on the virtual I/O clock, closed hold in clock tree synthesis with 5,484 buffers and reached +638.2 ps setup (WC) after global routing. Its detailed routing was killed twice by the machine's memory, at 12.4 GB, while other runs shared the machine | `make pnr PNR_TOP=dr_cap FLOW_F=rtl/adapt/dr_engine.f` |
@@ -378,7 +379,7 @@ open.
 
 | Issue | Reason |
 |---|---|
-| Two of the three unit layouts asked for have not passed. `dr_dpd_branch` passed on its third run. `dr_txout` had three runs: its best is still the first (routed with no DRC violation, hold -3.2 ps at the fast corner), and the third was stopped in its second detailed-routing pass with 2,674 violations left. `dr_cap` had two runs: the second reached +638.2 ps setup after global routing and its detailed routing was killed twice by the machine's memory. The whole product was not laid out | Listed as misses with their best figures after the attempts the work allowed (see Layout and gate level). Each detailed routing takes 8.5 GB (`dr_txout`) and 12.4 GB (`dr_cap`) and about an hour, which did not fit beside the simulations of the session. The product is about 8.5 million cells, some 280 hours of routing here |
+| `dr_txout` passes its layout only with a hold margin of 50 ps (`make pnr PNR_TOP=dr_txout HOLD_SLACK_MARGIN=50`), which doubles its hold buffers to 8,806. With the default 20 ps of `syn/config.mk` its fourth run missed fast-corner hold by 20.2 ps. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | The routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing. A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
 | `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, and every unit of `dr_dfe` has its own run |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The receive chain has not been through the layout flow | The receive path is 417,537 cells, far above the size that the flow routes here in a session |
