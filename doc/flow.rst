@@ -332,6 +332,11 @@ needs the machine to itself while it routes.
      - +79.9 / -20.2 (TNS -544.5)
      - 0
      - fails fast-corner hold
+   * - ``dr_txout``, ``77ee4a1``, hold margin 50 ps
+     - +190.6 / +979.2
+     - +114.0 / +3.5
+     - 0
+     - passed
 
 The fourth ``dr_txout`` run closed hold at the slow corner with 4,127 hold
 buffers from clock tree synthesis, but the fast corner still misses on
@@ -339,7 +344,10 @@ register-to-register paths of the output pipeline, as in the first run
 (-3.2 ps). Most likely the routed parasitics at the fast corner eat the
 margin, because the flow repairs hold before detailed routing. We did not
 check this path by path. ``make gls
-GLS_NETLIST=routed`` passed on this run's netlist.
+GLS_NETLIST=routed`` passed on this run's netlist. The fifth run, with
+``HOLD_SLACK_MARGIN=50`` on the command line, inserted 8,806 hold buffers
+and passed at both corners. The margin stays at 20 ps in ``syn/config.mk``
+for the other units, which pass with it.
 
 Gate-level check
 ================
