@@ -18,8 +18,10 @@ placement in the flow's synthesis (see Measured results and Area and
 timing). The receive chain is the first of the later features. It runs on
 every path of the product and is bit-exact against the reference model at
 the top level on two and eight paths, and its NumPy figures meet the
-customer's targets. The known issues list what is missing or missed, among
-them the layouts and the whole-product synthesis.
+customer's targets, with the gain control in manual and in automatic mode.
+Three unit layouts pass sign-off at both corners (`dr_dpd_branch`, `dr_cap`
+and `dr_txout`). The known issues list what is missing or missed, among them
+layouts of anything larger and the whole-product synthesis.
 
 ```
                          AXI4-Lite          frame_strobe
