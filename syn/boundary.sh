@@ -7,7 +7,7 @@ out=$2
 list=$3
 table=$4
 here=$(dirname "$0")
-platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+source "$(dirname "$0")/macro_libs.sh"
 
 export TMPDIR=/tmp
 mkdir -p "$out"
@@ -25,15 +25,8 @@ for file in "$list" "$table"; do
   fi
 done
 
-libs=""
-for lib in "$platform"/lib/NLDM/fakeram7_*.lib "$platform"/lib/NLDM/fakeregfile_*.lib; do
-  if [ ! -f "$lib" ]; then
-    echo "boundary: missing macro library $lib"
-    exit 1
-  fi
-  libs+="$lib "
-done
-export BOUNDARY_LIBS=$libs
+libs=$(macro_libs boundary) || exit 1
+export BOUNDARY_LIBS=$(echo $libs)
 export BOUNDARY_FILES=$(grep -v '^\s*$' "$list" | tr '\n' ' ')
 
 query() {

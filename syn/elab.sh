@@ -17,7 +17,7 @@ for module in "$@"; do
   boxes+="blackbox ${module}*; "
   scope+=", $module as a black box"
 done
-platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+source "$(dirname "$0")/macro_libs.sh"
 
 export TMPDIR=/tmp
 mkdir -p "$out"
@@ -35,14 +35,8 @@ fi
 # far past the CI budget for the wide multiplexers of the carrier contexts.
 
 # Macros are black boxes from their liberty views
-liberty=""
-for lib in "$platform"/lib/NLDM/fakeram7_*.lib "$platform"/lib/NLDM/fakeregfile_*.lib; do
-  if [ ! -f "$lib" ]; then
-    echo "elab $top: missing macro library $lib"
-    exit 1
-  fi
-  liberty+="read_liberty -lib $lib; "
-done
+libs=$(macro_libs "elab $top") || exit 1
+liberty=$(printf 'read_liberty -lib %s; ' $libs)
 
 files=$(grep -v '^\s*$' "$list" | tr '\n' ' ')
 

@@ -2,6 +2,7 @@
 # Count the multipliers of one module: mults.sh OUTDIR TOP LIMIT FILE_LIST...
 # A LIMIT of 0 counts without a limit.
 set -uo pipefail
+source "$(dirname "$0")/macro_libs.sh"
 
 out=$1
 top=$2
@@ -25,15 +26,8 @@ for list in "$@"; do
 done
 
 # Macros are black boxes from their liberty views
-platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
-liberty=""
-for lib in "$platform"/lib/NLDM/fakeram7_*.lib "$platform"/lib/NLDM/fakeregfile_*.lib; do
-  if [ ! -f "$lib" ]; then
-    echo "mults: missing macro library $lib"
-    exit 1
-  fi
-  liberty+="read_liberty -lib $lib; "
-done
+libs=$(macro_libs mults) || exit 1
+liberty=$(printf 'read_liberty -lib %s; ' $libs)
 
 # Flatten and simplify, but stop before alumacc folds multipliers into $macc
 yosys -l "$out/yosys.log" -q -p "

@@ -23,7 +23,7 @@ $(addprefix test-rx_agc_,$(RX_AGC_SCENARIOS)): test-rx_agc_%:
 	flock $(BUILD)/rx_agc_bench.lock $(MAKE) --no-print-directory $(RX_AGC_BENCH)
 	cd $(BUILD)/rx_agc_$* && $(abspath $(RX_AGC_BENCH)) $(VL_RUN_FLAGS) +TEST=$*
 
-# Failing seeds of the TDD scenario, kept as cases of their own
+# Seeds that once failed the TDD scenario's reach checks, kept as cases of their own
 RX_AGC_TDD_SEEDS := 8 13 14 17 34 42 43
 RX_AGC_TDD_CASES := $(addprefix rx_agc_tdd_seed,$(RX_AGC_TDD_SEEDS))
 
