@@ -301,6 +301,9 @@ def run_row(row, build, limit, proof):
         return outcome
     log, return_code, timed_out = run_test(tree, row["test"], limit)
     (tree / "mutant.log").write_text(log)
+
+    # Each tree's build holds a full test build, several hundred MB
+    shutil.rmtree(tree / "build", ignore_errors=True)
     return classify(log, return_code, timed_out)
 
 
