@@ -8,7 +8,7 @@ DR_ADAPT_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.
   dv/tests/adapt/*.svh) $(DR_COVER_SOURCES)
 DR_ADAPT_FLAGS = +define+DR_TESTS_ADAPT -Idv/model -Idv/tests/tx -Idv/tests/adapt \
   dv/model/dr_model_pkg.sv dv/tests/tx/dr_tx_tests_pkg.sv dv/tests/adapt/dr_dpd_port_monitor.sv \
-  dv/tests/adapt/dr_adapt_phase_probe.sv dv/tests/adapt/dr_adapt_lock_probe.sv \
+  dv/tests/adapt/dr_adapt_change_probe.sv \
   dv/tests/adapt/dr_adapt_tests_pkg.sv
 DR_ADAPT_PLUSARGS = +CFR_PROTO=$(abspath doc/interface/cfr_proto.rst) +ADAPT_DIR=.
 

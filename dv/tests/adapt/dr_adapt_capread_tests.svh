@@ -76,14 +76,14 @@ class dr_adapt_capture_read_test extends dr_adapt_test_base;
   function void hold_edges(longint first, output longint takes[$], output longint releases[$]);
     takes.delete();
     releases.delete();
-    for (int i = 1; i < dr_phase_probe_pkg::changes.size(); i++) begin
-      dr_phase_probe_pkg::dr_phase_change_t change;
+    for (int i = 1; i < dr_phase_log::changes.size(); i++) begin
+      dr_change_t change;
       bit was_held;
       bit now_held;
-      change = dr_phase_probe_pkg::changes[i];
+      change = dr_phase_log::changes[i];
       if (change.cycle < first) continue;
-      was_held = held(dr_phase_probe_pkg::changes[i-1].phase);
-      now_held = held(change.phase);
+      was_held = held(dr_phase_log::changes[i-1].value);
+      now_held = held(change.value);
       if (!was_held && now_held) takes.push_back(change.cycle);
       if (was_held && !now_held) releases.push_back(change.cycle);
     end
@@ -93,22 +93,22 @@ class dr_adapt_capture_read_test extends dr_adapt_test_base;
   function longint entered(int phase, longint cycle);
     longint found;
     found = -1;
-    foreach (dr_phase_probe_pkg::changes[i])
-    if (dr_phase_probe_pkg::changes[i].cycle <= cycle && dr_phase_probe_pkg::changes[i].phase == phase)
-      found = dr_phase_probe_pkg::changes[i].cycle;
+    foreach (dr_phase_log::changes[i])
+    if (dr_phase_log::changes[i].cycle <= cycle && dr_phase_log::changes[i].value == phase)
+      found = dr_phase_log::changes[i].cycle;
     return found;
   endfunction
 
   // Places the next read on a take or a release predicted from the phase
   // change before it
   local function void scan_changes();
-    while (scanned < dr_phase_probe_pkg::changes.size()) begin
-      dr_phase_probe_pkg::dr_phase_change_t change;
-      change = dr_phase_probe_pkg::changes[scanned];
+    while (scanned < dr_phase_log::changes.size()) begin
+      dr_change_t change;
+      change = dr_phase_log::changes[scanned];
       scanned++;
-      if (change.phase == 1 && take_offset >= 0 && take_lead > 0)
+      if (change.value == 1 && take_offset >= 0 && take_lead > 0)
         target = change.cycle + take_offset - take_lead;
-      if (change.phase == 4 && release_offset >= 0 && release_lead > 0)
+      if (change.value == 4 && release_offset >= 0 && release_lead > 0)
         target = change.cycle + release_offset - release_lead;
     end
   endfunction
@@ -170,9 +170,9 @@ class dr_adapt_capture_read_test extends dr_adapt_test_base;
     deadline = env.sys.cycle + max_cycles;
     cycle = -1;
     while (cycle < 0 && longint'(env.sys.cycle) < deadline) begin
-      for (int i = dr_phase_probe_pkg::changes.size() - 1; i >= 0; i--) begin
-        if (dr_phase_probe_pkg::changes[i].cycle <= first) break;
-        if (dr_phase_probe_pkg::changes[i].phase == phase) cycle = dr_phase_probe_pkg::changes[i].cycle;
+      for (int i = dr_phase_log::changes.size() - 1; i >= 0; i--) begin
+        if (dr_phase_log::changes[i].cycle <= first) break;
+        if (dr_phase_log::changes[i].value == phase) cycle = dr_phase_log::changes[i].cycle;
       end
       if (cycle < 0) run_cycles(20);
     end
@@ -224,7 +224,7 @@ class dr_adapt_capture_read_test extends dr_adapt_test_base;
       r = reads[k];
       if (r.visit != visit) continue;
       taken = r.addr_cycle + TAKE_DELAY;
-      refuse = held(dr_phase_probe_pkg::phase_at(taken - 1));
+      refuse = held(dr_phase_log::value_at(taken - 1));
       what = $sformatf(
           "visit %0d: %s sample %0d, handshake in cycle %0d",
           visit,
@@ -301,9 +301,9 @@ class dr_adapt_capture_read_test extends dr_adapt_test_base;
     longint after_at;
     bit updating;
 
-    if (dr_phase_probe_pkg::probes != 1) begin
+    if (dr_phase_log::probes != 1) begin
       dr_report::error($sformatf("%0d loop phase probes bound, expected one",
-                                 dr_phase_probe_pkg::probes));
+                                 dr_phase_log::probes));
       return;
     end
     configure_transmit(path);
@@ -337,7 +337,7 @@ class dr_adapt_capture_read_test extends dr_adapt_test_base;
       take_lead = !reached[0] ? 3 : !reached[1] ? 2 : 0;
       release_lead = !reached[2] ? 3 : !reached[3] ? 2 : 0;
       first = env.sys.cycle;
-      scanned = dr_phase_probe_pkg::changes.size();
+      scanned = dr_phase_log::changes.size();
       target = -1;
       streaming = 1;
       fork

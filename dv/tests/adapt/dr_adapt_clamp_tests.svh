@@ -179,7 +179,7 @@ class dr_adapt_engine_clamp_test extends dr_adapt_test_base;
 
     length = 1 << length_log2;
     slots = engine.coefficients > DR_COEFF_MAX ? DR_COEFF_MAX : engine.coefficients;
-    first_change = dr_phase_probe_pkg::changes.size();
+    first_change = dr_phase_log::changes.size();
     first_solve = dr_adapt_solve_log::solves.size();
     first_commit = adapt.commit_count(path);
     info($sformatf("CAP_LENGTH %0d, expected %0d samples, orders add up to %0d, expected %0d slots",
@@ -266,11 +266,11 @@ class dr_adapt_engine_clamp_test extends dr_adapt_test_base;
     longint span;
     longint nominal;
     capture_end = -1;
-    for (int i = first_change + 1; i < dr_phase_probe_pkg::changes.size(); i++)
-    if (dr_phase_probe_pkg::changes[i].phase == dr_adapt_map::PHASE_CAPTURE + 1 &&
-        dr_phase_probe_pkg::changes[i-1].phase == dr_adapt_map::PHASE_CAPTURE)
-      capture_end = dr_phase_probe_pkg::changes[i].cycle;
-    check(dr_phase_probe_pkg::probes == 1 && capture_end >= 0,
+    for (int i = first_change + 1; i < dr_phase_log::changes.size(); i++)
+    if (dr_phase_log::changes[i].value == dr_adapt_map::PHASE_CAPTURE + 1 &&
+        dr_phase_log::changes[i-1].value == dr_adapt_map::PHASE_CAPTURE)
+      capture_end = dr_phase_log::changes[i].cycle;
+    check(dr_phase_log::probes == 1 && capture_end >= 0,
           "no change from capture to alignment in the phase record");
     if (capture_end < 0) return;
     span = capture_end - reference_at / 2;

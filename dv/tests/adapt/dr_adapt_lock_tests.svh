@@ -70,16 +70,20 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
     reached = 0;
   endfunction
 
+  // Lock of the path that the probe saw in a cycle
+  function bit lock_at(longint cycle);
+    bit [31:0] locks;
+    locks = dr_lock_log::value_at(cycle);
+    return locks[path];
+  endfunction
+
   function int path_lock_change(longint after, bit level, output longint cycle);
     cycle = -1;
-    foreach (dr_lock_probe_pkg::changes[i]) begin
-      if (dr_lock_probe_pkg::changes[i].cycle <= after) continue;
-      if (dr_lock_probe_pkg::lock_at(
-              path, dr_lock_probe_pkg::changes[i].cycle
-          ) == level && dr_lock_probe_pkg::lock_at(
-              path, dr_lock_probe_pkg::changes[i].cycle - 1
-          ) != level) begin
-        cycle = dr_lock_probe_pkg::changes[i].cycle;
+    foreach (dr_lock_log::changes[i]) begin
+      if (dr_lock_log::changes[i].cycle <= after) continue;
+      if (lock_at(dr_lock_log::changes[i].cycle) == level &&
+          lock_at(dr_lock_log::changes[i].cycle - 1) != level) begin
+        cycle = dr_lock_log::changes[i].cycle;
         return 1;
       end
     end
@@ -103,10 +107,10 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
     deadline = env.sys.cycle + max_cycles;
     cycle = -1;
     while (longint'(env.sys.cycle) < deadline) begin
-      foreach (dr_phase_probe_pkg::changes[i])
-      if (dr_phase_probe_pkg::changes[i].cycle > after &&
-          dr_phase_probe_pkg::changes[i].phase == phase) begin
-        cycle = dr_phase_probe_pkg::changes[i].cycle;
+      foreach (dr_phase_log::changes[i])
+      if (dr_phase_log::changes[i].cycle > after &&
+          dr_phase_log::changes[i].value == phase) begin
+        cycle = dr_phase_log::changes[i].cycle;
         return;
       end
       @(posedge env.sys.clk);
@@ -318,7 +322,7 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
     string what;
 
     judged = access.handshake + JUDGE_DELAY;
-    locked = dr_lock_probe_pkg::lock_at(path, judged);
+    locked = lock_at(judged);
     what = $sformatf(
         "round %0d: %s write 0x%08h, handshake in cycle %0d, lock %0b in cycle %0d",
         access.round,
@@ -339,10 +343,10 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
 
     info($sformatf("%s, aimed %s, answered %s in cycle %0d", what, access.aimed.name(),
                    resp_name(access.resp), access.bvalid_cycle));
-    if (locked && !dr_lock_probe_pkg::lock_at(path, judged - 1)) reached[0] = 1;
-    if (!locked && dr_lock_probe_pkg::lock_at(path, judged + 1)) reached[1] = 1;
-    if (!locked && dr_lock_probe_pkg::lock_at(path, judged - 1)) reached[2] = 1;
-    if (locked && !dr_lock_probe_pkg::lock_at(path, judged + 1)) reached[3] = 1;
+    if (locked && !lock_at(judged - 1)) reached[0] = 1;
+    if (!locked && lock_at(judged + 1)) reached[1] = 1;
+    if (!locked && lock_at(judged - 1)) reached[2] = 1;
+    if (locked && !lock_at(judged + 1)) reached[3] = 1;
 
     if (access.bvalid_cycle != access.handshake + RESPONSE_DELAY)
       dr_report::error($sformatf(
@@ -411,11 +415,11 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
     bit loaded;
     int judged_count;
 
-    if (dr_lock_probe_pkg::probes != 1 || dr_phase_probe_pkg::probes != 1) begin
+    if (dr_lock_log::probes != 1 || dr_phase_log::probes != 1) begin
       dr_report::error($sformatf(
                        "%0d lock probes and %0d phase probes bound, expected one each",
-                       dr_lock_probe_pkg::probes,
-                       dr_phase_probe_pkg::probes
+                       dr_lock_log::probes,
+                       dr_phase_log::probes
                        ));
       return;
     end

@@ -51,12 +51,12 @@ virtual class dr_adapt_path_base extends dr_adapt_protect_base;
   // Phase that dr_loop drives now, and in a past cycle
   function int phase_now();
     int count;
-    count = dr_phase_probe_pkg::changes.size();
-    return count == 0 ? 0 : dr_phase_probe_pkg::changes[count-1].phase;
+    count = dr_phase_log::changes.size();
+    return count == 0 ? 0 : dr_phase_log::changes[count-1].value;
   endfunction
 
   function int phase_at(longint cycle);
-    return dr_phase_probe_pkg::phase_at(cycle);
+    return dr_phase_log::value_at(cycle);
   endfunction
 
   // Cycle of the first change after cycle after to one of the phases in
@@ -68,15 +68,15 @@ virtual class dr_adapt_path_base extends dr_adapt_protect_base;
     scanned = 0;
     cycle = -1;
     forever begin
-      for (int i = scanned; i < dr_phase_probe_pkg::changes.size(); i++) begin
-        dr_phase_probe_pkg::dr_phase_change_t change;
-        change = dr_phase_probe_pkg::changes[i];
-        if (change.cycle > after && phases[change.phase]) begin
+      for (int i = scanned; i < dr_phase_log::changes.size(); i++) begin
+        dr_change_t change;
+        change = dr_phase_log::changes[i];
+        if (change.cycle > after && phases[change.value]) begin
           cycle = change.cycle;
           return;
         end
       end
-      scanned = dr_phase_probe_pkg::changes.size();
+      scanned = dr_phase_log::changes.size();
       if (longint'(env.sys.cycle) > deadline) begin
         dr_report::error($sformatf(
                          "no change to phases 0x%02h within %0d cycles", phases, max_cycles));

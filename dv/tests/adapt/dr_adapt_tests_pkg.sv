@@ -4,6 +4,7 @@ package dr_adapt_tests_pkg;
   import dr_tb_pkg::*;
   import dr_model_pkg::*;
   import dr_tx_tests_pkg::*;
+  import dr_adapt_probe_pkg::*;
 
   `include "dr_adapt_map.svh"
   `include "dr_adapt_listener.svh"
