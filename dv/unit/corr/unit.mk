@@ -10,7 +10,7 @@ test-corr_numpy:
 	@mkdir -p $(BUILD)/corr_numpy
 	PYTHONPATH=dv/py $(PYTHON) $(CORR_DIR)/corr_model.py generate $(BUILD)/corr_numpy/corr_cases.txt --seed $(SEED)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_corr -Mdir $(BUILD)/corr_numpy/obj \
-	  -o tb_corr -Idv/unit $(CORR_RTL) $(CORR_DIR)/tb_corr.sv
+	  -o tb_corr -Idv/unit -I$(CORR_DIR) $(CORR_RTL) $(CORR_DIR)/tb_corr.sv
 	$(BUILD)/corr_numpy/obj/tb_corr $(VL_RUN_FLAGS) \
 	  +cases=$(BUILD)/corr_numpy/corr_cases.txt +results=$(BUILD)/corr_numpy/corr_results.txt
 	PYTHONPATH=dv/py $(PYTHON) $(CORR_DIR)/corr_model.py check $(BUILD)/corr_numpy/corr_cases.txt \
@@ -28,7 +28,7 @@ test-corr_solve_lstsq:
 	PYTHONPATH=dv/py $(PYTHON) $(CORR_DIR)/chain_check.py generate $(BUILD)/corr_solve_lstsq/chain_cases.txt \
 	  --seed $(SEED)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_chain -Mdir $(BUILD)/corr_solve_lstsq/obj \
-	  -o tb_chain -Idv/unit $(CHAIN_RTL) $(CORR_DIR)/tb_chain.sv
+	  -o tb_chain -Idv/unit -I$(CORR_DIR) $(CHAIN_RTL) $(CORR_DIR)/tb_chain.sv
 	$(BUILD)/corr_solve_lstsq/obj/tb_chain $(VL_RUN_FLAGS) \
 	  +cases=$(BUILD)/corr_solve_lstsq/chain_cases.txt \
 	  +results=$(BUILD)/corr_solve_lstsq/chain_results.txt
