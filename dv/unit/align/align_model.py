@@ -11,6 +11,9 @@ from fractions import Fraction
 import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv/unit/solve"))
+from fp_model import decode, encode  # noqa: E402
+
 LAG_MIN = -64
 LAG_MAX = 64
 LAG_FIRST = -70
@@ -65,10 +68,7 @@ class Float:
         return self.sign << 31 | self.exponent << 23 | self.fraction
 
     def value(self):
-        if self.exponent == 0:
-            return Fraction(0)
-        magnitude = Fraction((1 << 23) + self.fraction) * Fraction(2) ** (self.exponent - 150)
-        return -magnitude if self.sign else magnitude
+        return decode(self.bits())
 
     def __float__(self):
         return float(self.value())
@@ -76,28 +76,8 @@ class Float:
 
 def round_float(value):
     """Round an exact value to nearest even, flush below range, saturate above."""
-    value = Fraction(value)
-    if value == 0:
-        return Float(), False
-    sign = 1 if value < 0 else 0
-    value = abs(value)
-    exponent = value.numerator.bit_length() - value.denominator.bit_length()
-    if Fraction(2) ** exponent > value:
-        exponent -= 1
-    scaled = value / Fraction(2) ** (exponent - 23)
-    whole = scaled.numerator // scaled.denominator
-    rest = scaled - whole
-    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and whole & 1):
-        whole += 1
-    if whole == 1 << 24:
-        whole >>= 1
-        exponent += 1
-    biased = exponent + 127
-    if biased < 1:
-        return Float(), False
-    if biased > 255:
-        return Float(sign, 255, (1 << 23) - 1), True
-    return Float(sign, biased, whole - (1 << 23)), False
+    bits, overflow = encode(Fraction(value))
+    return Float.from_bits(bits), overflow
 
 
 def seed_table(index):
