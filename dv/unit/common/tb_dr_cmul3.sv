@@ -5,22 +5,11 @@ module tb_dr_cmul3;
   localparam int unsigned VECTORS = 20000;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
 
-  logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int unsigned cycle = 0;
   int unsigned checked = 0;
   int unsigned errors = 0;
 
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog expired");
-      $display("FAIL");
-      $finish;
-    end
-  end
+  `include "tb_clock.svh"
 
   // Product sizes of the actuator and an uneven pair
   logic signed [15:0] a16_re, a16_im, b16_re, b16_im;
@@ -133,12 +122,7 @@ module tb_dr_cmul3;
       @(negedge clk);
     end
     $display("checked %0d, errors %0d", checked, errors);
-    if (errors == 0 && checked == VECTORS) begin
-      $display("PASS");
-    end else begin
-      $display("FAIL");
-    end
-    $finish;
+    finish_test(errors == 0 && checked == VECTORS);
   end
 
 endmodule

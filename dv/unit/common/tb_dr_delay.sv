@@ -6,22 +6,11 @@ module tb_dr_delay;
 
   typedef logic [9:0] word_t;
 
-  logic        clk = 1'b0;
   logic        rst_n = 1'b1;
-  int unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned checked = 0;
 
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog expired");
-      $display("FAIL");
-      $finish;
-    end
-  end
+  `include "tb_clock.svh"
 
   word_t in_data;
   word_t out_0;
@@ -144,12 +133,7 @@ module tb_dr_delay;
       end
     end
     $display("checked %0d, errors %0d", checked, errors);
-    if (errors == 0 && checked > CYCLES * 4) begin
-      $display("PASS");
-    end else begin
-      $display("FAIL");
-    end
-    $finish;
+    finish_test(errors == 0 && checked > CYCLES * 4);
   end
 
 endmodule

@@ -8,24 +8,13 @@ module tb_dr_fifo;
 
   typedef logic [11:0] word_t;
 
-  logic        clk = 1'b0;
   logic        rst_n = 1'b0;
-  int unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned received     [FIFOS];
   int unsigned sent         [FIFOS];
   word_t       model        [FIFOS] [$];
 
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog expired");
-      $display("FAIL");
-      $finish;
-    end
-  end
+  `include "tb_clock.svh"
 
   logic  in_valid [FIFOS];
   logic  in_ready [FIFOS];
@@ -149,13 +138,8 @@ module tb_dr_fifo;
         errors++;
       end
     end
-    if (errors == 0) begin
-      $display("PASS");
-    end else begin
-      $display("errors %0d", errors);
-      $display("FAIL");
-    end
-    $finish;
+    if (errors != 0) $display("errors %0d", errors);
+    finish_test(errors == 0);
   end
 
 endmodule

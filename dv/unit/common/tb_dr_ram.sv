@@ -4,22 +4,11 @@ module tb_dr_ram;
   localparam int unsigned OPERATIONS = 30000;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
 
-  logic        clk = 1'b0;
   logic        rst_n = 1'b0;
-  int unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned reads_checked = 0;
 
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog expired");
-      $display("FAIL");
-      $finish;
-    end
-  end
+  `include "tb_clock.svh"
 
   // Capture buffer bank, 4096 x 32 on two fakeram7_2048x39
   logic        cap_en;
@@ -358,12 +347,7 @@ module tb_dr_ram;
     end
 
     $display("reads checked %0d, errors %0d", reads_checked, errors);
-    if (errors == 0 && reads_checked > OPERATIONS) begin
-      $display("PASS");
-    end else begin
-      $display("FAIL");
-    end
-    $finish;
+    finish_test(errors == 0 && reads_checked > OPERATIONS);
   end
 
 endmodule

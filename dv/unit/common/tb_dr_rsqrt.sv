@@ -10,7 +10,8 @@ module tb_dr_rsqrt;
     logic [31:0] cycle;
   } tag_t;
 
-  logic               clk = 1'b0;
+  `include "tb_clock.svh"
+
   logic               rst_n = 1'b0;
   logic               in_valid;
   logic        [31:0] in_power;
@@ -21,22 +22,10 @@ module tb_dr_rsqrt;
   logic               out_zero;
   tag_t               out_tag;
 
-  int unsigned        cycle = 0;
   int unsigned        sent = 0;
   int unsigned        checked = 0;
   int unsigned        errors = 0;
   logic        [31:0] stimulus     [$];
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog expired after %0d cycles", cycle);
-      $display("FAIL");
-      $finish;
-    end
-  end
 
   dr_rsqrt #(
       .tag_t(tag_t)
@@ -175,12 +164,7 @@ module tb_dr_rsqrt;
     repeat (LATENCY + 5) @(negedge clk);
 
     $display("sent %0d, checked %0d, errors %0d", sent, checked, errors);
-    if (errors == 0 && checked == sent - 10 && checked > RANDOM_COUNT) begin
-      $display("PASS");
-    end else begin
-      $display("FAIL");
-    end
-    $finish;
+    finish_test(errors == 0 && checked == sent - 10 && checked > RANDOM_COUNT);
   end
 
 endmodule

@@ -8,7 +8,7 @@ TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1):
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) \
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1) -o V$(2) -I$(COMMON_TB_DIR) \
 	  -f rtl/common/common.f -f rtl/sim/sim.f $(COMMON_TB_DIR)/$(2).sv >$(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 	cd $(BUILD)/$(1) && ./V$(2) $(VL_RUN_FLAGS)
