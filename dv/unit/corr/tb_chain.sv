@@ -68,29 +68,15 @@ module tb_chain;
     longint unsigned run_cycle;
     longint unsigned corr_cycles;
 
-    rst_n = 1'b0;
-    req_valid = 1'b0;
-    req = '0;
-    rsp_ready = 1'b0;
     run_valid = 1'b0;
     run = '0;
-    gaps = 1'b0;
     rho_bits = 32'h358637bd;
     floor_bits = 32'h2edbe6ff;
-    sample_count = 0;
-    passes = 0;
-    open_case_files(case_file, result_file);
+    start_cases(case_file);
 
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
-
-    while (read_corr_case(
-        case_file, info, reference, observation
+    while (next_case(
+        case_file, info
     )) begin
-      sample_count = info.samples;
-      gaps = info.gaps;
-      req = info.request;
       passes = 0;
       solution_done = 1'b0;
       req_valid = 1'b1;

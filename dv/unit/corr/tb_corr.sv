@@ -27,26 +27,10 @@ module tb_corr;
     corr_case_t info;
     longint unsigned start_cycle;
 
-    rst_n = 1'b0;
-    req_valid = 1'b0;
-    req = '0;
-    rsp_ready = 1'b0;
-    gaps = 1'b0;
-    sample_count = 0;
-    passes = 0;
-    open_case_files(case_file, result_file);
-
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
-
-    while (read_corr_case(
-        case_file, info, reference, observation
+    start_cases(case_file);
+    while (next_case(
+        case_file, info
     )) begin
-      sample_count = info.samples;
-      gaps = info.gaps;
-      req = info.request;
-
       // A reset case runs into a reset first, then again in full
       for (int attempt = (info.reset_after != 0) ? 0 : 1; attempt < 2; attempt++) begin
         passes = 0;

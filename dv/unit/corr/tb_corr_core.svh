@@ -76,3 +76,28 @@ initial begin
     end
   end
 end
+
+// Case files opened and the bench out of reset
+task automatic start_cases(output int case_file);
+  rst_n = 1'b0;
+  req_valid = 1'b0;
+  req = '0;
+  rsp_ready = 1'b0;
+  gaps = 1'b0;
+  sample_count = 0;
+  passes = 0;
+  open_case_files(case_file, result_file);
+
+  repeat (3) @(negedge clk);
+  rst_n = 1'b1;
+  @(negedge clk);
+endtask
+
+// Next case into the stand-in and the request, 0 after the last
+function automatic bit next_case(int case_file, output corr_case_t info);
+  if (!read_corr_case(case_file, info, reference, observation)) return 0;
+  sample_count = info.samples;
+  gaps = info.gaps;
+  req = info.request;
+  return 1;
+endfunction
