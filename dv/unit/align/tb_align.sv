@@ -8,7 +8,8 @@ module tb_align;
   localparam int unsigned LAG_PASSES = 18;
   localparam int unsigned LAG_FILL = 7;
 
-  logic clk;
+  `include "case_files.svh"
+
   logic rst_n;
   logic req_valid;
   logic req_ready;
@@ -51,24 +52,6 @@ module tb_align;
       .pair      (pair)
   );
 
-  longint unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog expired at cycle %0d", cycle);
-      $display("FAIL");
-      $fatal(1);
-    end
-  end
-
   // Capture buffers, read data DR_CAP_RD_LAT cycles after the address
   dr_iq_t reference[DEPTH];
   dr_iq_t observation[DEPTH];
@@ -104,18 +87,10 @@ module tb_align;
       if (req_valid && req_ready) waiting <= 1'b1;
       if (rsp_valid && rsp_ready) waiting <= 1'b0;
       if (pass_valid && pass_ready && (req_valid || waiting)) begin
-        $display("pass taken while a request waits for its response");
-        $display("FAIL");
-        $fatal(1);
+        fail_now("pass taken while a request waits for its response");
       end
     end
   end
-
-  task automatic fail(string text);
-    $display("%s", text);
-    $display("FAIL");
-    $fatal(1);
-  endtask
 
   // Reset with every port checked for silence, then a request in the first
   // cycle after reset
@@ -126,7 +101,7 @@ module tb_align;
     repeat (3) begin
       @(negedge clk);
       if (req_ready || rsp_valid || pass_ready || pair_valid || rd_valid) begin
-        fail($sformatf("case %0d: a port is active during reset", number));
+        fail_now($sformatf("case %0d: a port is active during reset", number));
       end
     end
     $fdisplay(result_file, "reset %0d", number);
@@ -178,8 +153,6 @@ module tb_align;
   endtask
 
   initial begin
-    string case_path;
-    string result_path;
     string word;
     int case_file;
     int count;
@@ -201,16 +174,7 @@ module tb_align;
     pair_ready = 1'b0;
     reads = 0;
 
-    if (!$value$plusargs(
-            "cases=%s", case_path
-        ) || !$value$plusargs(
-            "results=%s", result_path
-        )) begin
-      fail("missing +cases= or +results=");
-    end
-    case_file   = $fopen(case_path, "r");
-    result_file = $fopen(result_path, "w");
-    if (case_file == 0 || result_file == 0) fail("cannot open the case or result file");
+    open_case_files(case_file, result_file);
 
     for (int n = 0; n < DEPTH; n++) begin
       reference[n]   = dr_iq_t'($urandom);
@@ -225,18 +189,18 @@ module tb_align;
       count = $fscanf(case_file, "%s", word);
       if (count != 1 || word == "end") break;
       for (int field = 0; field < 6; field++) begin
-        if ($fscanf(case_file, "%d", fields[field]) != 1) fail("bad case header");
+        if ($fscanf(case_file, "%d", fields[field]) != 1) fail_now("bad case header");
       end
       length = 1 << fields[1];
       for (int n = 0; n < length; n++) begin
         count = $fscanf(case_file, "%d %d %d %d", values[0], values[1], values[2], values[3]);
-        if (count != 4) fail($sformatf("bad sample line in case %0d", fields[0]));
+        if (count != 4) fail_now($sformatf("bad sample line in case %0d", fields[0]));
         reference[n]   = '{i: DR_SAMPLE_W'(values[0]), q: DR_SAMPLE_W'(values[1])};
         observation[n] = '{i: DR_SAMPLE_W'(values[2]), q: DR_SAMPLE_W'(values[3])};
       end
       if ($fscanf(case_file, "%s %d %f %f %f %d", word, values[0], truth[0], truth[1], truth[2],
                   values[1]) != 6) begin
-        fail("bad truth line");
+        fail_now("bad truth line");
       end
 
       req.length_log2 = DR_CAP_LEN_W'(fields[1]);
@@ -271,7 +235,7 @@ module tb_align;
       rsp_cycle = cycle;
       repeat ($urandom_range(0, 3)) begin
         @(negedge clk);
-        if (!rsp_valid) fail("rsp_valid dropped before rsp_ready");
+        if (!rsp_valid) fail_now("rsp_valid dropped before rsp_ready");
       end
       rsp_ready = 1'b1;
       lag = rsp.lag;

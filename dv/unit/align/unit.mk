@@ -10,7 +10,7 @@ test-align_numpy:
 	@mkdir -p $(BUILD)/align_numpy
 	$(PYTHON) $(ALIGN_DIR)/align_model.py generate $(BUILD)/align_numpy/align_cases.txt --seed $(SEED)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_align -Mdir $(BUILD)/align_numpy/obj \
-	  -o tb_align $(ALIGN_RTL) $(ALIGN_DIR)/tb_align.sv
+	  -o tb_align -Idv/unit $(ALIGN_RTL) $(ALIGN_DIR)/tb_align.sv
 	$(BUILD)/align_numpy/obj/tb_align $(VL_RUN_FLAGS) \
 	  +cases=$(BUILD)/align_numpy/align_cases.txt +results=$(BUILD)/align_numpy/align_results.txt
 	$(PYTHON) $(ALIGN_DIR)/align_model.py check $(BUILD)/align_numpy/align_cases.txt \

@@ -4,9 +4,10 @@ module tb_fp_cmac;
 
   localparam int unsigned WATCHDOG_CYCLES = 500_000;
 
+  `include "case_files.svh"
+
   typedef logic [31:0] tag_t;
 
-  logic clk;
   logic rst_n;
   logic in_valid;
   dr_cfloat_t a;
@@ -40,25 +41,8 @@ module tb_fp_cmac;
       .out_tag  (out_tag)
   );
 
-  longint unsigned cycle;
   int result_file;
   int outputs;
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog expired");
-      $display("FAIL");
-      $fatal(1);
-    end
-  end
 
   // Results, sampled between edges
   always @(negedge clk) begin
@@ -69,8 +53,6 @@ module tb_fp_cmac;
   end
 
   initial begin
-    string vector_path;
-    string result_path;
     int vector_file;
     int count;
     int index;
@@ -81,22 +63,7 @@ module tb_fp_cmac;
     rst_n = 1'b0;
     in_valid = 1'b0;
     {a, b, c, conj_a, conj_b, negate, in_tag} = '0;
-    if (!$value$plusargs(
-            "vectors=%s", vector_path
-        ) || !$value$plusargs(
-            "results=%s", result_path
-        )) begin
-      $display("missing +vectors= or +results=");
-      $display("FAIL");
-      $fatal(1);
-    end
-    vector_file = $fopen(vector_path, "r");
-    result_file = $fopen(result_path, "w");
-    if (vector_file == 0 || result_file == 0) begin
-      $display("cannot open the vector or result file");
-      $display("FAIL");
-      $fatal(1);
-    end
+    open_case_files(vector_file, result_file);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

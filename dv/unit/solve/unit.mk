@@ -20,8 +20,8 @@ test-solve_fp:
 	@mkdir -p $(BUILD)/solve_fp
 	$(PYTHON) $(SOLVE_DIR)/fp_model.py generate $(BUILD)/solve_fp/vectors.txt --seed $(SEED)
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_fp_cmac -Mdir $(BUILD)/solve_fp/obj \
-	  -o tb_fp_cmac $(SOLVE_RTL) $(SOLVE_DIR)/tb_fp_cmac.sv
+	  -o tb_fp_cmac -Idv/unit $(SOLVE_RTL) $(SOLVE_DIR)/tb_fp_cmac.sv
 	$(BUILD)/solve_fp/obj/tb_fp_cmac $(VL_RUN_FLAGS) \
-	  +vectors=$(BUILD)/solve_fp/vectors.txt +results=$(BUILD)/solve_fp/results.txt
+	  +cases=$(BUILD)/solve_fp/vectors.txt +results=$(BUILD)/solve_fp/results.txt
 	$(PYTHON) $(SOLVE_DIR)/fp_model.py check $(BUILD)/solve_fp/vectors.txt \
 	  $(BUILD)/solve_fp/results.txt
