@@ -33,6 +33,14 @@ function automatic void open_case_files(output int case_file, output int result_
     fail_now($sformatf("cannot open %s or %s", case_path, result_path));
 endfunction
 
+// Closes both files and ends the run
+function automatic void close_case_files(int case_file, int result_file);
+  $fclose(case_file);
+  $fclose(result_file);
+  $display("simulation finished");
+  $finish;
+endfunction
+
 // Correlator case header: id, enables, samples, gaps, eight orders, eight
 // sample delays, eight bin delays and the cycles to a reset (0 for none)
 localparam int unsigned CORR_FIELDS = 29;

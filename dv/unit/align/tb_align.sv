@@ -251,10 +251,7 @@ module tb_align;
       $display("case %0d done at cycle %0d", fields[0], cycle);
     end
 
-    $fclose(case_file);
-    $fclose(result_file);
-    $display("simulation finished");
-    $finish;
+    close_case_files(case_file, result_file);
   end
 
 endmodule

@@ -110,10 +110,7 @@ module tb_chain;
                corr_cycles, cycle - run_cycle);
     end
 
-    $fclose(case_file);
-    $fclose(result_file);
-    $display("simulation finished");
-    $finish;
+    close_case_files(case_file, result_file);
   end
 
 endmodule

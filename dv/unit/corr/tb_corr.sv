@@ -65,10 +65,7 @@ module tb_corr;
       end
     end
 
-    $fclose(case_file);
-    $fclose(result_file);
-    $display("simulation finished");
-    $finish;
+    close_case_files(case_file, result_file);
   end
 
 endmodule
