@@ -50,6 +50,12 @@ export MACRO_PLACE_HALO = 2 2
 # Hold is repaired on global-route parasitics, and the extracted ones after
 # detailed routing left a few fast-corner paths short by up to 3 ps. The
 # margin keeps those repaired with room to spare.
+#
+# dr_txout routed short of fast-corner hold by 20.2 ps with 20 ps of margin,
+# and passed with 50 ps, so it keeps the larger margin of its own.
+ifeq ($(DR_TOP),dr_txout)
+export HOLD_SLACK_MARGIN ?= 50
+endif
 export HOLD_SLACK_MARGIN ?= 20
 export PRE_CTS_TCL = $(DR_ROOT)/syn/repair_hook.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(DR_ROOT)/syn/repair_hook.tcl

@@ -382,7 +382,7 @@ open.
 
 | Issue | Reason |
 |---|---|
-| `dr_txout` passes its layout only with a hold margin of 50 ps (`make pnr PNR_TOP=dr_txout HOLD_SLACK_MARGIN=50`), which doubles its hold buffers to 8,806. With the default 20 ps of `syn/config.mk` its fourth run missed fast-corner hold by 20.2 ps. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
+| `dr_txout` passes its layout only with a hold margin of 50 ps, which doubles its hold buffers to 8,806. With the 20 ps that `syn/config.mk` gives the other units its fourth run missed fast-corner hold by 20.2 ps. `syn/config.mk` now sets 50 ps for `dr_txout` alone. The passing fifth run gave the same value on the command line, and no run was made with the setting in the file. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
 | `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, and every unit of `dr_dfe` has its own run |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The receive chain has not been through the layout flow | The receive path is 417,537 cells, far above the size that the flow routes here in a session |
