@@ -1,5 +1,5 @@
-# Unit boundary queries for syn/boundary.sh, run as yosys -c with the
-# BOUNDARY_* settings in the environment
+# Unit boundary queries for syn/boundary.sh and syn/joint.sh, run as yosys -c
+# with the BOUNDARY_* settings in the environment
 set unit $::env(BOUNDARY_UNIT)
 set out $::env(BOUNDARY_OUT)
 
