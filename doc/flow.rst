@@ -75,6 +75,16 @@ Targets
      - ``make synth`` on each module of ``SYNTH_UNITS`` in turn, through
        ``syn/synth_units.sh``, with one summary line per module
      - A failed or timed-out run (``UNIT_TIMEOUT``, 3,600 s by default)
+   * - ``joint-timing``
+     - The paths of ``syn/boundary_paths.tsv``, timed from flop to flop
+       through the ``make synth`` netlists of their units and of the units
+       that drive and receive them, linked under a top level generated from
+       ``dr_dfe`` (``syn/joint.sh``, ``syn/joint.py`` and
+       ``syn/joint_timing.tcl``)
+     - A missing netlist or one older than the RTL, unit ports that differ
+       from ``dr_dfe``, a listed path that starts or ends in the top level's
+       own logic, a path that is not flop to flop, negative slack, or a
+       missing or unparsed line of ``joint_timing.txt``
    * - ``gls``
      - The synthesized netlist of ``dr_txout`` in Icarus from X against
        the RTL in Verilator, on the same stimulus (``dv/gls``). With
@@ -101,8 +111,8 @@ Targets
 CI runs ``.ci/run``, which checks that the tools are on the path, installs
 z3 and ccache if they are missing, installs NumPy and SciPy into
 ``build/ci-venv`` and then runs ``make lint elab mults formal test mutants``
-with one test job per core. ``synth``, ``synth-units``, ``area``, ``pnr``,
-``gls``, ``coverage`` and ``regress`` are run by hand.
+with one test job per core. ``synth``, ``synth-units``, ``joint-timing``,
+``area``, ``pnr``, ``gls``, ``coverage`` and ``regress`` are run by hand.
 
 CI has to fit in 150 CPU-minutes, so that it ends in about 80 minutes on a
 machine of two cores. Most of that time is C++ compilation of the Verilator
@@ -230,8 +240,10 @@ long gate chains. The report also gives the latest arrival at an output
 port. Every unit is timed alone with 800 ps of input delay, so an output
 that arrives later than that has to be timed together with the unit that
 receives it ("Top level, registers and TDD timer", section "Outputs
-between units"). ``make synth`` prints the table, and it does not fail on negative
-slack, which is for the layout to judge.
+between units"). ``make joint-timing`` does that for the listed paths
+(section "Joint timing of the listed paths" below). ``make synth`` prints
+the table, and it does not fail on negative slack, which is for the layout
+to judge.
 
 ``make synth-units`` runs the units one after the other and appends a line
 per unit to ``build/synth-units/summary.txt`` with the cells, the area in
@@ -745,7 +757,8 @@ units"), and the inputs they start from leave flops of ``dr_regs`` or
 440 ps and 645 ps in the unit. Their receivers keep more than that as slack
 in their own runs: ``dr_regs_rx`` +986 ps against ``commit_take`` 440 ps
 late, and ``dr_regs`` +1,211 ps (on ``956b7a2``) against ``req_ready``
-645 ps late. The joint paths were not timed in one run.
+645 ps late. The joint paths have since been timed in one run (section
+"Joint timing of the listed paths").
 
 The compensation queue saves 677 um2 in ``u_agc.u_comp`` (2,331 to
 1,654 um2), and the whole receive path 894 um2 (58,126 to 57,232 um2). The
@@ -753,6 +766,136 @@ half-band engine is the largest part of the path (167,252 cells and
 25,003 um2) and holds its delay lines in flops. ``dr_tdd`` grew from
 1,444 um2 to 5,701 um2 since its last run, nearly all of it the receive
 window of every path (``g_rx.u_rx``, 4,242 um2).
+
+Joint timing of the listed paths
+--------------------------------
+
+A unit run gives every input the whole 800 ps budget, so a listed path
+from an input to an output looks late at the port even when its input
+leaves a flop early in the cycle. ``make joint-timing`` times these paths
+as the product has them. It reads ``dr_dfe`` at its default configuration
+with the units as empty boxes, as the boundary check does, and takes from
+``syn/boundary_paths.tsv`` the units of the listed paths together with the
+units that drive their inputs and receive their outputs. For the present
+table these are ``dr_regs``, ``dr_tdd`` and ``dr_regs_rx``. ``syn/joint.py``
+writes a top level, ``dr_joint``, into ``$(BUILD)/joint`` with one instance
+of each unit, connected bit by bit as in ``dr_dfe``. A unit port bit that
+comes from or goes to any other unit becomes a port of ``dr_joint``, so
+``syn/constraint.sdc`` applies unchanged. ``syn/joint_timing.tcl`` then
+links the three ``make synth`` netlists (``1_2_yosys.v``) under it in
+OpenROAD with the liberty files, corners and constraints of the unit runs,
+and times setup at the slow corner with an ideal clock and no wires, as
+``syn/synth_timing.tcl`` does.
+
+For every listed path, the worst path through the unit's input pins and
+then its output pins is found, along with the worst path that ends in each
+receiving unit. ``joint_timing.txt`` gives a summary line for each and the
+full path report, and the latest arrival at the output from any start.
+The target fails when a path does not start and end at a flop, when a
+slack is negative, and when a line of the summary or the path report of a
+listed path is missing or cannot be parsed. It also refuses to run on a
+missing netlist, a netlist older than a file of ``rtl/dr_dfe.f``, a module
+name defined in two netlists, or unit ports whose names or widths differ
+from ``dr_dfe``. The netlists must therefore come from ``make synth`` on
+the same RTL.
+
+The three units were synthesized again with ``make synth SYNTH_TOP=<unit>``
+on ``8229938``, one at a time on two cores, and gave the
+figures of their earlier runs: ``dr_regs`` 55,953 cells and +1,211 ps
+(about 3 minutes), ``dr_tdd`` 35,557 cells and +1,363 ps (2 minutes), and
+``dr_regs_rx`` 45,331 cells and +986 ps (3 minutes). ``make joint-timing``
+then ran on ``5d0c055``, which changed no RTL, in just under 2 minutes.
+Every one of the 11 listed paths met.
+
+.. list-table:: Listed paths timed together (``make joint-timing``)
+   :header-rows: 1
+   :widths: 12 20 9 9 25 25
+
+   * - Unit
+     - Input to output
+     - Slack (ps)
+     - Output (ps)
+     - Start flop
+     - End flop
+   * - ``dr_tdd``
+     - ``commit_armed`` to ``commit_take``
+     - +1,678
+     - 324
+     - ``u_regs/commit_armed``
+     - ``u_regs/u_actuator/bin_delay[135]``
+   * - ``dr_tdd``
+     - ``builds_busy`` to ``commit_take``
+     - +1,710
+     - 285
+     - ``u_regs/builds_busy``
+     - ``u_regs/u_actuator/bin_delay[135]``
+   * - ``dr_tdd``
+     - ``commit_armed`` to ``commit_apply``
+     - +2,050
+     - 287
+     - ``u_regs/commit_armed``
+     - ``u_regs/path_cfg[470]``
+   * - ``dr_tdd``
+     - ``builds_busy`` to ``commit_apply``
+     - +2,064
+     - 272
+     - ``u_regs/builds_busy``
+     - ``u_regs/path_cfg[470]``
+   * - ``dr_tdd``
+     - ``commit_armed`` to ``table_late``
+     - +2,357
+     - 250
+     - ``u_regs/commit_armed``
+     - ``u_regs/u_irq.irq_status_q[10]``
+   * - ``dr_tdd``
+     - ``commit_armed`` to ``commit_deferred``
+     - +2,436
+     - 168
+     - ``u_regs/commit_armed``
+     - ``u_regs/u_irq.irq_status_q[9]``
+   * - ``dr_tdd``
+     - ``builds_busy`` to ``commit_deferred``
+     - +2,449
+     - 154
+     - ``u_regs/builds_busy``
+     - ``u_regs/u_irq.irq_status_q[9]``
+   * - ``dr_regs_rx``
+     - ``req`` to ``req_ready``
+     - +2,111
+     - 497
+     - ``u_regs/u_forward_rx.reg_req[38]``
+     - ``u_regs/u_forward_rx.reg_req_valid``
+   * - ``dr_regs_rx``
+     - ``decision_slot`` to ``req_ready``
+     - +2,279
+     - 328
+     - ``u_tdd/frame_strobe_q``
+     - ``u_regs/u_forward_rx.reg_req_valid``
+   * - ``dr_regs_rx``
+     - ``commit_armed`` to ``req_ready``
+     - +2,394
+     - 214
+     - ``u_regs/commit_armed``
+     - ``u_regs/u_forward_rx.reg_req_valid``
+   * - ``dr_regs_rx``
+     - ``builds_busy`` to ``req_ready``
+     - +2,431
+     - 176
+     - ``u_regs/builds_busy``
+     - ``u_regs/u_forward_rx.reg_req_valid``
+
+The output column is the arrival at the unit's output on that path,
+counted from the clock edge at the launching flop. The worst path of every
+listed path ends in ``dr_regs``. Into ``dr_regs_rx`` the commit outputs
+keep at least +2,049 ps (``commit_armed`` through ``commit_take`` to
+``u_regs_rx/cfg[329]``). From any start, ``commit_take`` arrives at
+436 ps at the latest, ``commit_apply`` at 406 ps and ``req_ready`` at
+514 ps, all within the 800 ps budget, against 1,240 ps and 1,445 ps in
+the unit runs. The inputs leave their flops after about 75 ps of clock to
+output and one inverter, and the logic in between takes about what it
+took in the unit runs (from ``commit_armed`` to ``commit_take``, 190 ps
+alone and 207 ps here with the real loads). ``decision_slot`` starts at the
+timer's strobe register, ``frame_strobe_q``.
 
 Earlier runs
 ------------

@@ -413,6 +413,15 @@ take itself from ``decision_slot`` and the same two flops. Every input of
 these rows therefore leaves a flop of the unit that drives it, and no row
 ends in a port that feeds another row.
 
+In its unit run, the input of each row arrives at the end of the 800 ps
+input budget, so ``commit_take`` (1,240 ps) and ``req_ready`` (1,445 ps)
+look late at the port. ``make joint-timing`` links the synthesized netlists of
+``dr_regs``, ``dr_tdd`` and ``dr_regs_rx`` as ``dr_dfe`` connects them and
+times every row from its launching flop to its capturing flop. All rows
+meet, the worst with +1,678 ps, from ``commit_armed`` through
+``commit_take`` into the actuator logic of ``dr_regs`` ("Build and flow",
+section "Joint timing of the listed paths").
+
 Before the strobe register moved into ``dr_tdd``, the strobe came from a
 flop of ``dr_dfe`` into the timer's input, and ``dr_regs_rx`` held its
 writes on ``commit_take``. The check then found one chain, from

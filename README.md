@@ -180,7 +180,8 @@ These targets run outside CI:
 | `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `a0bc7df`, with four tests changed after it rerun on `339e0f6` (same RTL): passed (see Measured results) |
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
-| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `d6b5223` for `dr_path`, `525cbd1` for `dr_tdd` and `dr_regs_rx`, `68b2213` and `23ab4f6` for `dr_rx_path`, `b977676` for `dr_loop` and `dr_corr`, `956b7a2` for `dr_regs`, earlier commits for the other units: every unit run met (see Area and timing) |
+| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `d6b5223` for `dr_path`, `8229938` for `dr_regs`, `dr_tdd` and `dr_regs_rx`, `68b2213` and `23ab4f6` for `dr_rx_path`, `b977676` for `dr_loop` and `dr_corr`, earlier commits for the other units: every unit run met (see Area and timing) |
+| `make joint-timing` | The listed paths of the boundary table, timed from flop to flop on the netlists of `make synth` of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked under a top generated from `dr_dfe` | `5d0c055`, on the `8229938` netlists: all 11 paths met, worst +1,678 ps (see Area and timing) |
 | `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_dpd_branch` on `d7f4b24`, `dr_cap` on `68b2213` and `dr_txout` on `77ee4a1` (with `HOLD_SLACK_MARGIN=50`): passed (see Layout and gate level) |
 | `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL, or with `GLS_NETLIST=routed` the netlist of its layout | `df5de7f`: passed on the synthesized netlist. Passed on the routed netlists of the fourth (`ce417d4`) and fifth (`77ee4a1`) `dr_txout` layouts, 3,996 cycles compared each, no mismatch, no unknown output |
 | `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only | Earlier commits, estimates only |
@@ -281,7 +282,8 @@ the unit runs. `dr_dfe` was not run through the flow. At about 12 million
 cells before mapping, and with one whole path taking about an hour of
 Yosys here, a full-size run would not fit in a session, so it is not
 asked for. The boundary check of `make elab` covers the chains between
-units instead.
+units instead, and `make joint-timing` times the listed ones across their
+units.
 
 No input reaches an output through two units. `make elab` reads every
 unit of `dr_dfe`, lists the paths from an input port to an output port
@@ -292,10 +294,23 @@ section "Outputs between units"). The software ready of the actuator
 arbiter leaves a flop, and `dr_path`'s latest output is now a status bit
 at 351 ps. Two listed paths arrive after the 800 ps output budget in their
 unit runs, the commit outputs of `dr_tdd` (1,240 ps) and `req_ready` of
-`dr_regs_rx` (1,445 ps). Each starts at a flop of another unit and ends in
-flops of the receiving units, whose own runs keep more slack than the
-overrun (flow notes, "Build and flow", section "Runs of the registered
-arbiter, the timer and the receive area").
+`dr_regs_rx` (1,445 ps), because a unit run takes the whole input budget
+before its own logic. `make joint-timing` times every listed path through
+the synthesized netlists of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked
+as `dr_dfe` connects them, from the launching flop to the capturing flop.
+All 11 paths meet, with the same constraints and corner as the unit runs.
+
+| Path | Worst slack (ps) | Start flop | End flop |
+|---|---|---|---|
+| `dr_regs` flop, `dr_tdd` from `commit_armed` or `builds_busy` to `commit_take` or `commit_apply`, into `dr_regs` | +1,678 | `u_regs/commit_armed` | `u_regs/u_actuator/bin_delay[135]` |
+| The same, into `dr_regs_rx` | +2,049 | `u_regs/commit_armed` | `u_regs_rx/cfg[329]` |
+| `dr_regs` flop, `dr_tdd` to the status pulses `commit_deferred` and `table_late`, into `dr_regs` | +2,357 | `u_regs/commit_armed` | `u_regs/u_irq.irq_status_q[10]` |
+| `dr_regs` or `dr_tdd` flop, `dr_regs_rx` from `req`, `decision_slot`, `commit_armed` or `builds_busy` to `req_ready`, into `dr_regs` | +2,111 | `u_regs/u_forward_rx.reg_req[38]` | `u_regs/u_forward_rx.reg_req_valid` |
+
+In the joint run `commit_take` leaves `dr_tdd` at 436 ps at the latest and
+`req_ready` leaves `dr_regs_rx` at 514 ps, both within the 800 ps budget.
+The flow notes ("Build and flow", section "Joint timing of the listed
+paths") give every path.
 
 `make area AREA_TOP=<unit>` maps with Yosys and ABC without buffering, so a
 net with a large fanout is timed as one small gate. It is a quick estimate
@@ -383,11 +398,10 @@ open.
 | Issue | Reason |
 |---|---|
 | `dr_txout` passes its layout only with a hold margin of 50 ps (`make pnr PNR_TOP=dr_txout HOLD_SLACK_MARGIN=50`), which doubles its hold buffers to 8,806. With the default 20 ps of `syn/config.mk` its fourth run missed fast-corner hold by 20.2 ps. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
-| `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, and every unit of `dr_dfe` has its own run |
+| `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The receive chain has not been through the layout flow | The receive path is 417,537 cells, far above the size that the flow routes here in a session |
 | The covergroup bin `cg_agc.x_attack_window.taken_x_auto_0_x_auto_1` (an attack with the window closed in TDD) is hit only by the named case `rx_agc_tdd_seed34`, twice | Any change to the draws of the gain-control bench can lose it. A directed phase that closes the window under an attack in TDD would make it certain |
-| The commit outputs of `dr_tdd` arrive at 1,240 ps and `req_ready` of `dr_regs_rx` at 1,445 ps in their unit runs, after the 800 ps output budget. The joint paths from `dr_regs` through `dr_tdd` into `dr_regs` and `dr_regs_rx`, and from `dr_tdd` through `dr_regs_rx` into `dr_regs`, were not timed in one run | Both are listed paths of the boundary check and start at flops. The receivers' own runs keep +986 ps (`dr_regs_rx`) and +1,211 ps (`dr_regs`), more than the 440 ps and 645 ps overruns, which is an argument and not a joint timing run |
 | The full-queue rule of the gain control's compensation (commits closer than 44 cycles at the unit's own ports) has no test | The product cannot reach it, because `dr_rx_path` spaces commits at least 44 cycles apart. The rule was reviewed against the queue (design review, R17) and `a_queue_never_full` holds in every receive test |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Two tests are independent of the model, `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`), and both drive `dr_rx_path` alone, with the receive window computed by the testbench, so `dr_tdd` is checked only against the model | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,232 um2 (`dr_rx_path` in the flow), 43% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops. The compensation queue holds 54 code changes (756 flops), because releases may come one per block end, eight cycles apart, whatever the analog latency. Each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | Only the compensation was made smaller (894 um2 per path). The second carrier copy stays, because the committed copy can change within five cycles of a switch point, for example with a commit at the first strobe and another at the next boundary (receive gain control design, section "Settings in the receive path"). Dropping it would need a limit on the receive offset or a longer hold of the committed copy, both changes to the timer's specified behaviour |
