@@ -7,7 +7,8 @@ export DESIGN_NICKNAME = darter_$(DR_TOP)
 
 # File lists may name other lists with -f, which are expanded in place
 dr_files = $(foreach word,$(shell sed -e 's/^[[:space:]]*-f[[:space:]]\+/@/' -e '/^[[:space:]]*$$/d' $(DR_ROOT)/$(1)),$(if $(filter @%,$(word)),$(call dr_files,$(patsubst @%,%,$(word))),$(DR_ROOT)/$(word)))
-export VERILOG_FILES = $(call dr_files,$(DR_FILE_LIST))
+# The flow reads this file again in steps that get no file list
+export VERILOG_FILES = $(if $(DR_FILE_LIST),$(call dr_files,$(DR_FILE_LIST)))
 export SDC_FILE = $(DR_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
