@@ -394,14 +394,17 @@ that no stream offers a beat and ``rx_atten`` is zero over the reset span.
 
 ``make regress`` also runs the receive tests that draw their settings from
 the seed: ``rx_basic``, ``rx_agc_leakage``, ``rx_frame_switch``,
-``rx_disable_held``, ``rx_reset``, ``rx_strobe_resync`` and the unit tests
-``rx_agc_tdd``, ``rx_agc_random``, ``rx_ctl``, ``rx_ctl_offsets`` and
-``ddc_random``. Each takes its draws from ``SEED`` through the simulator's
+``rx_disable_held``, ``rx_reset``, ``rx_strobe_resync``, ``rx_tdd_timing``
+and the unit tests ``rx_agc_tdd``, ``rx_agc_random``, ``rx_ctl``,
+``rx_ctl_offsets`` and ``ddc_random``. Each takes its draws from ``SEED`` through the simulator's
 seed, so every seed gives other settings. A seed that fails becomes a test
 of its own with the seed fixed in its target, as ``rx_agc_tdd_seed13``.
 
-Every receive test fails with fewer than 500 beats taken, fewer than 300
-nonzero ones, or any mismatch. The tests that end with a quiet phase turn
+Every receive test against the model fails with fewer than 500 beats
+taken, fewer than 300 nonzero ones, or any mismatch. ``rx_tdd_timing``
+fails with fewer than 20,000 probe beats per path, a window that was never
+both open and closed, fewer than two runs of carrier 3, no mismatching
+strobe, no status read compared, or any difference. The tests that end with a quiet phase turn
 every path off at a commit, silence the ADCs and then compare every
 receive counter of every path with the model's count.
 
@@ -463,6 +466,30 @@ receive counter of every path with the model's count.
        resynchronization
      - A resynchronization while every window is open, and a second one
        before the first has closed them
+   * - ``rx_tdd_timing``
+     - The receive timing of ``dr_tdd`` through the product, against
+       ``dr_rx_window_calc``, a cycle-stepped calculation written from the
+       TDD section alone that uses no class of ``dv/model``. Eighteen steps
+       drawn by ``dr_rand_rx_tdd_step`` (each kind once in every six) commit
+       new tables at random frame positions, some of them late, move the
+       strobe after a taken commit, move or double a strobe on its own, or
+       leave one out. Every commit draws a table from
+       ``dr_rand_rx_tdd_table`` (up to four windows, wrapping and empty
+       ones, a period of a quarter to a whole frame or 0, path enables) and
+       per path from ``dr_rand_rx_tdd_path`` (guards up to 1,019, offsets
+       over the whole register range, 469 to 511 included, continuous
+       reception, and the enable and rate of carrier 3). Carriers 0 to 2
+       give the window flag of every cycle and the frame-start flag, checked
+       against the switch points. Carrier 3 must start and stop its runs in
+       exactly the cycles that each switch point with a commit gives, and
+       every beat of it is expected or refused to the cycle. After each step
+       ``EVENT_STATUS``, ``STATUS.SYNCHRONIZED`` and the receive epoch of
+       ``RX_STATUS`` are compared, read clear of the cycles in which they
+       change
+     - Window kinds of every table that took effect (plain, wrapping, a
+       guard that wraps, a guarded window over the whole period, empty,
+       none used, continuous), with and without a commit at the switch
+       point, and every kind of step
 
 The receive units also have benches of their own in ``dv/unit``, each
 comparing its unit cycle by cycle with the same model classes, except

@@ -187,6 +187,10 @@ of every group whose define is set.
      - ``dr_adapt_tests_pkg`` (``dv/tests/adapt``)
      - Adaptation engine at the top level, on its own binaries ``adapt_p2``
        and ``adapt_p8`` (two and eight paths)
+   * - ``DR_TESTS_RX``
+     - ``dr_rx_tests_pkg`` and ``dr_rx_tdd_tests_pkg`` (``dv/tests/rx``)
+     - Receive chains against the receive model, and the receive timing
+       against its own calculation, on the binaries ``rx_p2`` and ``rx_p8``
 
 Stimulus
 ========
@@ -303,6 +307,46 @@ which its source sets it, and the result is predicted from the handshake
 cycle that the driver recorded. Counters are read in every cycle while an
 underflow occurs in every third one, so every three consecutive reads must
 add up to exactly one.
+
+Receive timing
+==============
+
+The receive tests of ``dr_rx_tests_pkg`` compare the receive ports with the
+receive model, and the model also places the receive window. So that a
+misreading shared by the model and ``dr_tdd`` cannot pass unseen,
+``rx_tdd_timing`` (package ``dr_rx_tdd_tests_pkg``) imports nothing from
+``dv/model``. Its expected values come from ``dr_rx_window_calc``, a small
+class that steps the frame timer, the commit decision and every path's
+receive side one cycle at a time, written from the TDD section of the
+interface specification ("Timer state", "Commit decision and apply",
+"Receive window and switch point", "Closed window" and "Receive commit").
+It learns of strobes from the strobe generator and of arms from the
+handshake cycle of the ``COMMIT_ARM`` write, and gives the window flag and
+the frame-start flag of every path in every cycle at ``dr_rx_path``, the
+switch points with and without a commit, the receive epoch and the cycles
+of the status events.
+
+The test reads the receive side back only at the ports and registers of
+``dr_dfe``. Carriers 0 to 2 of every path run at 122.88 MS/s behind
+consumers that are always ready, and their reference cycles take the three
+schedule slots in turn, so every cycle at ``dr_rx_path`` is presented in
+one of their beats 28 cycles later (6 cycles to ``dr_ddc`` and its latency
+of 22). A beat missing from its slot fails the run. Carrier 3 changes its
+rate or enable at random commits, so the start and stop of each of its runs
+pins the cycle in which ``dr_rx_path`` took a commit. Its first run is at
+30.72 MS/s, whose single slot in twelve cycles fixes the schedule phase for
+the later runs.
+
+Arms are placed at random frame positions, but at least 20 cycles from any
+cycle in which one cycle more or less would change the outcome (555 cycles
+before a boundary, a boundary, a predicted strobe). The register reads are
+compared only where no event or switch point lies within a few cycles of
+the read. We made sure the test fails: with the expected window shifted by
+one cycle, with the switch point moved by one cycle, with a resynchronization
+closing one cycle late and with the offset clamp at 468 left out, each in a
+copy of the test, and with fault row m036 applied to a copy of
+``dr_tdd_rx``, every run of seed 1 failed. Seeds 1 to 10 pass, in 5 to 12
+CPU-seconds each, so the test runs in ``make test``.
 
 Measurements
 ============

@@ -184,6 +184,7 @@ module tb_top #(
 `endif
 `ifdef DR_TESTS_RX
     dr_rx_tests_pkg::register_tests();
+    dr_rx_tdd_tests_pkg::register_tests();
 `endif
 
     if (!$value$plusargs("TEST=%s", name)) begin

@@ -10,7 +10,7 @@ REGRESS_TESTS ?= tx_random tx_random_p8 tx_dpd_random tx_retune tx_cfr_retune tx
 
 # Receive tests that draw their settings from the seed
 DR_REGRESS_RX_TESTS := rx_basic rx_agc_leakage rx_frame_switch rx_disable_held rx_reset \
-  rx_strobe_resync rx_agc_tdd rx_agc_random rx_ctl rx_ctl_offsets ddc_random
+  rx_strobe_resync rx_tdd_timing rx_agc_tdd rx_agc_random rx_ctl rx_ctl_offsets ddc_random
 REGRESS_DIR ?= $(BUILD)/regress
 DR_REGRESS_RUNS = $(foreach seed,$(shell seq 1 $(SEEDS)),$(addsuffix _seed$(seed),$(REGRESS_TESTS)))
 

@@ -76,7 +76,7 @@ layouts of anything larger and the whole-product synthesis.
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, tested through the top-level engine tests |
 | Software reads of the capture buffers in a fixed 9 cycles, answered `SLVERR` while the engine captures, aligns or correlates | built, checked cycle by cycle against the loop phase (`adapt_capture_read`) |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
-| Receive chain on every path, a build option (`CFG.rx_chains`, on in the product): ADC inputs registered once, a receive window per path in ADC time with guards, a signed DAC-to-ADC offset and continuous reception, and a receive switch point at the frame boundary in ADC time where the receive settings and window table take effect with a receive epoch | built, bit-exact against the model at the top level (`rx_basic`, `rx_frame_switch`, `rx_p8`), the window flag of every cycle across two mismatching strobes in consecutive cycles (`rx_strobe_resync`), and in the unit bench `rx_ctl` |
+| Receive chain on every path, a build option (`CFG.rx_chains`, on in the product): ADC inputs registered once, a receive window per path in ADC time with guards, a signed DAC-to-ADC offset and continuous reception, and a receive switch point at the frame boundary in ADC time where the receive settings and window table take effect with a receive epoch | built, bit-exact against the model at the top level (`rx_basic`, `rx_frame_switch`, `rx_p8`), the window flag of every cycle across two mismatching strobes in consecutive cycles (`rx_strobe_resync`), the receive timing against a calculation of its own that uses no model class (`rx_tdd_timing`), and in the unit bench `rx_ctl` |
 | Receive gain control: peak and mean over blocks of 2^B in-window samples, attack on overrange or a high block peak with a hold-off, release after quiet blocks at the window close (or at a block boundary in continuous reception), overload at the largest code, manual mode, exact compensation 10^(a/20) switched after the programmed analog latency | built, unit bench `rx_agc_*` and top level `rx_agc_leakage` |
 | Four-carrier channelizing downconverter per path: 32-bit phase-continuous NCOs with the phase load from another path, three-multiplier mixers, one time-shared x3 decimator and one half-band engine with fixed per-carrier slots for decimation by 6, 12 or 24, gain, rounding and counted saturation, a nine-sample queue and an AXI4-Stream master per carrier | built, unit bench `ddc_*` and top level; disable and re-rate under a held beat (`rx_disable_held`), reset in mid-traffic (`rx_reset`) |
 | Receive register pages at `0x0A000 + 0x100 * p`, shadowed and committed with the rest, with saturating counters and interrupt bits | built, `rx_regs_axi` and the top-level receive tests |
@@ -228,6 +228,7 @@ customer's figures.
 | Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5, on `e4d6282` | 450 passed, 0 failed (42 minutes on two cores), and 5 passed, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the nine tests, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
 | Receive tests that draw their settings, over seeds 1 to 50 (`rx_basic`, `rx_agc_leakage`, `rx_frame_switch`, `rx_disable_held`, `rx_reset`, `rx_strobe_resync`, `rx_agc_tdd`, `rx_agc_random`, `rx_ctl`, `rx_ctl_offsets`, `ddc_random`), one job at a time, on `df5a25a` | 543 passed, 7 failed, all seven in `rx_agc_tdd` (seeds 8, 13, 14, 17, 34, 42 and 43), in 47 minutes (29.5 CPU-minutes in the tests) | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the eleven tests |
 | The same eleven receive tests over seeds 1 to 50 on `d0bda05`, after the scene rules, the registered strobe and the shared bench set-up, four jobs at a time | 550 passed, 0 failed, in 10.5 minutes (27.8 CPU-minutes in the tests) | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the eleven tests |
+| `rx_tdd_timing` over seeds 1 to 10, two paths, every window and frame-start flag of every cycle, every carrier 3 beat, the status reads against the test's own calculation | 10 passed, 0 failed, 5.4 to 11.8 CPU-seconds per run (seed 1: 11.6) | no failure | `make regress SEEDS=10 REGRESS_TESTS=rx_tdd_timing` |
 | `rx_agc_tdd` and `rx_agc_random` over seeds 1 to 50, after the TDD scene rules of the test plan (section "Gain-control TDD scene"), on `6301e69` | 50 passed each, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS=rx_agc_tdd`, and the same for `rx_agc_random` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
@@ -389,7 +390,7 @@ open.
 | The covergroup bin `cg_agc.x_attack_window.taken_x_auto_0_x_auto_1` (an attack with the window closed in TDD) is hit only by the named case `rx_agc_tdd_seed34`, twice | Any change to the draws of the gain-control bench can lose it. A directed phase that closes the window under an attack in TDD would make it certain |
 | The commit outputs of `dr_tdd` arrive at 1,240 ps and `req_ready` of `dr_regs_rx` at 1,445 ps in their unit runs, after the 800 ps output budget. The joint paths from `dr_regs` through `dr_tdd` into `dr_regs` and `dr_regs_rx`, and from `dr_tdd` through `dr_regs_rx` into `dr_regs`, were not timed in one run | Both are listed paths of the boundary check and start at flops. The receivers' own runs keep +986 ps (`dr_regs_rx`) and +1,211 ps (`dr_regs`), more than the 440 ps and 645 ps overruns, which is an argument and not a joint timing run |
 | The full-queue rule of the gain control's compensation (commits closer than 44 cycles at the unit's own ports) has no test | The product cannot reach it, because `dr_rx_path` spaces commits at least 44 cycles apart. The rule was reviewed against the queue (design review, R17) and `a_queue_never_full` holds in every receive test |
-| The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Two tests are independent of the model, `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`), and both drive `dr_rx_path` alone, with the receive window computed by the testbench, so `dr_tdd` is checked only against the model | The receive model was written from the specification without reading the RTL |
+| The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Three tests are independent of the model. `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`) drive `dr_rx_path` alone, with the receive window computed by the testbench. `rx_tdd_timing` checks the receive timing of `dr_tdd` through `dr_dfe` on two paths against its own calculation from the specification: the window and frame-start flags of every cycle, the cycle in which each switch point with a commit starts or stops a carrier, the receive epoch and the timer's events, over commits at random frame positions and moved, doubled and missing strobes. The sample values at the receive ports of the product are still compared with the model only | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,232 um2 (`dr_rx_path` in the flow), 43% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops. The compensation queue holds 54 code changes (756 flops), because releases may come one per block end, eight cycles apart, whatever the analog latency. Each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | Only the compensation was made smaller (894 um2 per path). The second carrier copy stays, because the committed copy can change within five cycles of a switch point, for example with a commit at the first strobe and another at the next boundary (receive gain control design, section "Settings in the receive path"). Dropping it would need a limit on the receive offset or a longer hold of the committed copy, both changes to the timer's specified behaviour |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +656 ps, with the half-band engine as the worst unit |
 | A strobe realignment closes the receive window of every open path from three cycles after the mismatching strobe, continuous reception included, and the window stays closed until the next frame position 0. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD timer, "Receive window and switch point" and "Closed window"), because the receive side has no look-ahead to place the new frame's windows. Two mismatching strobes in consecutive cycles close the window from the first one (`rx_strobe_resync`). Keeping continuous reception open across a realignment would change a written rule and needs a review |
