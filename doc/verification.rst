@@ -346,7 +346,9 @@ one cycle, with the switch point moved by one cycle, with a resynchronization
 closing one cycle late and with the offset clamp at 468 left out, each in a
 copy of the test, and with fault row m036 applied to a copy of
 ``dr_tdd_rx``, every run of seed 1 failed. Seeds 1 to 10 pass, in 5 to 12
-CPU-seconds each, so the test runs in ``make test``.
+CPU-seconds each, so the test runs in ``make test``. On the coverage build,
+seed 1 hits all 17 bins of its covergroups ``cg_rx_windows`` and
+``cg_rx_steps``.
 
 Measurements
 ============
