@@ -4,6 +4,8 @@ module tb_rx_agc;
   import dr_pkg::*;
   import dr_model_pkg::*;
 
+  `include "tb_agc_setting.svh"
+
   localparam real PI = 3.141592653589793;
   localparam longint FULL_SCALE = 32767;
   localparam int unsigned HISTORY = 512;
@@ -17,19 +19,14 @@ module tb_rx_agc;
   localparam int unsigned LEAKAGE_FLOOR = 1_300_000;
 
   // AGC settings of one commit
-  class agc_setting;
+  class agc_setting extends agc_setting_base;
     rand bit [ 4:0] mode_draw;
     rand bit        enable;
     rand bit        manual;
     rand bit        continuous;
     rand bit [ 5:0] manual_code;
-    rand bit [ 3:0] block_log2;
     rand bit [31:0] high_threshold;
     rand bit [31:0] low_threshold;
-    rand bit [ 5:0] attack_step;
-    rand bit [ 5:0] release_step;
-    rand bit [ 7:0] quiet_blocks;
-    rand bit [ 7:0] analog_latency;
 
     // One draw in 32 disables the chain and five select manual mode
     constraint c_mode {
@@ -74,17 +71,13 @@ module tb_rx_agc;
       low_threshold inside {[32'h0001_0000 : 32'h0400_0000]};
     }
 
-    function dr_agc_cfg_t value();
+    virtual function dr_agc_cfg_t value();
       dr_agc_cfg_t cfg;
+      cfg                = super.value();
       cfg.manual         = manual;
       cfg.manual_code    = manual_code;
-      cfg.block_log2     = block_log2;
       cfg.high_threshold = high_threshold;
       cfg.low_threshold  = low_threshold;
-      cfg.attack_step    = attack_step;
-      cfg.release_step   = release_step;
-      cfg.quiet_blocks   = quiet_blocks;
-      cfg.analog_latency = analog_latency;
       return cfg;
     endfunction
   endclass

@@ -2,15 +2,16 @@
 RX_AGC_DIR := dv/unit/rx_agc
 RX_AGC_RTL := $(shell cat rtl/common/common.f rtl/rx/dr_rx_agc.f 2>/dev/null)
 RX_AGC_MODEL := $(wildcard dv/model/*.sv dv/model/*.svh)
+RX_AGC_COMMON := dv/unit/common/tb_agc_setting.svh
 RX_AGC_SCENARIOS := tdd continuous manual drops overload random reset
 RX_AGC_BENCH := $(BUILD)/rx_agc_bench/Vtb_rx_agc
 
 TESTS += $(addprefix rx_agc_,$(RX_AGC_SCENARIOS))
 
-$(RX_AGC_BENCH): $(RX_AGC_RTL) $(RX_AGC_DIR)/tb_rx_agc.sv $(RX_AGC_MODEL)
+$(RX_AGC_BENCH): $(RX_AGC_RTL) $(RX_AGC_DIR)/tb_rx_agc.sv $(RX_AGC_MODEL) $(RX_AGC_COMMON)
 	@mkdir -p $(BUILD)/rx_agc_bench
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_agc -Mdir $(BUILD)/rx_agc_bench -o Vtb_rx_agc \
-	  -Idv/model $(RX_AGC_RTL) dv/model/dr_model_pkg.sv $(RX_AGC_DIR)/tb_rx_agc.sv \
+	  -Idv/model -Idv/unit/common $(RX_AGC_RTL) dv/model/dr_model_pkg.sv $(RX_AGC_DIR)/tb_rx_agc.sv \
 	  >$(BUILD)/rx_agc_bench/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_agc_bench/build.log; exit 1; }
 	@touch $@
 

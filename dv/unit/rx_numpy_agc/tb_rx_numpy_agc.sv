@@ -16,15 +16,12 @@ module tb_rx_numpy_agc;
   localparam int unsigned SIDE_WINDOW = 0;
   localparam int unsigned SIDE_FRAME_START = 1;
 
+  `include "tb_agc_setting.svh"
+
   // Gain control timing, drawn per run. The quiet run of N blocks must fit
   // in one receive window, or TDD releases would skip closes.
-  class agc_settings;
-    rand bit     [           3:0] block_log2;
-    rand bit     [           7:0] analog_latency;
-    rand bit     [DR_ATTEN_W-1:0] attack_step;
-    rand bit     [DR_ATTEN_W-1:0] release_step;
-    rand bit     [           7:0] quiet_blocks;
-    int unsigned                  quiet_limit;
+  class agc_settings extends agc_setting_base;
+    int unsigned quiet_limit;
 
     constraint c_block {block_log2 inside {[8 : 10]};}
     constraint c_latency {analog_latency inside {[1 : 60]};}
@@ -213,13 +210,7 @@ module tb_rx_numpy_agc;
       $display("FAIL");
       $finish;
     end
-    loaded.agc = '0;
-    loaded.agc.manual = 0;
-    loaded.agc.block_log2 = settings.block_log2;
-    loaded.agc.analog_latency = settings.analog_latency;
-    loaded.agc.attack_step = settings.attack_step;
-    loaded.agc.release_step = settings.release_step;
-    loaded.agc.quiet_blocks = settings.quiet_blocks;
+    loaded.agc = settings.value();
     latency = settings.analog_latency;
     $fdisplay(out_run, "agc %0d %0d %0d %0d %0d", settings.block_log2, settings.analog_latency,
               settings.attack_step, settings.release_step, settings.quiet_blocks);
