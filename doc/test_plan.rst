@@ -469,7 +469,10 @@ comparing its unit cycle by cycle with the same model classes, except
 ``rx_numpy`` and ``rx_numpy_agc``, which measure against NumPy. These two
 share ``dv/unit/common/tb_rx_numpy.svh``, which places ``dr_rx_path`` with the
 ADC and its attenuator and reads the stimulus file. Each bench adds its own
-settings lines and row format.
+settings lines and row format. The gain-control loop settings of
+``rx_agc`` and ``rx_numpy_agc`` come from one base class in
+``dv/unit/common/tb_agc_setting.svh``, and each bench adds its own fields
+and constraints.
 
 .. list-table::
    :header-rows: 1
@@ -501,6 +504,14 @@ settings lines and row format.
        burst to the next frame start, so the attack for that hit comes out
        with the window low and the continuous bit set.
        Every run also checks that it saw what it claims
+   * - ``rx_agc_closing_hit``
+     - The same bench in automatic TDD mode without the blocker. A burst
+       that clips at every code up to about 50 covers the last one to seven
+       cycles of every receive window, so the attack for its first hit
+       comes out after the close. The first window after reset attacks at
+       code 0 with the hold-off run out, so every seed reaches the bin of
+       ``cg_agc.x_attack_window`` with the window low and the continuous
+       bit clear. The run fails without such an attack
    * - ``rx_agc_tdd_seed8``, ``rx_agc_tdd_seed13``, ``rx_agc_tdd_seed14``,
        ``rx_agc_tdd_seed17``, ``rx_agc_tdd_seed34``, ``rx_agc_tdd_seed42``,
        ``rx_agc_tdd_seed43``

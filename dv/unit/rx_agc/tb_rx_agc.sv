@@ -95,6 +95,7 @@ module tb_rx_agc;
     rand int unsigned drop_length;
     rand int unsigned commit_gap;
     bit               resync;
+    bit               blocker_used;
 
     constraint c_frame {
       period inside {[400 : 3000]};
@@ -116,6 +117,18 @@ module tb_rx_agc;
     }
 
     constraint c_commits {commit_gap inside {[3000 : 30000]};}
+  endclass
+
+  // Clipping burst over the last cycles of a receive window. The attack for
+  // its first hit comes out seven cycles later, after the close.
+  class closing_burst;
+    rand int unsigned length;
+    rand int unsigned amplitude;
+
+    constraint c_burst {
+      length inside {[1 : 7]};
+      amplitude inside {[LEAKAGE_FLOOR : 2 * LEAKAGE_FLOOR]};
+    }
   endclass
 
   // Functional coverage, sampled every cycle out of reset
@@ -214,6 +227,7 @@ module tb_rx_agc;
   dr_rx_agc_model delayed_model;
   agc_setting     setting;
   rx_scene        scene;
+  closing_burst   closing;
   cg_agc          coverage;
 
   string          test_name;
@@ -244,6 +258,7 @@ module tb_rx_agc;
   longint         resets = 0;
   longint         resyncs = 0;
   longint         closed_attacks = 0;
+  longint         tdd_closed_attacks = 0;
 
   // Cycles of the quiet blocks that make a release due. Block sizes below
   // 2^4 samples count as 2^4, and a quiet count of zero as one.
@@ -306,6 +321,12 @@ module tb_rx_agc;
         manual == 1;
       };
       "drops": ok = setting.randomize() with {enable == 1;};
+      "closing_hit":
+      ok = setting.randomize() with {
+        enable == 1;
+        manual == 0;
+        continuous == 0;
+      };
       "overload":
       ok = setting.randomize() with {
         enable == 1;
@@ -326,6 +347,8 @@ module tb_rx_agc;
       };
       "overload": ok = scene.randomize() with {blocker_amplitude >= 1500000;};
       "manual": ok = scene.randomize() with {commit_gap inside {[1000 : 4000]};};
+      // No valid drops, so the first cycle of every closing burst is a hit
+      "closing_hit": ok = scene.randomize() with {drop_chance == 0;};
       // A blocker of 40,000 clips at code 0 even against the largest
       // carrier, and it is on through the first window, so the run attacks
       // at once. Its first off time then holds the block in progress, quiet
@@ -345,6 +368,7 @@ module tb_rx_agc;
     endcase
     if (!ok) $fatal(1, "scene randomize failed");
     scene.resync = test_name == "continuous";
+    scene.blocker_used = test_name != "closing_hit";
   endfunction
 
   // One ADC sample through the attenuator, rounded and clipped
@@ -394,7 +418,10 @@ module tb_rx_agc;
     // cycle after the first hit of each blocker burst, so that the attack
     // for that hit comes out with the window closed.
     position = (position + 1) % scene.period;
-    if (position == 0) closed = 0;
+    if (position == 0) begin
+      closed = 0;
+      if (closing != null && !closing.randomize()) $fatal(1, "closing burst randomize failed");
+    end
     open = continuous || (position < scene.window_cycles);
     window = open && !closed;
     side.window = window;
@@ -423,13 +450,17 @@ module tb_rx_agc;
       real q;
       i = scene.carrier_amplitude * $cos(carrier_phase);
       q = scene.carrier_amplitude * $sin(carrier_phase);
-      if (blocker_active && open) begin
+      if (scene.blocker_used && blocker_active && open) begin
         i += scene.blocker_amplitude * $cos(blocker_phase);
         q += scene.blocker_amplitude * $sin(blocker_phase);
       end
       if (!open) begin
         i += scene.leakage_amplitude * $cos(leakage_phase);
         q += scene.leakage_amplitude * $sin(leakage_phase);
+      end
+      if (closing != null && open && position + closing.length >= scene.window_cycles) begin
+        i += closing.amplitude * $cos(blocker_phase);
+        q += closing.amplitude * $sin(blocker_phase);
       end
       adc_data[lane] = convert(i, q, code, clipped);
       carrier_phase += 2.0 * PI * 0.0131;
@@ -481,6 +512,7 @@ module tb_rx_agc;
 
     attacks += events.attack;
     closed_attacks += events.attack && !side.window;
+    tdd_closed_attacks += events.attack && !side.window && !continuous;
     releases += events.release_step;
     if (events.release_step && !continuous && quiet_span(cfg) > longint'(scene.window_cycles))
       spread_releases++;
@@ -547,6 +579,12 @@ module tb_rx_agc;
     scene    = new();
     coverage = new();
     draw_scene();
+
+    // Made only where used, so the draws of the other scenarios stay put
+    if (test_name == "closing_hit") begin
+      closing = new();
+      if (!closing.randomize()) $fatal(1, "closing burst randomize failed");
+    end
     for (int i = 0; i < HISTORY; i++) atten_history[i] = 0;
     cfg = '0;
     enable = 1'b0;
@@ -566,8 +604,8 @@ module tb_rx_agc;
     $display("  %0d leakage overranges, %0d code changes, %0d manual commits, %0d resets",
              leakage_overranges, code_changes, manual_codes, resets);
     $display("  %0d releases after quiet blocks spread over several windows", spread_releases);
-    $display("  %0d resynchronizations, %0d attacks with the window closed", resyncs,
-             closed_attacks);
+    $display("  %0d resynchronizations, %0d attacks with the window closed, %0d of them in TDD",
+             resyncs, closed_attacks, tdd_closed_attacks);
     $display("  period %0d, window %0d, carrier %0d, blocker %0d, leakage %0d", scene.period,
              scene.window_cycles, scene.carrier_amplitude, scene.blocker_amplitude,
              scene.leakage_amplitude);
@@ -585,6 +623,7 @@ module tb_rx_agc;
         require(resyncs > 0, "a resynchronization after a hit");
       end
       "manual": require(manual_codes > 1 && code_changes > 0, "manual code changes");
+      "closing_hit": require(tdd_closed_attacks > 0, "an attack with the window closed in TDD");
       "drops": require(drops > 10, "adc_valid drops");
       "reset": require(resets > 0, "a reset in traffic");
       "overload": require(overloads > 0, "an overload at code 63");

@@ -386,7 +386,6 @@ open.
 | `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, and every unit of `dr_dfe` has its own run |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The receive chain has not been through the layout flow | The receive path is 417,537 cells, far above the size that the flow routes here in a session |
-| The covergroup bin `cg_agc.x_attack_window.taken_x_auto_0_x_auto_1` (an attack with the window closed in TDD) is hit only by the named case `rx_agc_tdd_seed34`, twice | Any change to the draws of the gain-control bench can lose it. A directed phase that closes the window under an attack in TDD would make it certain |
 | The commit outputs of `dr_tdd` arrive at 1,240 ps and `req_ready` of `dr_regs_rx` at 1,445 ps in their unit runs, after the 800 ps output budget. The joint paths from `dr_regs` through `dr_tdd` into `dr_regs` and `dr_regs_rx`, and from `dr_tdd` through `dr_regs_rx` into `dr_regs`, were not timed in one run | Both are listed paths of the boundary check and start at flops. The receivers' own runs keep +986 ps (`dr_regs_rx`) and +1,211 ps (`dr_regs`), more than the 440 ps and 645 ps overruns, which is an argument and not a joint timing run |
 | The full-queue rule of the gain control's compensation (commits closer than 44 cycles at the unit's own ports) has no test | The product cannot reach it, because `dr_rx_path` spaces commits at least 44 cycles apart. The rule was reviewed against the queue (design review, R17) and `a_queue_never_full` holds in every receive test |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Two tests are independent of the model, `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`), and both drive `dr_rx_path` alone, with the receive window computed by the testbench, so `dr_tdd` is checked only against the model | The receive model was written from the specification without reading the RTL |
