@@ -401,9 +401,11 @@ fault there. Two findings concern the compensation queue.
        the newest change pushed out gets the base code, with this example.
        The RTL already did so. The product cannot reach the case, because
        ``dr_rx_path`` spaces commits at least 44 cycles apart.
-     - No test drives commits closer than 44 cycles. The assertion
-       ``a_queue_never_full`` of the compensation holds in every receive
-       test
+     - ``rx_agc_full_queue`` drives bursts of manual commits one to four
+       cycles apart at the unit's own ports and checks every output against
+       the model, which follows the rule. The model's self-test checks this
+       example. The assertion ``a_dropped_change_spent`` of the
+       compensation holds in every other receive test
    * - R18
      - With ``D = 2`` and an analog latency of 255, an input cycle reads the
        code of ``rx_atten`` 257 cycles back, so the bound on changes would
@@ -414,7 +416,8 @@ fault there. Two findings concern the compensation queue.
        cycles after ``rx_atten``, so ages count from the converter and any
        255 consecutive cycles bound what the queue must hold. The
        specification now says where the queue is fed.
-     - The compensation's assertions ``a_queue_never_full`` and
-       ``a_one_code_applied``, on in every receive test, and
+     - The compensation's assertions ``a_dropped_change_spent`` and
+       ``a_one_code_applied``, on in every receive test outside the commit
+       bursts of ``rx_agc_full_queue``, and
        ``rx_numpy_agc``, which checks the level across every step from
        NumPy

@@ -512,6 +512,16 @@ and constraints.
        code 0 with the hold-off run out, so every seed reaches the bin of
        ``cg_agc.x_attack_window`` with the window low and the continuous
        bit clear. The run fails without such an attack
+   * - ``rx_agc_full_queue``
+     - The same bench in manual mode with the window held open. Bursts of
+       64 to 120 commits of free manual codes, one to four cycles apart,
+       with an analog latency of 32 or more, then a pause of 1,000 to 3,000
+       cycles. Each burst pushes young changes out of the compensation
+       queue of both units (``D = 0`` and ``D = 2``), and every output is
+       checked against the model, which follows the full-queue rule of the
+       specification. The run fails unless both models compensated pairs
+       with a base code other than their exact code. Every assertion is off
+       from the first commit of a burst to eight cycles after its last
    * - ``rx_agc_tdd_seed8``, ``rx_agc_tdd_seed13``, ``rx_agc_tdd_seed14``,
        ``rx_agc_tdd_seed17``, ``rx_agc_tdd_seed34``, ``rx_agc_tdd_seed42``,
        ``rx_agc_tdd_seed43``

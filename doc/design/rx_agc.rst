@@ -42,9 +42,17 @@ consecutive cycles" in the specification). The product builds the unit with
 ``D = 2`` and gets 54 entries of 14 bits, 756 flops against the 1,536 of the
 history. Continuous reception with 16-sample blocks and one quiet block per
 release comes closest, with a release every 8 cycles and a hit-driven attack
-every 17 between them, 48 changes in 255 cycles. ``a_queue_never_full``
+every 17 between them, 48 changes in 255 cycles. ``a_dropped_change_spent``
 checks that a dropped entry is spent, ``a_ages_rise`` the order the select
 relies on, and ``a_one_code_applied`` the select itself.
+
+Commits closer than 44 cycles at the unit's own ports break the bound, and
+then the queue drops young entries. The specification defines the outcome,
+and ``rx_agc_full_queue`` drives bursts of manual commits one to four cycles
+apart to check it against the model. ``a_dropped_change_spent`` must fail in
+these bursts, so the test turns the assertions off for each burst. Verilator
+ignores the scope of ``$assertoff``, so every other assertion is off there
+as well, and all of them are back on between the bursts.
 
 Mapped on its own to the ASAP7 cells with Yosys and ABC (typical corner, no
 placement), the compensation of one path went from 1,657 to 1,256 um2. The

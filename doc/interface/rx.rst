@@ -416,11 +416,17 @@ The queue holds the sum, 56 changes with ``D = 0`` and 54 with ``D = 2``
 stays exact. Software reaches ``cfg.manual_code`` only through the shadow
 registers, so in the product a manual code changes at most once per receive
 switch point. Commits closer than 44 cycles at the unit's own ports can push
-changes out earlier. An input cycle whose exact code lies before the newest
-change pushed out so far is then compensated with the base code, and every
-other input cycle keeps its exact compensation. For example, after changes
-from 0 to 1 and from 1 to 2 have both been pushed out, an input cycle whose
-exact code is 0 gets code 2.
+changes out earlier. Input cycle ``t`` then takes the base code left by the
+changes that the converter sees up to cycle ``t`` whenever one of these
+changes pushed out a change of ``rx_atten`` after cycle ``t - L - D``, the
+cycle of its exact code. Every other input cycle keeps its exact
+compensation. For example, after changes from 0 to 1 and from 1 to 2 have
+both been pushed out, an input cycle whose exact code is 0 gets code 2.
+With ``D = 2`` and ``L = 200``, commits in every cycle from 10 to 65 in
+manual mode put codes 1 to 56 on ``rx_atten`` in cycles 11 to 66. The
+converter sees changes 55 and 56 in cycles 67 and 68, which push out changes
+1 and 2. Input cycle 66 keeps code 0, input cycle 67 gets code 1, input
+cycles 68 to 213 get code 2 and input cycle 215 gets its exact code 3.
 
 Reset
 ~~~~~

@@ -349,6 +349,8 @@ module dr_model_selftest;
     longint attacks[$];
     dr_rx_pair_t seen[longint];
     int unsigned atten_at[longint];
+    longint queue_inputs[7] = '{66, 67, 68, 212, 213, 214, 215};
+    int unsigned queue_codes[7] = '{0, 1, 2, 2, 2, 2, 3};
 
     dr_rx_agc_model::build_tables();
     foreach (codes[k]) begin
@@ -430,6 +432,33 @@ module dr_model_selftest;
       agc.step(cfg, 1, 1, t == 0, side, adc, 1, 0, out, atten, events, status);
       expect_equal(atten, (t == 0) ? 0 : 20, $sformatf("manual code in cycle %0d after reset", t));
     end
+
+    // Full queue with D = 2 and an analog latency of 200. Commits in every
+    // cycle from 10 to 65 set codes 1 to 56 on rx_atten in cycles 11 to 66,
+    // and the converter sees changes 55 and 56 in cycles 67 and 68, which
+    // push changes 1 and 2 out.
+    agc = new(2);
+    cfg = '0;
+    cfg.manual = 1;
+    cfg.analog_latency = 200;
+    adc[0] = dr_model_math::make_iq(20000, -20000);
+    adc[1] = dr_model_math::make_iq(-20000, 20000);
+    seen.delete();
+    for (longint t = 0; t < 300; t++) begin
+      dr_rx_pair_t out;
+      logic [DR_ATTEN_W-1:0] atten;
+      dr_rx_event_t events;
+      dr_rx_status_t status;
+      bit commit;
+      commit = (t >= 10) && (t <= 65);
+      if (commit) cfg.manual_code = DR_ATTEN_W'(t - 9);
+      agc.step(cfg, 1, 0, commit, side, adc, 1, 0, out, atten, events, status);
+      seen[t] = out;
+    end
+    expect_equal(agc.queue_depth, 54, "queue depth with two port registers");
+    foreach (queue_inputs[k])
+      expect_equal(seen[queue_inputs[k]+5].lane[0].i, dr_rx_agc_model::compensate(20000, queue_codes[k]),
+                   $sformatf("full queue, code of input cycle %0d", queue_inputs[k]));
   endtask
 
   // One DDC cycle with every carrier's tready alike

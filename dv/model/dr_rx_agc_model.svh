@@ -8,6 +8,12 @@ class dr_rx_agc_model;
   localparam int unsigned HOLDOFF_EXTRA = 7;
   localparam longint HISTORY = 300;
 
+  // Compensation queue depth from the bound on code changes in 255 cycles
+  localparam int unsigned QUEUE_RELEASES = 33;
+  localparam int unsigned QUEUE_MANUAL_CODES = 6;
+  localparam int unsigned QUEUE_SPAN = 255;
+  localparam longint NEVER = -(64'sd1 <<< 40);
+
   typedef struct {
     dr_rx_side_t side;
     dr_iq_t      adc[DR_LANES];
@@ -29,6 +35,17 @@ class dr_rx_agc_model;
   int unsigned  latency_at[longint];
   int unsigned  code_at[longint];
 
+  // Code changes as the converter sees them, oldest first, with the
+  // rx_atten cycle of each change. A change that finds the queue full pushes
+  // the oldest one out into the base code.
+  int unsigned  queue_depth;
+  longint       change_cycle[$];
+  int unsigned  change_code[$];
+  int unsigned  base_code;
+  longint       pushed_out;
+  int unsigned  base_at[longint];
+  longint       pushed_out_at[longint];
+
   // Control state
   int unsigned  code;
   int unsigned  quiet;
@@ -44,16 +61,19 @@ class dr_rx_agc_model;
   // Registered event pulses of the next cycle
   dr_rx_event_t events_next;
 
-  // Counts for the testbench
+  // Counts for the testbench, base_pairs being the counted input cycles
+  // that the base code took from a different exact code
   longint       attacks;
   longint       releases;
   longint       overloads;
   longint       hits;
   longint       valid_drops;
   longint       blocks;
+  longint       base_pairs;
 
   function new(int unsigned delay = 0);
     port_delay = delay;
+    queue_depth = QUEUE_RELEASES + (QUEUE_SPAN - 1) / (delay + 15) + 1 + QUEUE_MANUAL_CODES;
     build_tables();
     reset();
   endfunction
@@ -95,11 +115,17 @@ class dr_rx_agc_model;
     commit_at.delete();
     latency_at.delete();
     code_at.delete();
+    change_cycle.delete();
+    change_code.delete();
+    base_code = 0;
+    pushed_out = NEVER;
+    base_at.delete();
+    pushed_out_at.delete();
     code = 0;
     quiet = 0;
     due = 0;
     overload_bit = 0;
-    holdoff_end = -(64'sd1 <<< 40);
+    holdoff_end = NEVER;
     discard_block();
     events_next = '0;
     attacks = 0;
@@ -108,6 +134,7 @@ class dr_rx_agc_model;
     hits = 0;
     valid_drops = 0;
     blocks = 0;
+    base_pairs = 0;
   endfunction
 
   local function void discard_block();
@@ -132,15 +159,42 @@ class dr_rx_agc_model;
     return 1;
   endfunction
 
-  // Pair on out for input cycle t
+  // The code the converter sees in cycle u enters the queue when it differs
+  // from the newest code the queue knows
+  local function void queue_change(longint u);
+    int unsigned seen;
+    int unsigned latest;
+    seen = code_of(u - port_delay);
+    latest = (change_code.size() > 0) ? change_code[$] : base_code;
+    if (seen != latest) begin
+      change_cycle.push_back(u - port_delay);
+      change_code.push_back(seen);
+      if (change_code.size() > queue_depth) begin
+        pushed_out = change_cycle.pop_front();
+        base_code  = change_code.pop_front();
+      end
+    end
+    base_at[u] = base_code;
+    pushed_out_at[u] = pushed_out;
+  endfunction
+
+  // Pair on out for input cycle t. Its exact code is rx_atten of cycle
+  // t - L - D, unless a change after that cycle was pushed out by cycle t,
+  // which leaves the base code of cycle t.
   local function dr_rx_pair_t output_of(longint t);
     dr_rx_pair_t pair;
     int unsigned c;
     longint latency;
+    longint source;
     pair = '0;
     if (!inputs.exists(t)) return pair;
     latency = latency_at.exists(t + 1) ? latency_at[t+1] : 0;
-    c = code_of(t - latency - port_delay);
+    source = t - latency - port_delay;
+    c = code_of(source);
+    if (source < pushed_out_at[t]) begin
+      if (counted(t) && c != base_at[t]) base_pairs++;
+      c = base_at[t];
+    end
     pair.side = inputs[t].side;
     if (counted(t)) begin
       for (int lane = 0; lane < DR_LANES; lane++) begin
@@ -265,6 +319,7 @@ class dr_rx_agc_model;
 
     atten = DR_ATTEN_W'(code);
     code_at[u] = code;
+    queue_change(u);
     status.atten = DR_ATTEN_W'(code);
     status.overload = overload_bit;
     events = events_next;
@@ -284,6 +339,8 @@ class dr_rx_agc_model;
     if (commit_at.exists(u - HISTORY)) commit_at.delete(u - HISTORY);
     if (latency_at.exists(u - HISTORY)) latency_at.delete(u - HISTORY);
     if (code_at.exists(u - HISTORY)) code_at.delete(u - HISTORY);
+    if (base_at.exists(u - HISTORY)) base_at.delete(u - HISTORY);
+    if (pushed_out_at.exists(u - HISTORY)) pushed_out_at.delete(u - HISTORY);
     now++;
   endfunction
 

@@ -218,7 +218,7 @@ module dr_rx_agc_comp
   end
 
 `ifndef SYNTHESIS
-  a_queue_never_full :
+  a_dropped_change_spent :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> entry_age[DEPTH-1] >= AGE_SPENT);
 
   a_one_code_applied :

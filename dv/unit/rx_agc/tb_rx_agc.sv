@@ -11,6 +11,8 @@ module tb_rx_agc;
   localparam int unsigned HISTORY = 512;
   localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned PATH_PORT_DELAY = 2;
+  localparam int unsigned ASSERTION_SETTLE = 8;
+  localparam int unsigned BURST_COMMITS_MAX = 120;
 
   // Leakage that clips the ADC at code 63 (gain 1/37.58) on the leakage
   // sample nearest its peak (cos 12.8 degrees, 0.975), even against the
@@ -131,6 +133,28 @@ module tb_rx_agc;
     }
   endclass
 
+  // Manual codes committed a few cycles apart, far more changes than the
+  // compensation queue holds, then a pause. The codes are left free, because
+  // a constraint between neighbours costs the solver about a second a burst.
+  // A code that repeats the one before commits without a change.
+  class commit_burst;
+    rand int unsigned       commits;
+    rand int unsigned       spacing;
+    rand int unsigned       pause;
+    rand bit          [5:0] codes   [BURST_COMMITS_MAX];
+    int unsigned            next;
+
+    constraint c_burst {
+      commits inside {[64 : BURST_COMMITS_MAX]};
+      spacing inside {[1 : 4]};
+      pause inside {[1000 : 3000]};
+    }
+
+    function void post_randomize();
+      next = 0;
+    endfunction
+  endclass
+
   // Functional coverage, sampled every cycle out of reset
   int unsigned cover_mode;
   bit          cover_tdd;
@@ -228,6 +252,7 @@ module tb_rx_agc;
   agc_setting     setting;
   rx_scene        scene;
   closing_burst   closing;
+  commit_burst    burst;
   cg_agc          coverage;
 
   string          test_name;
@@ -259,6 +284,8 @@ module tb_rx_agc;
   longint         resyncs = 0;
   longint         closed_attacks = 0;
   longint         tdd_closed_attacks = 0;
+  bit             assertions_off = 0;
+  longint         assertions_on_at = 0;
 
   // Cycles of the quiet blocks that make a release due. Block sizes below
   // 2^4 samples count as 2^4, and a quiet count of zero as one.
@@ -327,6 +354,23 @@ module tb_rx_agc;
         manual == 0;
         continuous == 0;
       };
+      // One draw per burst, with a latency long enough for the base code to
+      // show, and the burst's own code at every commit. The latency dist is
+      // off for the draw, as in the TDD draw above.
+      "full_queue": begin
+        ok = 1;
+        if (burst.next == 0) begin
+          setting.c_latency.constraint_mode(0);
+          ok = setting.randomize() with {
+            enable == 1;
+            manual == 1;
+            continuous == 1;
+            analog_latency >= 32;
+          };
+          setting.c_latency.constraint_mode(1);
+        end
+        setting.manual_code = burst.codes[burst.next];
+      end
       "overload":
       ok = setting.randomize() with {
         enable == 1;
@@ -371,6 +415,25 @@ module tb_rx_agc;
     scene.blocker_used = test_name != "closing_hit";
   endfunction
 
+  // Commits of a burst are one to four cycles apart, so the compensation
+  // pushes out changes younger than the assertion on dropped changes allows.
+  // We turn every assertion off from the first commit of a burst until its
+  // last change has settled, because $assertoff in Verilator ignores its
+  // scope.
+  function automatic longint burst_gap();
+    if (burst.next == 0) begin
+      $assertoff;
+      assertions_off   = 1;
+      assertions_on_at = 64'h7fff_ffff_ffff_ffff;
+    end
+    burst.next++;
+    if (burst.next < burst.commits) return longint'(burst.spacing);
+
+    assertions_on_at = cycles + ASSERTION_SETTLE;
+    if (!burst.randomize()) $fatal(1, "burst randomize failed");
+    return longint'(burst.pause);
+  endfunction
+
   // One ADC sample through the attenuator, rounded and clipped
   function automatic dr_iq_t convert(real i, real q, int unsigned code, ref bit clipped);
     real    scale;
@@ -409,7 +472,7 @@ module tb_rx_agc;
       enable      = setting.enable;
       continuous  = setting.continuous;
       commit      = 1'b1;
-      next_commit = cycles + longint'(scene.commit_gap);
+      next_commit = cycles + (test_name == "full_queue" ? burst_gap() : longint'(scene.commit_gap));
       if (setting.manual && setting.enable) manual_codes++;
     end
 
@@ -558,6 +621,10 @@ module tb_rx_agc;
         reset_block($urandom_range(1, 6));
         last_reset = cycles;
       end
+      if (assertions_off && cycles >= assertions_on_at) begin
+        $asserton;
+        assertions_off = 0;
+      end
       drive();
       check();
       if (cycles > 0 && rx_atten != atten_history[(cycles+HISTORY-1)%HISTORY]) code_changes++;
@@ -585,6 +652,10 @@ module tb_rx_agc;
       closing = new();
       if (!closing.randomize()) $fatal(1, "closing burst randomize failed");
     end
+    if (test_name == "full_queue") begin
+      burst = new();
+      if (!burst.randomize()) $fatal(1, "burst randomize failed");
+    end
     for (int i = 0; i < HISTORY; i++) atten_history[i] = 0;
     cfg = '0;
     enable = 1'b0;
@@ -597,7 +668,13 @@ module tb_rx_agc;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    run(test_name == "random" || test_name == "reset" ? 150000 : 100000);
+    // Each burst of the full-queue run takes two solver calls, which cost
+    // more than its cycles
+    case (test_name)
+      "random", "reset": run(150000);
+      "full_queue": run(40000);
+      default: run(100000);
+    endcase
 
     $display("%s: %0d cycles, %0d attacks, %0d releases, %0d overloads, %0d hits, %0d drops",
              test_name, cycles, attacks, releases, overloads, hits, drops);
@@ -606,6 +683,8 @@ module tb_rx_agc;
     $display("  %0d releases after quiet blocks spread over several windows", spread_releases);
     $display("  %0d resynchronizations, %0d attacks with the window closed, %0d of them in TDD",
              resyncs, closed_attacks, tdd_closed_attacks);
+    $display("  %0d and %0d pairs compensated with the base code of a full queue",
+             model.base_pairs, delayed_model.base_pairs);
     $display("  period %0d, window %0d, carrier %0d, blocker %0d, leakage %0d", scene.period,
              scene.window_cycles, scene.carrier_amplitude, scene.blocker_amplitude,
              scene.leakage_amplitude);
@@ -624,6 +703,9 @@ module tb_rx_agc;
       end
       "manual": require(manual_codes > 1 && code_changes > 0, "manual code changes");
       "closing_hit": require(tdd_closed_attacks > 0, "an attack with the window closed in TDD");
+      "full_queue":
+      require(model.base_pairs > 0 && delayed_model.base_pairs > 0,
+              "pairs compensated with the base code of a full queue");
       "drops": require(drops > 10, "adc_valid drops");
       "reset": require(resets > 0, "a reset in traffic");
       "overload": require(overloads > 0, "an overload at code 63");

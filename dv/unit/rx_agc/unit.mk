@@ -3,7 +3,7 @@ RX_AGC_DIR := dv/unit/rx_agc
 RX_AGC_RTL := $(shell cat rtl/common/common.f rtl/rx/dr_rx_agc.f 2>/dev/null)
 RX_AGC_MODEL := $(wildcard dv/model/*.sv dv/model/*.svh)
 RX_AGC_COMMON := dv/unit/common/tb_agc_setting.svh
-RX_AGC_SCENARIOS := tdd continuous manual drops overload random reset closing_hit
+RX_AGC_SCENARIOS := tdd continuous manual drops overload random reset closing_hit full_queue
 RX_AGC_BENCH := $(BUILD)/rx_agc_bench/Vtb_rx_agc
 
 TESTS += $(addprefix rx_agc_,$(RX_AGC_SCENARIOS))

@@ -387,7 +387,7 @@ open.
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | The receive chain has not been through the layout flow | The receive path is 417,537 cells, far above the size that the flow routes here in a session |
 | The commit outputs of `dr_tdd` arrive at 1,240 ps and `req_ready` of `dr_regs_rx` at 1,445 ps in their unit runs, after the 800 ps output budget. The joint paths from `dr_regs` through `dr_tdd` into `dr_regs` and `dr_regs_rx`, and from `dr_tdd` through `dr_regs_rx` into `dr_regs`, were not timed in one run | Both are listed paths of the boundary check and start at flops. The receivers' own runs keep +986 ps (`dr_regs_rx`) and +1,211 ps (`dr_regs`), more than the 440 ps and 645 ps overruns, which is an argument and not a joint timing run |
-| The full-queue rule of the gain control's compensation (commits closer than 44 cycles at the unit's own ports) has no test | The product cannot reach it, because `dr_rx_path` spaces commits at least 44 cycles apart. The rule was reviewed against the queue (design review, R17) and `a_queue_never_full` holds in every receive test |
+| `rx_agc_full_queue` turns every assertion off during its commit bursts, not only `a_dropped_change_spent` of the compensation, which must fail there | `$assertoff` in Verilator 5.052 ignores its scope. The outputs are still checked against the model in every cycle, and every assertion is on again between the bursts |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Two tests are independent of the model, `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`), and both drive `dr_rx_path` alone, with the receive window computed by the testbench, so `dr_tdd` is checked only against the model | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,232 um2 (`dr_rx_path` in the flow), 43% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops. The compensation queue holds 54 code changes (756 flops), because releases may come one per block end, eight cycles apart, whatever the analog latency. Each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | Only the compensation was made smaller (894 um2 per path). The second carrier copy stays, because the committed copy can change within five cycles of a switch point, for example with a commit at the first strobe and another at the next boundary (receive gain control design, section "Settings in the receive path"). Dropping it would need a limit on the receive offset or a longer hold of the committed copy, both changes to the timer's specified behaviour |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +656 ps, with the half-band engine as the worst unit |
