@@ -351,6 +351,10 @@ module dr_model_selftest;
     int unsigned atten_at[longint];
     longint queue_inputs[7] = '{66, 67, 68, 212, 213, 214, 215};
     int unsigned queue_codes[7] = '{0, 1, 2, 2, 2, 2, 3};
+    dr_rx_pair_t queue_out;
+    logic [DR_ATTEN_W-1:0] queue_atten;
+    dr_rx_event_t queue_events;
+    dr_rx_status_t queue_status;
 
     dr_rx_agc_model::build_tables();
     foreach (codes[k]) begin
@@ -445,15 +449,10 @@ module dr_model_selftest;
     adc[1] = dr_model_math::make_iq(-20000, 20000);
     seen.delete();
     for (longint t = 0; t < 300; t++) begin
-      dr_rx_pair_t out;
-      logic [DR_ATTEN_W-1:0] atten;
-      dr_rx_event_t events;
-      dr_rx_status_t status;
-      bit commit;
-      commit = (t >= 10) && (t <= 65);
-      if (commit) cfg.manual_code = DR_ATTEN_W'(t - 9);
-      agc.step(cfg, 1, 0, commit, side, adc, 1, 0, out, atten, events, status);
-      seen[t] = out;
+      if (t >= 10 && t <= 65) cfg.manual_code = DR_ATTEN_W'(t - 9);
+      agc.step(cfg, 1, 0, t >= 10 && t <= 65, side, adc, 1, 0, queue_out, queue_atten, queue_events,
+               queue_status);
+      seen[t] = queue_out;
     end
     expect_equal(agc.queue_depth, 54, "queue depth with two port registers");
     foreach (queue_inputs[k])
