@@ -4,11 +4,15 @@ module tb_rx_agc;
   import dr_pkg::*;
   import dr_model_pkg::*;
 
+  `include "tb_agc_setting.svh"
+
   localparam real PI = 3.141592653589793;
   localparam longint FULL_SCALE = 32767;
   localparam int unsigned HISTORY = 512;
   localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned PATH_PORT_DELAY = 2;
+  localparam int unsigned ASSERTION_SETTLE = 8;
+  localparam int unsigned BURST_COMMITS_MAX = 120;
 
   // Leakage that clips the ADC at code 63 (gain 1/37.58) on the leakage
   // sample nearest its peak (cos 12.8 degrees, 0.975), even against the
@@ -17,19 +21,14 @@ module tb_rx_agc;
   localparam int unsigned LEAKAGE_FLOOR = 1_300_000;
 
   // AGC settings of one commit
-  class agc_setting;
+  class agc_setting extends agc_setting_base;
     rand bit [ 4:0] mode_draw;
     rand bit        enable;
     rand bit        manual;
     rand bit        continuous;
     rand bit [ 5:0] manual_code;
-    rand bit [ 3:0] block_log2;
     rand bit [31:0] high_threshold;
     rand bit [31:0] low_threshold;
-    rand bit [ 5:0] attack_step;
-    rand bit [ 5:0] release_step;
-    rand bit [ 7:0] quiet_blocks;
-    rand bit [ 7:0] analog_latency;
 
     // One draw in 32 disables the chain and five select manual mode
     constraint c_mode {
@@ -74,17 +73,13 @@ module tb_rx_agc;
       low_threshold inside {[32'h0001_0000 : 32'h0400_0000]};
     }
 
-    function dr_agc_cfg_t value();
+    virtual function dr_agc_cfg_t value();
       dr_agc_cfg_t cfg;
+      cfg                = super.value();
       cfg.manual         = manual;
       cfg.manual_code    = manual_code;
-      cfg.block_log2     = block_log2;
       cfg.high_threshold = high_threshold;
       cfg.low_threshold  = low_threshold;
-      cfg.attack_step    = attack_step;
-      cfg.release_step   = release_step;
-      cfg.quiet_blocks   = quiet_blocks;
-      cfg.analog_latency = analog_latency;
       return cfg;
     endfunction
   endclass
@@ -102,6 +97,7 @@ module tb_rx_agc;
     rand int unsigned drop_length;
     rand int unsigned commit_gap;
     bit               resync;
+    bit               blocker_used;
 
     constraint c_frame {
       period inside {[400 : 3000]};
@@ -123,6 +119,40 @@ module tb_rx_agc;
     }
 
     constraint c_commits {commit_gap inside {[3000 : 30000]};}
+  endclass
+
+  // Clipping burst over the last cycles of a receive window. The attack for
+  // its first hit comes out seven cycles later, after the close.
+  class closing_burst;
+    rand int unsigned length;
+    rand int unsigned amplitude;
+
+    constraint c_burst {
+      length inside {[1 : 7]};
+      amplitude inside {[LEAKAGE_FLOOR : 2 * LEAKAGE_FLOOR]};
+    }
+  endclass
+
+  // Manual codes committed a few cycles apart, far more changes than the
+  // compensation queue holds, then a pause. The codes are left free, because
+  // a constraint between neighbours costs the solver about a second a burst.
+  // A code that repeats the one before commits without a change.
+  class commit_burst;
+    rand int unsigned       commits;
+    rand int unsigned       spacing;
+    rand int unsigned       pause;
+    rand bit          [5:0] codes   [BURST_COMMITS_MAX];
+    int unsigned            next;
+
+    constraint c_burst {
+      commits inside {[64 : BURST_COMMITS_MAX]};
+      spacing inside {[1 : 4]};
+      pause inside {[1000 : 3000]};
+    }
+
+    function void post_randomize();
+      next = 0;
+    endfunction
   endclass
 
   // Functional coverage, sampled every cycle out of reset
@@ -221,6 +251,8 @@ module tb_rx_agc;
   dr_rx_agc_model delayed_model;
   agc_setting     setting;
   rx_scene        scene;
+  closing_burst   closing;
+  commit_burst    burst;
   cg_agc          coverage;
 
   string          test_name;
@@ -251,6 +283,9 @@ module tb_rx_agc;
   longint         resets = 0;
   longint         resyncs = 0;
   longint         closed_attacks = 0;
+  longint         tdd_closed_attacks = 0;
+  bit             assertions_off = 0;
+  longint         assertions_on_at = 0;
 
   // Cycles of the quiet blocks that make a release due. Block sizes below
   // 2^4 samples count as 2^4, and a quiet count of zero as one.
@@ -313,6 +348,29 @@ module tb_rx_agc;
         manual == 1;
       };
       "drops": ok = setting.randomize() with {enable == 1;};
+      "closing_hit":
+      ok = setting.randomize() with {
+        enable == 1;
+        manual == 0;
+        continuous == 0;
+      };
+      // One draw per burst, with a latency long enough for the base code to
+      // show, and the burst's own code at every commit. The latency dist is
+      // off for the draw, as in the TDD draw above.
+      "full_queue": begin
+        ok = 1;
+        if (burst.next == 0) begin
+          setting.c_latency.constraint_mode(0);
+          ok = setting.randomize() with {
+            enable == 1;
+            manual == 1;
+            continuous == 1;
+            analog_latency >= 32;
+          };
+          setting.c_latency.constraint_mode(1);
+        end
+        setting.manual_code = burst.codes[burst.next];
+      end
       "overload":
       ok = setting.randomize() with {
         enable == 1;
@@ -333,6 +391,8 @@ module tb_rx_agc;
       };
       "overload": ok = scene.randomize() with {blocker_amplitude >= 1500000;};
       "manual": ok = scene.randomize() with {commit_gap inside {[1000 : 4000]};};
+      // No valid drops, so the first cycle of every closing burst is a hit
+      "closing_hit": ok = scene.randomize() with {drop_chance == 0;};
       // A blocker of 40,000 clips at code 0 even against the largest
       // carrier, and it is on through the first window, so the run attacks
       // at once. Its first off time then holds the block in progress, quiet
@@ -352,6 +412,26 @@ module tb_rx_agc;
     endcase
     if (!ok) $fatal(1, "scene randomize failed");
     scene.resync = test_name == "continuous";
+    scene.blocker_used = test_name != "closing_hit";
+  endfunction
+
+  // Commits of a burst are one to four cycles apart, so the compensation
+  // pushes out changes younger than the assertion on dropped changes allows.
+  // We turn every assertion off from the first commit of a burst until its
+  // last change has settled, because $assertoff in Verilator ignores its
+  // scope.
+  function automatic longint burst_gap();
+    if (burst.next == 0) begin
+      $assertoff;
+      assertions_off   = 1;
+      assertions_on_at = 64'h7fff_ffff_ffff_ffff;
+    end
+    burst.next++;
+    if (burst.next < burst.commits) return longint'(burst.spacing);
+
+    assertions_on_at = cycles + ASSERTION_SETTLE;
+    if (!burst.randomize()) $fatal(1, "burst randomize failed");
+    return longint'(burst.pause);
   endfunction
 
   // One ADC sample through the attenuator, rounded and clipped
@@ -392,7 +472,7 @@ module tb_rx_agc;
       enable      = setting.enable;
       continuous  = setting.continuous;
       commit      = 1'b1;
-      next_commit = cycles + longint'(scene.commit_gap);
+      next_commit = cycles + (test_name == "full_queue" ? burst_gap() : longint'(scene.commit_gap));
       if (setting.manual && setting.enable) manual_codes++;
     end
 
@@ -401,7 +481,10 @@ module tb_rx_agc;
     // cycle after the first hit of each blocker burst, so that the attack
     // for that hit comes out with the window closed.
     position = (position + 1) % scene.period;
-    if (position == 0) closed = 0;
+    if (position == 0) begin
+      closed = 0;
+      if (closing != null && !closing.randomize()) $fatal(1, "closing burst randomize failed");
+    end
     open = continuous || (position < scene.window_cycles);
     window = open && !closed;
     side.window = window;
@@ -430,13 +513,17 @@ module tb_rx_agc;
       real q;
       i = scene.carrier_amplitude * $cos(carrier_phase);
       q = scene.carrier_amplitude * $sin(carrier_phase);
-      if (blocker_active && open) begin
+      if (scene.blocker_used && blocker_active && open) begin
         i += scene.blocker_amplitude * $cos(blocker_phase);
         q += scene.blocker_amplitude * $sin(blocker_phase);
       end
       if (!open) begin
         i += scene.leakage_amplitude * $cos(leakage_phase);
         q += scene.leakage_amplitude * $sin(leakage_phase);
+      end
+      if (closing != null && open && position + closing.length >= scene.window_cycles) begin
+        i += closing.amplitude * $cos(blocker_phase);
+        q += closing.amplitude * $sin(blocker_phase);
       end
       adc_data[lane] = convert(i, q, code, clipped);
       carrier_phase += 2.0 * PI * 0.0131;
@@ -488,6 +575,7 @@ module tb_rx_agc;
 
     attacks += events.attack;
     closed_attacks += events.attack && !side.window;
+    tdd_closed_attacks += events.attack && !side.window && !continuous;
     releases += events.release_step;
     if (events.release_step && !continuous && quiet_span(cfg) > longint'(scene.window_cycles))
       spread_releases++;
@@ -533,6 +621,10 @@ module tb_rx_agc;
         reset_block($urandom_range(1, 6));
         last_reset = cycles;
       end
+      if (assertions_off && cycles >= assertions_on_at) begin
+        $asserton;
+        assertions_off = 0;
+      end
       drive();
       check();
       if (cycles > 0 && rx_atten != atten_history[(cycles+HISTORY-1)%HISTORY]) code_changes++;
@@ -554,6 +646,16 @@ module tb_rx_agc;
     scene    = new();
     coverage = new();
     draw_scene();
+
+    // Made only where used, so the draws of the other scenarios stay put
+    if (test_name == "closing_hit") begin
+      closing = new();
+      if (!closing.randomize()) $fatal(1, "closing burst randomize failed");
+    end
+    if (test_name == "full_queue") begin
+      burst = new();
+      if (!burst.randomize()) $fatal(1, "burst randomize failed");
+    end
     for (int i = 0; i < HISTORY; i++) atten_history[i] = 0;
     cfg = '0;
     enable = 1'b0;
@@ -566,15 +668,23 @@ module tb_rx_agc;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    run(test_name == "random" || test_name == "reset" ? 150000 : 100000);
+    // Each burst of the full-queue run takes two solver calls, which cost
+    // more than its cycles
+    case (test_name)
+      "random", "reset": run(150000);
+      "full_queue": run(40000);
+      default: run(100000);
+    endcase
 
     $display("%s: %0d cycles, %0d attacks, %0d releases, %0d overloads, %0d hits, %0d drops",
              test_name, cycles, attacks, releases, overloads, hits, drops);
     $display("  %0d leakage overranges, %0d code changes, %0d manual commits, %0d resets",
              leakage_overranges, code_changes, manual_codes, resets);
     $display("  %0d releases after quiet blocks spread over several windows", spread_releases);
-    $display("  %0d resynchronizations, %0d attacks with the window closed", resyncs,
-             closed_attacks);
+    $display("  %0d resynchronizations, %0d attacks with the window closed, %0d of them in TDD",
+             resyncs, closed_attacks, tdd_closed_attacks);
+    $display("  %0d and %0d pairs compensated with the base code of a full queue",
+             model.base_pairs, delayed_model.base_pairs);
     $display("  period %0d, window %0d, carrier %0d, blocker %0d, leakage %0d", scene.period,
              scene.window_cycles, scene.carrier_amplitude, scene.blocker_amplitude,
              scene.leakage_amplitude);
@@ -592,6 +702,10 @@ module tb_rx_agc;
         require(resyncs > 0, "a resynchronization after a hit");
       end
       "manual": require(manual_codes > 1 && code_changes > 0, "manual code changes");
+      "closing_hit": require(tdd_closed_attacks > 0, "an attack with the window closed in TDD");
+      "full_queue":
+      require(model.base_pairs > 0 && delayed_model.base_pairs > 0,
+              "pairs compensated with the base code of a full queue");
       "drops": require(drops > 10, "adc_valid drops");
       "reset": require(resets > 0, "a reset in traffic");
       "overload": require(overloads > 0, "an overload at code 63");
