@@ -298,6 +298,7 @@ bench against the reference model.
        carrier shadow, one to six cycles before a decision with CFR on,
        bit-exact at the DAC, and requires the deferral, the take at the
        next boundary and a valid pulse in both stages
+   * - R12
      - The path's own transmit leakage overranges the ADC in every TX slot.
        If the gain control attacks on it, the code climbs to 31.5 dB and
        every uplink burst is received 31.5 dB down, because a release is

@@ -1165,7 +1165,7 @@ capture of that visit.
 
 At the idle point between two visits the loop first applies any pending
 ``G_ref`` rescale (`Gain changes`_), then any rollback that PA protection
-asked for (`PA protection`_), and only then starts the next visit. Settings,
+asked for (`Protection during adaptation`_), and only then starts the next visit. Settings,
 commands and structure changes therefore never reach an iteration in
 progress.
 
@@ -1429,8 +1429,8 @@ example, a ``G_ref`` of 1.75 written after reset still reads 1.75 after the
 first commit of ``TX_GAIN = 0x4000``, and the first capture is aligned with
 it.
 
-PA protection
-~~~~~~~~~~~~~
+Protection during adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A protected path is skipped, so a diverged set that trips PA protection
 would never be judged and would stay active. Therefore, if protection trips
