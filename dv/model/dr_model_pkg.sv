@@ -15,4 +15,5 @@ package dr_model_pkg;
   `include "dr_path_model.svh"
   `include "dr_tx_model.svh"
   `include "dr_scoreboard.svh"
+  `include "dr_cap_model.svh"
 endpackage

@@ -632,6 +632,68 @@ module dr_model_selftest;
     expect_equal(first_open, 4050 + 300 + 220 + 1, "first pair of the open stretch");
   endtask
 
+
+  // The capture examples of the specification. The request is taken in
+  // cycle 1,000 and the window opens in 1,300 with a ramp-up of four cycles.
+  // Every observation sample carries its stream index, and the reference
+  // the power of the example.
+  task automatic capture_example(int unsigned delay, int unsigned zeros,
+                                 output dr_cap_model::capture_t record,
+                                 output dr_cap_model::expect_t answer,
+                                 output dr_cap_model model);
+    dr_cap_model::port_t in;
+    dr_cap_model::expect_t out;
+    model = new();
+    in = '{default: 0};
+    in.rst_n = 1;
+    in.obs_valid = 1;
+    answer = '{default: 0};
+    for (longint t = 0; t < 1900; t++) begin
+      in.req_valid = t == 1000;
+      in.req = '0;
+      in.req.length_log2 = 10;
+      in.req.trigger_offset = 10;
+      in.req.loop_delay = DR_LOOP_DELAY_W'(delay);
+      in.req.power_floor = 300_000;
+      in.rsp_ready = 1;
+      in.tap[0].side.window = t >= 1300;
+      in.tap[0].side.ramp = (t >= 1300 && t < 1304) ? DR_RAMP_UP : DR_RAMP_NONE;
+      for (int lane = 0; lane < DR_LANES; lane++) begin
+        longint n;
+        n = 2 * (t - 1314) + lane;
+        in.tap[0].lane[lane] = (n >= 0 && n < zeros) ? dr_iq_t'(0) : dr_model_math::make_iq(600, 200);
+        in.obs[lane] = dr_model_math::make_iq(2 * t + lane, 1);
+      end
+      model.step(in, out);
+      if (out.rsp_valid) answer = out;
+    end
+    expect_true(model.finished.size() == 1, "one capture finished");
+    record = model.finished.size() > 0 ? model.finished[0] : model.current;
+  endtask
+
+  task automatic check_capture();
+    dr_cap_model::capture_t record;
+    dr_cap_model::expect_t answer;
+    dr_cap_model model;
+
+    capture_example(5, 0, record, answer, model);
+    expect_equal(record.ramp_end, 1304, "capture ramp end");
+    expect_equal(record.start, 1314, "capture first pair");
+    expect_equal(record.last, 1314 + 3 + 511, "capture last cycle with D = 5");
+    expect_equal(record.response, record.last + 6, "capture response cycle");
+    expect_equal(answer.rsp.status, DR_CAP_OK, "capture status");
+    expect_equal(answer.rsp.reference_power, 400_000, "capture mean power");
+    expect_equal(model.observation[0].i, 2 * (1314 + 2) + 1, "observation 0 is lane 1 of S + 2");
+    expect_equal(model.observation[1].i, 2 * (1314 + 3), "observation 1 is lane 0 of S + 3");
+
+    capture_example(0, 200, record, answer, model);
+    expect_equal(answer.rsp.status, DR_CAP_LOW_POWER, "200 empty samples are rejected");
+    expect_equal(answer.rsp.reference_power, 321_875, "mean with 200 empty samples");
+    capture_example(0, 25, record, answer, model);
+    expect_equal(answer.rsp.status, DR_CAP_OK, "25 empty samples are accepted");
+    expect_equal(answer.rsp.reference_power, 390_234, "mean with 25 empty samples");
+  endtask
+
   initial begin
     string proto_file;
     if (!$value$plusargs("CFR_PROTO=%s", proto_file)) proto_file = "doc/interface/cfr_proto.rst";
@@ -657,6 +719,7 @@ module dr_model_selftest;
     check_ddc_dc();
     check_ddc_queue();
     check_rx_window();
+    check_capture();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS");
     else $display("FAIL");
