@@ -1415,6 +1415,10 @@ reasonable run time:
   the ``commit_take`` and ``commit`` pulses in every cycle. At the top level
   the sideband shows only through the gated and ramped DAC samples.
 * The engine register block and the actuator arbiter are discussed below.
+* The capture bench places every reject cause in the first and last cycle
+  of its range and one cycle outside it, and reads back every sample of
+  both buffers after each capture. At the top level a capture is seen only
+  through its status register and a few buffer reads.
 
 .. list-table::
    :header-rows: 1
@@ -1477,6 +1481,83 @@ reasonable run time:
        ``dr_dpd_arb`` with a streaming loop, a toggling lock, a stalling
        actuator and software that waits for each answer or streams, against
        the holding-register rule cycle by cycle
+   * - ``cap_trigger``, ``cap_rejects``, ``cap_power``, ``cap_reads``,
+       ``cap_reset``, ``cap_reset_write``, ``cap_timeout``, ``cap_random``
+     - ``dr_cap`` against ``dr_cap_model`` in every cycle (see Capture
+       bench checks)
+
+Capture bench checks
+--------------------
+
+The capture bench drives ``dr_cap`` of a three-path build at its own ports
+and steps ``dr_cap_model`` of ``dv/model`` in every cycle. The model is
+written from the capture section of the interface specification. In every
+cycle the bench compares ``req_ready``, ``busy``, ``rsp_valid``,
+``sw_ready`` and ``sw_rsp_valid`` with the model, and ``rsp``,
+``sw_rsp_error``, ``sw_rsp_data`` and ``rd_rsp`` wherever they are
+defined. A read answer is compared whenever the model knows the sample, so
+every capture is checked sample by sample once it is read back. Each
+scenario first runs one full 8,192-sample capture and reads it back, so that
+every address holds a known sample and a write that should not have
+happened shows up as a changed sample. Every test also checks that the
+model's outcome is the one the scenario aims at, which catches a scenario
+that no longer reaches its case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Cases
+   * - ``cap_trigger``
+     - The earliest on-edge ``h + 2`` at every length, a window opening in
+       ``h + 1`` (not used) and a held window toggled in ``h + 1`` (not
+       used) and ``h + 2`` (used), every ramp length from 0 to 256 samples
+       with offsets 0, 1 and 37, the window closing in the ramp-up and in
+       the offset, a ramp-down or close in ``S + N/2 - 1`` (rejected) and in
+       ``S + N/2`` (accepted), a new window without a gap, and loop delays
+       of 513, 1,022 and 1,023
+   * - ``cap_rejects``
+     - For loop delays 0, 1, 6 and 33, overrange, invalid observation,
+       full scale on each lane, protection, gain change and bank change in
+       the first cycle of their range, one cycle before it, in ``C`` and
+       one cycle after it, full scale on the lanes that an odd delay leaves
+       out, overrange without ``obs_valid``, and five sets of causes in one
+       cycle
+   * - ``cap_power``
+     - The example of the specification (200 and 25 empty samples), a
+       quarter mean at the floor and one code above it at every length, an
+       empty last quarter, each quarter one sample short, and the largest
+       mean of ``2^31`` against floors of ``2^31`` and ``2^32 - 1``
+   * - ``cap_reads``
+     - Software reads at both ends and the middle of both buffers in
+       consecutive cycles, free and refused, reads with ``hold`` toggling
+       in every cycle, reads refused during six captures and taken from the
+       cycle the response rises, alignment reads at random addresses with
+       gaps, and responses held for up to 120 cycles
+   * - ``cap_reset``
+     - Resets while idle, waiting for the on-edge, in the ramp and offset,
+       at the start of the run and in it, draining and responding, each
+       followed by a request in the first cycle after reset (taken one
+       cycle later), the buffers read back after a reset in mid-capture,
+       software reads in flight dropped, and alignment reads in flight
+   * - ``cap_reset_write``
+     - Six resets at random cycles in the writes of 8,192-sample captures,
+       each followed by a read-back of both buffers in full
+   * - ``cap_timeout``
+     - A window held open across the request rejects the capture in
+       ``h + 2^22 + 1``, and an on-edge in ``h + 2^22 + 1`` is still taken
+   * - ``cap_random``
+     - 150 captures with drawn path, length, offset, loop delay, power
+       floor, window shape, response delay and disturbance, protection,
+       gain changes and bank swaps on the other paths in most cycles, and a
+       request waiting at the port while the previous response is held
+
+The pair of cycle ``x`` is written in ``x + 1``, so a reset asserted in
+cycle ``r`` can stop only the pair of ``r - 1``, and the model leaves that
+pair unchecked. ``cap_reset`` also leaves the pair of ``r - 2`` unchecked,
+because ``dr_cap`` loses it and ``cap_reset_write`` is the test that judges
+it (a known failure, ``dv/known_failures.rst``).
 
 CFR bench checks
 ----------------
@@ -1735,27 +1816,3 @@ are reached when any instance reaches them.
        ``event_cap_rejected``, ``event_rolled_back``
      - The eight engine events
      - ``adapt_events``, and ``adapt_path_reload`` for the identity reload
-
-Planned tests
-=============
-
-These cases have no test yet. Their rules are in the interface
-specification, section "Adaptation engine".
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Planned test
-     - What it will check
-   * - Capture trigger and alignment
-     - The first sample follows the ramp-up by the trigger offset, and both
-       buffers hold the samples that the specification names, for even and
-       odd loop delays and every length
-   * - Capture reject rules
-     - Each cause rejects in the first cycle of its range and not one cycle
-       outside it, two causes in one cycle give the lower status code, and
-       the response comes at the specified cycle
-   * - Capture and reset
-     - A reset during a capture gives no response, and a request offered in
-       the first cycle after the reset is taken in the next one

@@ -384,7 +384,13 @@ so the bench's strobe schedule names the cycles in which the timer sees a
 strobe, the port is driven one cycle earlier, and the model steps on the
 bench's own copy of the register. The register output and
 ``decision_slot`` are compared with that copy and the model in every
-cycle. Which units keep a
+cycle. The capture bench steps ``dr_cap_model`` on the port values of
+every cycle and compares every output of ``dr_cap`` in that cycle. Its
+scenarios lay out the TX window of the captured path from the request
+cycle, so that a reject cause can be placed in an exact cycle of the
+capture, and they read back both buffers through the alignment port after
+each capture. The eight ``cap_*`` tests share one binary, built under a
+lock as the gain-control tests share theirs. Which units keep a
 bench, and why, is given in the test plan, section "Unit tests".
 
 The correlator and solver benches read their cases from files that NumPy

@@ -219,9 +219,10 @@ run on ``dr_cap``.
 Verification
 ~~~~~~~~~~~~
 
-``dr_cap`` has no testbench of its own in the repository. It is to be
-tested at the top level from the interface specification, and the test plan
-lists those tests. None of them exists yet.
+``dr_cap`` has its own bench in ``dv/unit/cap``, which checks every port
+in every cycle against ``dr_cap_model`` (test plan, section "Capture bench
+checks"). The top-level engine tests check the capture through the loop and
+the capture-buffer window.
 
 dr_solve
 --------

@@ -73,7 +73,7 @@ layouts of anything larger and the whole-product synthesis.
 | Engine registers, event counters and capture-buffer window forwarded from `dr_regs`, one actuator arbiter per path between software and the loop | built, unit level (`adapt_regs`, `dpd_arb`), top-level register tests, and software accesses judged cycle by cycle against the loop's lock (`adapt_sw_lock`) |
 | Regularized Cholesky solver for up to 32 complex unknowns in floating point with a 24-bit significand | built, unit level and in the closed loop |
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level and in the closed loop |
-| Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, tested through the top-level engine tests |
+| Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, unit bench `cap_*` against the model in every cycle (every reject cause at the edges of its range, trigger and window rules, the power floor, both read ports, resets in every phase, the 2^22-cycle time-out), and the top-level engine tests |
 | Software reads of the capture buffers in a fixed 9 cycles, answered `SLVERR` while the engine captures, aligns or correlates | built, checked cycle by cycle against the loop phase (`adapt_capture_read`) |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
 | Receive chain on every path, a build option (`CFG.rx_chains`, on in the product): ADC inputs registered once, a receive window per path in ADC time with guards, a signed DAC-to-ADC offset and continuous reception, and a receive switch point at the frame boundary in ADC time where the receive settings and window table take effect with a receive epoch | built, bit-exact against the model at the top level (`rx_basic`, `rx_frame_switch`, `rx_p8`), the window flag of every cycle across two mismatching strobes in consecutive cycles (`rx_strobe_resync`), and in the unit bench `rx_ctl` |
@@ -121,7 +121,7 @@ section "Latency").
 | `rtl/` | RTL, one folder per unit, `.f` file lists, `rtl/dr_dfe.f` is the product |
 | `rtl/sim/` | Simulation models of the ASAP7 memory macros |
 | `dv/tb/`, `dv/model/`, `dv/tests/` | Class-based testbench, transaction-level reference model, top-level tests |
-| `dv/unit/` | Unit testbenches of the shared blocks, the DUC, CFR and register timer (all stepping `dv/model`), the engine units, the engine registers, the actuator arbiter, and the receive units (`ddc`, `rx_agc`, `rx_ctl`, `rx_numpy`, `rx_numpy_agc`) |
+| `dv/unit/` | Unit testbenches of the shared blocks, the DUC, CFR and register timer (all stepping `dv/model`), the engine units, the engine registers, the actuator arbiter, the capture unit (`cap`), and the receive units (`ddc`, `rx_agc`, `rx_ctl`, `rx_numpy`, `rx_numpy_agc`) |
 | `dv/py/` | NumPy and SciPy references and measurements |
 | `dv/gls/` | Gate-level check of `dr_txout` |
 | `dv/coverage/` | Cover points, coverage configuration and exclusions |
@@ -410,7 +410,8 @@ open.
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
-| `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
+| `cap_reset_write` fails (known failure). A reset during a capture loses the pair of the cycle two before the reset, whose write the specification places in the cycle before the reset | The RTL and the specification disagree (`dv/known_failures.rst`). `cap_reset` checks the same resets with the last two pairs left out |
+| `dr_cap` has its own bench (`cap_*`), which checks every output in every cycle against `dr_cap_model`, but only on a three-path build. The bench and the model come from one reading of the specification, so a misreading shared with the RTL would pass | The eight-way tap mux is exercised by the eight-path engine tests only. The capture model was written from the specification without reading the RTL |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate, and 0.11 for its repeated short captures |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
 | A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
