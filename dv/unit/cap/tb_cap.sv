@@ -35,7 +35,7 @@ module tb_cap;
     rand int unsigned                 gap;
     rand int unsigned                 ramp_log2;
     rand int                          spare;
-    rand int unsigned                 disturb;
+    randc bit         [          3:0] disturb;
     rand int unsigned                 disturb_rate;
     rand bit                          read_back;
     rand bit                          early_offer;
@@ -104,13 +104,10 @@ module tb_cap;
       };
     }
 
+    // Each of the ten disturbances comes once in every 16 draws
     constraint c_disturb {
-      disturb <= 10;
-      disturb dist {
-        0 := 10,
-        [1 : 10] :/ 8
-      };
-      disturb_rate inside {[50 : 3000]};
+      disturb <= 15;
+      disturb_rate inside {[20 : 1500]};
     }
   endclass
 
@@ -1205,7 +1202,6 @@ module tb_cap;
       value.power_floor = 32'(power * setting.floor_percent / 100);
       disturb = 0;
       case (setting.disturb)
-        0: ;
         1: disturb = HIT_OVERRANGE;
         2: disturb = HIT_INVALID;
         3: disturb = HIT_FULL0;
@@ -1215,7 +1211,8 @@ module tb_cap;
         7: disturb = HIT_BANK;
         8: disturb = HIT_CLOSE;
         9: disturb = HIT_DOWN;
-        default: disturb = HIT_TOGGLE;
+        10: disturb = HIT_TOGGLE;
+        default: ;
       endcase
       disturb_rate  = setting.disturb_rate;
       response_wait = setting.response_wait;
