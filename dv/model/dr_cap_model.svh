@@ -56,7 +56,7 @@ class dr_cap_model;
     bit             rd_observation_known;
   } expect_t;
 
-  // One capture as the specification places it, for the testbench's
+  // One capture and the cycles of its timeline, for the testbench's
   // coverage and reports
   typedef struct {
     int unsigned    path;

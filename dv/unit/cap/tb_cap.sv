@@ -954,14 +954,14 @@ module tb_cap;
     dr_iq_t largest;
     logic [31:0] quarter[4];
 
-    // The specification's example, 400,000 from I = 600 and Q = 200
+    // 200 and then 25 empty samples against 400,000 (I = 600, Q = 200)
     loaded = dr_model_math::make_iq(600, 200);
     power_capture(10, 200, loaded, 300_000, 0, DR_CAP_LOW_POWER, "200 empty samples");
     if (model.current.status == DR_CAP_LOW_POWER && model.response.reference_power != 321_875)
       fail("the model misses the example mean of 321,875");
     power_capture(10, 25, loaded, 300_000, 0, DR_CAP_OK, "25 empty samples");
 
-    // A quarter mean exactly at the floor passes, one code above fails
+    // A floor at the quarter mean passes, one code above it fails
     for (int unsigned length = 10; length <= 13; length++) begin
       power_capture(length, 0, loaded, 400_000, 0, DR_CAP_OK, "mean at the floor");
       power_capture(length, 0, loaded, 400_001, 0, DR_CAP_LOW_POWER, "mean one below the floor");
