@@ -1336,6 +1336,63 @@ lock in ``H + 2`` alone.
        six and up to ten rounds and fails if one of the four judgement
        cycles around the edges was never reached
 
+Loads abandoned on a pending bank
+---------------------------------
+
+``adapt_lock_drain`` runs on the two-path build with both paths adapting,
+1,024-sample captures, 8,192-cycle frames and a ``SWITCH_SETTLE`` of 200
+cycles. It uses the lock probe and the phase probe of ``adapt_sw_lock``.
+Each path gets its own basis from ``dr_rand_drain_basis``, with branch 0 at
+zero delays and an order of at least 1, every order at most 7 and at most 20
+coefficients. ``dr_rand_drain_refusal`` draws which path is refused first,
+after how many updates of that path, where between the end of the solve and
+the rise of the lock the refusing commit is judged, how many software
+accesses meet the drain and whether the edge access falls just inside or
+just outside it. The two paths, and the two refusals, are drawn on opposite
+sides of every coverpoint boundary of ``cg_drain``, so one of the two bases
+always has at least 13 powers, on which a drain off by one cycle per power
+moves by 13 cycles or more. A basis of three branches or fewer has an order of
+4 or more, and one of four branches or more has none, because three
+branches at order 3 or less cannot reach 13 powers.
+
+The load is refused through the actuator rule that a write to a pending
+bank is refused. Software can make a bank pending only while the lock is
+low, and the loop sees ``dpd_status`` before its first request, so at the
+ports of ``dr_dfe`` the loop always abandons the load before that request
+and the actuator never answers a loop request with a refusal. That case
+stays with ``loop_unit``. The rise of the lock after a solve is measured on
+an earlier update of the path. On the refusal visit, software commits the
+idle bank with ``at_strobe`` set in the gap between the last solve beat and
+that rise, with the frame strobes held back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_lock_drain``
+     - On each path in turn, the update after the pending commit raises
+       ``dpd_lock``, sends no request and makes no commit, and the lock
+       stays high for ``144 N + c`` cycles with ``c`` from 12 to 32
+       (interface specification, adaptation engine, section "Loads"). One
+       software access goes at once into the drain and up to two more at
+       random inside it, and each must be refused by the lock without
+       reaching the actuator. One more is judged either in the last cycle
+       in which the lock must still be high or in the first cycle in which
+       it must be low. Accesses after the drain must reach the actuator,
+       which refuses them while the bank is pending. During the drain the
+       other path takes a LUT write to its idle bank, its lock stays low
+       and it sees no loop request. The next visit goes to the other path,
+       which commits. After the strobe the software bank is active, a LUT
+       write to the bank that the loop left is taken, and the loop's next
+       commit on the refused path reloads its last set unchanged. Every
+       software access is judged as in ``adapt_sw_lock``, and the DAC is
+       compared with the model throughout. ``cg_drain`` samples the basis
+       (enabled branches, powers, an enabled branch of order zero, the
+       highest order), the path, the placement and the edge of every
+       refusal
+
 Engine clamps
 -------------
 

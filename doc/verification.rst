@@ -548,6 +548,14 @@ sampled its own variables would count path 1's values for every path.
      - The tripped path being the visited one or another, crossed with the
        loop phase
 
+A test can also keep a group in its own class, and ``make coverage`` counts
+it like the others. ``cg_drain`` of ``adapt_lock_drain`` samples every
+abandoned load: the enabled branches and the powers of the path's basis,
+whether an enabled branch has order zero, the highest order, the path, where
+the refusing commit fell in its gap and which side of the drain's end the
+edge access aimed at. Every coverpoint has two bins, and the test draws its
+two refusals on opposite sides of each, so the group is full on every seed.
+
 ``dv/coverage/bin_exclusions.tsv`` lists the bins that need not be hit, one
 row each with the bin and the reason. A ``*`` in the name stands for any
 text. A row whose group has data but which matches no bin stops the run, and

@@ -1303,19 +1303,35 @@ The actuator requests are one ``DR_DPD_OP_LUT`` per bin and enabled branch
 request is outstanding at a time: the next request is offered after the
 response to the previous one. The bank is the one that is not active when
 the first request is offered. If a bank of the path is pending at that
-moment, or any response is refused, the load is abandoned with no further
-request and no commit.
+moment, the load is abandoned before its first request. If a response is
+refused, the load is abandoned with no further request. An abandoned load
+makes no commit.
 
 ``dpd_lock[p]`` rises in the cycle after the load is started, before its
 first request, and falls in the cycle after the response to the commit.
 The load itself ends four cycles later, so that ``dpd_status``, which
 reaches the loop through registers, shows the committed bank before the
-loop looks at it again. An abandoned load lowers it after the evaluation of
-the set has drained (about 144 cycles per power of every enabled branch,
-with a branch of order zero counted as one, so about 4,700 cycles for 32
-terms). Because the lock is up before the bank is chosen, a software
-request that reached the actuator just before the load cannot make the
-chosen bank active.
+loop looks at it again. Because the lock is up before the bank is chosen, a
+software request that reached the actuator just before the load cannot make
+the chosen bank active.
+
+An abandoned load lowers ``dpd_lock[p]`` only once the evaluation of the set
+has drained. The evaluation takes exactly 144 cycles for every power of
+every enabled branch (eight groups of sixteen bins at 18 cycles per Horner
+step), with a branch of order zero counted as one power. We write ``N`` for
+this count. A load abandoned because a bank was pending at its first
+request keeps the lock high for ``144 N + c`` cycles, counted from the
+cycle in which it rose to the last cycle in which it is high. The fixed part
+``c`` covers the start of the load and the pipeline behind the last Horner
+step (the twelve-cycle MAC, the LUT converter and the writer's queue). It
+is at least 12 and at most 32 cycles, and it can differ by a few cycles
+from one load to the next. For example, branches 0 and 1 at orders 4 and 0
+give ``N = 5`` and a lock of 732 to 752 cycles, and 32 terms on eight
+branches give 4,620 to 4,640 cycles. A load abandoned at a refused response
+can hold the lock longer, because the evaluation may have waited for the
+actuator's responses before the refusal. Software requests to the path are
+refused while the lock is high (see `Software and the loop on one
+actuator`_).
 
 Commands
 ~~~~~~~~

@@ -148,9 +148,11 @@ $(foreach name,$(DR_RULES_TESTS),$(eval $(call dr_adapt_test,$(name))))
 TESTS += adapt_capture_read
 $(eval $(call dr_adapt_test,adapt_capture_read))
 
-# Software actuator accesses against the loop's lock
-TESTS += adapt_sw_lock
+# Software actuator accesses against the loop's lock, and loads abandoned
+# on a pending bank with the drain that holds the lock
+TESTS += adapt_sw_lock adapt_lock_drain
 $(eval $(call dr_adapt_test,adapt_sw_lock))
+$(eval $(call dr_adapt_test,adapt_lock_drain))
 
 # Capture rejects, rollbacks, identity reloads and failed solves on every
 # path of eight, and protection trips against the loop phases on two paths

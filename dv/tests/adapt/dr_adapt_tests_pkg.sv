@@ -20,6 +20,7 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_path_tests.svh"
   `include "dr_adapt_clamp_tests.svh"
   `include "dr_adapt_lock_tests.svh"
+  `include "dr_adapt_drain_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -56,6 +57,7 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_protect_phases", dr_adapt_protect_phases_test)
     `DR_ADAPT_TEST("adapt_engine_clamp", dr_adapt_engine_clamp_test)
     `DR_ADAPT_TEST("adapt_sw_lock", dr_adapt_sw_lock_test)
+    `DR_ADAPT_TEST("adapt_lock_drain", dr_adapt_drain_test)
   endfunction
 
   `undef DR_ADAPT_TEST

@@ -70,7 +70,7 @@ layouts of anything larger and the whole-product synthesis.
 | LUT predistorter with eight branches of 128 complex entries, sample and bin delays up to 15, two banks with structure per bank, refusal of writes to the active or pending bank | built, 52 multipliers |
 | Output gain, ramps, gate, PA protection to backoff within 16 cycles, average and peak power meters | built |
 | AXI4-Lite register file with shadow commit, interrupts, saturating counters, byte-strobe check, C header (`rtl/regs/dr_regs.h`) | built, counter saturation checked by loading counters near the top (`regs_saturation`) |
-| Engine registers, event counters and capture-buffer window forwarded from `dr_regs`, one actuator arbiter per path between software and the loop | built, unit level (`adapt_regs`, `dpd_arb`), top-level register tests, and software accesses judged cycle by cycle against the loop's lock (`adapt_sw_lock`) |
+| Engine registers, event counters and capture-buffer window forwarded from `dr_regs`, one actuator arbiter per path between software and the loop | built, unit level (`adapt_regs`, `dpd_arb`), top-level register tests, software accesses judged cycle by cycle against the loop's lock (`adapt_sw_lock`), and loads abandoned on a pending bank with the drain that holds the lock (`adapt_lock_drain`) |
 | Regularized Cholesky solver for up to 32 complex unknowns in floating point with a 24-bit significand | built, unit level and in the closed loop |
 | Gram matrix and cross-correlation accumulation on 16 complex MACs in block floating point | built, unit level and in the closed loop |
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, tested through the top-level engine tests |
@@ -402,7 +402,7 @@ open.
 | Some checks rest on seed 1 or on one setting. `adapt_drift` needs the drift to push the last good set past the margin, `adapt_structure` needs the old basis to fit more than 0.5 dB worse than the new one, and `tx_cfr_burst` predicts its counts from peaks at the centre of each impulse, which was worked out from the filter and pulse taps and holds on seeds 1 to 7 but is not proved for every allowed setting | The tests fail, rather than pass, when their premise does not hold. None of them is in `make regress` |
 | `adapt_gain_step` counts divergences, rollbacks and identity reloads from 1,000 cycles after the step's strobe, and `regs_access` sees only two read-to-clear counters nonzero (the rest have no event source in that test and are preset only in `regs_saturation`). The scoreboard's floor of nonzero window samples uses the model's own window flag | An event in the first 1,000 cycles would not be counted. The counters' counting is checked by `regs_counters` and the transmit tests |
 | `loop_unit` cannot see a skipped load of a branch of order 0 | Its LUT copy starts at zero. `adapt_engine_clamp` catches it at the top level |
-| The drain time of an abandoned loop load (about 144 cycles per power of every enabled branch) has no test | A refused load keeps `dpd_lock` high for that time. The figure is derived from the writer's schedule |
+| The drain of an abandoned loop load is timed only for a load abandoned on a pending bank at its first request (`adapt_lock_drain`, seeds 1 to 8: 144 cycles per power of every enabled branch plus 20 to 25 cycles). A loop request refused by the actuator is reached only in `loop_unit`, which does not time the drain | At the ports of `dr_dfe` software cannot make a bank pending once the lock is up, so the loop never offers a request that the actuator refuses. The fixed part of the drain differs by a few cycles from load to load, so the specification bounds it (12 to 32 cycles) instead of giving it to the cycle |
 | `make regress` runs `tx_random_p8` over five seeds only, and runs no adaptation test | The eight-path build is several times slower, and each adaptation run takes minutes |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
@@ -413,4 +413,4 @@ open.
 | `dr_cap` has no test of its own | It is tested only through the top-level engine tests |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate, and 0.11 for its repeated short captures |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
-| A loop load refused by the actuator keeps `dpd_lock` high until the evaluation of the set has drained, and software requests to that path are refused meanwhile | The writer discards the rest of the load instead of stopping the Horner sequencer |
+| An abandoned loop load (a bank pending at its first request, or a request refused by the actuator) keeps `dpd_lock` high until the evaluation of the set has drained (4,620 to 4,640 cycles for 32 terms), and software requests to that path are refused meanwhile. `adapt_lock_drain` checks that requests are refused during the drain and reach the actuator after it, and that the other path keeps adapting | The writer discards the rest of the load instead of stopping the Horner sequencer |
