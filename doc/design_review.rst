@@ -422,3 +422,34 @@ fault there. Two findings concern the compensation queue.
        bursts of ``rx_agc_full_queue``, and
        ``rx_numpy_agc``, which checks the level across every step from
        NumPy
+
+Findings of the unit benches
+============================
+
+R19 was found by the capture bench, which was written from the
+specification and the ports of ``dr_cap`` alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R19
+     - A reset asserted in cycle ``r`` of an 8,192-sample capture. The
+       specification kept every pair written before the reset, so the pair
+       of ``r - 2``, whose write is issued in ``r - 1``, should survive.
+       ``dr_cap`` loses it, because the buffer registers each write once
+       more before the RAM macro, and the reset clears that write enable.
+     - low
+     - The specification now says that a reset may stop the writes of the
+       pairs of ``r - 2`` and ``r - 1``, which keep either sample. Keeping
+       the write enable out of reset would let a macro write unknown data
+       at power-up, and a capture cut by a reset is never used, because
+       the reset abandons it with no response.
+     - ``cap_reset_write`` reads both buffers back in full after six resets
+       at random cycles in the writes, and ``cap_reset`` after resets in
+       every other phase of a capture

@@ -1658,11 +1658,10 @@ that no longer reaches its case.
        gain changes and bank swaps on the other paths in most cycles, and a
        request waiting at the port while the previous response is held
 
-The pair of cycle ``x`` is written in ``x + 1``, so a reset asserted in
-cycle ``r`` can stop only the pair of ``r - 1``, and the model leaves that
-pair unchecked. ``cap_reset`` also leaves the pair of ``r - 2`` unchecked,
-because ``dr_cap`` loses it and ``cap_reset_write`` is the test that judges
-it (a known failure, ``dv/known_failures.rst``).
+A write reaches its RAM one cycle after it is issued, so a reset asserted
+in cycle ``r`` can stop the writes of the pairs of ``r - 2`` and ``r - 1``
+(interface specification, ``dr_cap``, "Reset"). The model leaves those two
+pairs unchecked and checks every other sample of both buffers.
 
 CFR bench checks
 ----------------

@@ -704,8 +704,11 @@ Reset
 ~~~~~
 
 A reset abandons an armed or running capture with no response, and drops a
-software read in flight, with no response. The buffers keep what was
-written before the reset.
+software read in flight, with no response. A write reaches its RAM one
+cycle after it is issued, so a reset asserted in cycle ``r`` can stop the
+writes of the pairs of cycles ``r - 2`` and ``r - 1``. Their addresses
+hold either the old or the new sample afterwards. The buffers keep every
+pair of an earlier cycle.
 
 dr_align
 --------

@@ -98,10 +98,8 @@ class dr_cap_model;
   longint      reference_when[int];
   longint      observation_when[int];
 
-  // The pair of cycle x is written in x + 1, so the pair of the cycle before
-  // rst_n falls is the only one the reset can stop. A testbench that leaves
-  // the in-flight writes to another test can widen this.
-  int unsigned reset_write_span           = 1;
+  // A reset in cycle r may stop the writes of the pairs of r - 2 and r - 1
+  localparam int unsigned RESET_WRITE_SPAN = 2;
 
   longint      now;
   bit          in_reset;
@@ -152,14 +150,14 @@ class dr_cap_model;
   local function void forget_recent();
     int addresses[$];
     foreach (reference_when[a])
-    if (reference_when[a] >= now - reset_write_span) addresses.push_back(a);
+    if (reference_when[a] >= now - RESET_WRITE_SPAN) addresses.push_back(a);
     foreach (addresses[k]) begin
       reference.delete(addresses[k]);
       reference_when.delete(addresses[k]);
     end
     addresses.delete();
     foreach (observation_when[a])
-    if (observation_when[a] >= now - reset_write_span) addresses.push_back(a);
+    if (observation_when[a] >= now - RESET_WRITE_SPAN) addresses.push_back(a);
     foreach (addresses[k]) begin
       observation.delete(addresses[k]);
       observation_when.delete(addresses[k]);

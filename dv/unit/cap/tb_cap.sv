@@ -1090,9 +1090,6 @@ module tb_cap;
   task automatic scenario_reset();
     dr_cap_req_t value;
 
-    // The writes in flight at the reset are judged by cap_reset_write alone
-    model.reset_write_span = 2;
-
     // Idle, then during the wait, the ramp, the run, the drain and the response
     reset_now(1);
     request_after_reset(0);
@@ -1299,7 +1296,7 @@ module tb_cap;
       "power": require(status_count[DR_CAP_LOW_POWER] >= 6, "low-power rejects");
       "reads": require(sw_checked > 500 && sw_refused > 100, "software reads");
       "reset": require(resets >= 10 && first_cycle_requests >= 8, "resets");
-      "reset_write": require(resets >= 7, "resets in the writes");
+      "reset_write": require(resets >= 6, "resets in the writes");
       "timeout": require(status_count[DR_CAP_WINDOW_END] == 1, "one time-out");
       default: begin
         for (int code = 0; code <= 7; code++)

@@ -416,7 +416,7 @@ open.
 | Some checks rest on seed 1 or on one setting. `adapt_drift` needs the drift to push the last good set past the margin, `adapt_structure` needs the old basis to fit more than 0.5 dB worse than the new one, and `tx_cfr_burst` predicts its counts from peaks at the centre of each impulse, which was worked out from the filter and pulse taps and holds on seeds 1 to 7 but is not proved for every allowed setting | The tests fail, rather than pass, when their premise does not hold. None of them is in `make regress` |
 | `adapt_gain_step` counts divergences, rollbacks and identity reloads from 1,000 cycles after the step's strobe, and `regs_access` sees only two read-to-clear counters nonzero (the rest have no event source in that test and are preset only in `regs_saturation`). The scoreboard's floor of nonzero window samples uses the model's own window flag | An event in the first 1,000 cycles would not be counted. The counters' counting is checked by `regs_counters` and the transmit tests |
 | `loop_unit` cannot see a skipped load of a branch of order 0 | Its LUT copy starts at zero. `adapt_engine_clamp` catches it at the top level |
-| The drain of an abandoned loop load is timed only for a load abandoned on a pending bank at its first request (`adapt_lock_drain`, seeds 1 to 8: 144 cycles per power of every enabled branch plus 20 to 25 cycles). A loop request refused by the actuator is reached only in `loop_unit`, which does not time the drain | At the ports of `dr_dfe` software cannot make a bank pending once the lock is up, so the loop never offers a request that the actuator refuses. The fixed part of the drain differs by a few cycles from load to load, so the specification bounds it (12 to 32 cycles) instead of giving it to the cycle |
+| The drain of an abandoned loop load is timed only for a load abandoned on a pending bank at its first request (`adapt_lock_drain`, seeds 1 to 8: 144 cycles per power of every enabled branch plus 20 to 25 cycles). A loop request refused by the actuator is reached only in `loop_unit`, which does not time the drain | At the ports of `dr_dfe` software cannot make a bank pending once the lock is up, so the loop never offers a request that the actuator refuses. The fixed part of the drain differs by a few cycles from load to load, so the specification bounds it (12 to 32 cycles) instead of giving it to the cycle. The bound is an allowance around the 20 to 25 cycles seen, not derived from the writer's schedule |
 | `make regress` runs `tx_random_p8` over five seeds only, and runs no adaptation test | The eight-path build is several times slower, and each adaptation run takes minutes |
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
@@ -424,7 +424,6 @@ open.
 | The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
-| `cap_reset_write` fails (known failure). A reset during a capture loses the pair of the cycle two before the reset, whose write the specification places in the cycle before the reset | The RTL and the specification disagree (`dv/known_failures.rst`). `cap_reset` checks the same resets with the last two pairs left out |
 | `dr_cap` has its own bench (`cap_*`), which checks every output in every cycle against `dr_cap_model`, but only on a three-path build. The bench and the model come from one reading of the specification, so a misreading shared with the RTL would pass | The eight-way tap mux is exercised by the eight-path engine tests only. The capture model was written from the specification without reading the RTL |
 | `dr_align` finds the delay to 1/64 sample only for signals within 0.3 of the capture rate around DC (about ±220 MHz at 737.28 MS/s). Wider signals were not tested, and the pair stream carries more interpolation error outside that band | The 12-tap interpolator is a least-squares design for that band. `align_numpy` uses bandwidths of 0.2 to 0.5 of the rate, and 0.11 for its repeated short captures |
 | The integer lag search of `dr_align` leaves about 1,100 cycles of its 75,000-cycle budget | 18 passes of 4,103 reads, so that the 13 sums around any peak from -64 to +64 are real correlations |
