@@ -67,14 +67,22 @@ class dr_rand_drain_basis extends dr_rand_item;
   function int top_order();
     int top;
     top = 0;
-    for (int k = 0; k < DR_MAX_BRANCHES; k++) if (branch_enable[k] && order(k) > top) top = order(k);
+    for (int k = 0; k < DR_MAX_BRANCHES; k++)
+    if (branch_enable[k] && order(k) > top) top = order(k);
     return top;
   endfunction
 
   virtual function string convert2string();
     return $sformatf(
         "%s: branches 0x%02h, orders 0x%08h (%0d coefficients, %0d powers), sample delays 0x%08h, bin delays 0x%08h",
-        name, branch_enable, orders, coefficients, powers, sample_delays, bin_delays);
+        name,
+        branch_enable,
+        orders,
+        coefficients,
+        powers,
+        sample_delays,
+        bin_delays
+    );
   endfunction
 endclass
 
@@ -101,7 +109,13 @@ class dr_rand_drain_refusal extends dr_rand_item;
   virtual function string convert2string();
     return $sformatf(
         "%s on path %0d after %0d updates, placed at %0d/1000 of the gap, %0d accesses in the drain, edge access %s the fall",
-        name, path, updates_before, placement, drain_accesses, after_fall ? "after" : "before");
+        name,
+        path,
+        updates_before,
+        placement,
+        drain_accesses,
+        after_fall ? "after" : "before"
+    );
   endfunction
 endclass
 
@@ -151,21 +165,21 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     bit [2:0]    refused_bits;
   } access_t;
 
-  dr_rand_drain_basis   basis         [2];
-  dr_rand_drain_refusal plan          [2];
+  dr_rand_drain_basis   basis        [           2];
+  dr_rand_drain_refusal plan         [           2];
 
   // Fixed part of each drain as measured
-  longint               fixed_part    [2];
+  longint               fixed_part   [           2];
 
   // Judgement cycles of the software accesses at each actuator port
-  longint               software_at   [DR_MAX_PATHS] [$];
+  longint               software_at  [DR_MAX_PATHS] [$];
 
   bit                   hold_strobes;
   int                   phase_cursor;
   longint               post_lag;
 
   // Visits seen when each refusal was placed
-  int                   visits_placed [2];
+  int                   visits_placed[           2];
 
   // Two bins each, because draw() puts the two refusals of every run on
   // opposite sides of each boundary
@@ -225,35 +239,35 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
   // A basis of three branches or fewer takes an order of 4 or more, because
   // three branches at order 3 or less cannot reach 13 powers.
   function void draw();
-    dr_rand_drain_basis first;
+    dr_rand_drain_basis   first;
     dr_rand_drain_refusal refusal;
     first = new("path 0 basis");
     first.require(first.randomize() with {
-      coefficients <= 20;
-      (orders & 32'h8888_8888) == 0;
-      high_order == (branches <= 3);
-    });
+                  coefficients <= 20;
+                  (orders & 32'h8888_8888) == 0;
+                  high_order == (branches <= 3);
+                  });
     basis[0] = first;
     basis[0].print();
     basis[1] = new("path 1 basis");
     basis[1].require(basis[1].randomize() with {
-      coefficients <= 20;
-      (orders & 32'h8888_8888) == 0;
-      (branches >= 4) != (first.branches >= 4);
-      (powers >= 13) != (first.powers >= 13);
-      order_zero != first.order_zero;
-      high_order == (branches <= 3);
-    });
+                     coefficients <= 20;
+                     (orders & 32'h8888_8888) == 0;
+                     (branches >= 4) != (first.branches >= 4);
+                     (powers >= 13) != (first.powers >= 13);
+                     order_zero != first.order_zero;
+                     high_order == (branches <= 3);
+                     });
     basis[1].print();
     refusal = new("first refusal");
     refusal.require(refusal.randomize() with {path < 2;});
     plan[0] = refusal;
     plan[1] = new("second refusal");
     plan[1].require(plan[1].randomize() with {
-      path == 1 - refusal.path;
-      (placement >= 500) != (refusal.placement >= 500);
-      after_fall != refusal.after_fall;
-    });
+                    path == 1 - refusal.path;
+                    (placement >= 500) != (refusal.placement >= 500);
+                    after_fall != refusal.after_fall;
+                    });
     plan[0].print();
     plan[1].print();
   endfunction
@@ -279,14 +293,20 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     return found;
   endfunction
 
+  // Lock of path p that the probe saw in a cycle
+  function bit path_lock(int p, longint cycle);
+    bit [31:0] locks;
+    locks = dr_lock_log::value_at(cycle);
+    return locks[p];
+  endfunction
+
   // First cycle after after in which the lock of a path is at level, or -1
   function longint lock_change(int p, bit level, longint after);
-    foreach (dr_lock_probe_pkg::changes[i]) begin
+    foreach (dr_lock_log::changes[i]) begin
       longint at;
-      at = dr_lock_probe_pkg::changes[i].cycle;
+      at = dr_lock_log::changes[i].cycle;
       if (at <= after) continue;
-      if (dr_lock_probe_pkg::lock_at(p, at) == level && dr_lock_probe_pkg::lock_at(p, at - 1) != level)
-        return at;
+      if (path_lock(p, at) == level && path_lock(p, at - 1) != level) return at;
     end
     return -1;
   endfunction
@@ -310,14 +330,16 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     deadline = env.sys.cycle + max_cycles;
     cycle = -1;
     while (longint'(env.sys.cycle) < deadline) begin
-      while (phase_cursor < dr_phase_probe_pkg::changes.size()) begin
-        dr_phase_probe_pkg::dr_phase_change_t change;
+      while (phase_cursor < dr_phase_log::changes.size()) begin
+        dr_change_t change;
         int previous;
-        change = dr_phase_probe_pkg::changes[phase_cursor];
-        previous = phase_cursor == 0 ? 0 : dr_phase_probe_pkg::changes[phase_cursor-1].phase;
+        change   = dr_phase_log::changes[phase_cursor];
+        previous = phase_cursor == 0 ? 0 : dr_phase_log::changes[phase_cursor-1].value;
         phase_cursor++;
-        if (change.cycle >= start && change.phase == dr_adapt_map::PHASE_UPDATE &&
-            previous == dr_adapt_map::PHASE_SOLVE && visit_at(change.cycle) == p) begin
+        if (change.cycle >= start && change.value == dr_adapt_map::PHASE_UPDATE &&
+            previous == dr_adapt_map::PHASE_SOLVE && visit_at(
+                change.cycle
+            ) == p) begin
           cycle = change.cycle;
           return;
         end
@@ -336,25 +358,36 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     op = new(label);
     op.c_kind.constraint_mode(0);
     if (lut_bank >= 0)
-      op.require(op.randomize() with {
-        path == p;
-        writes == 1;
-        kind == dr_tx_tests_pkg::DR_DPD_OP_LUT;
-        bank == 1'(lut_bank);
-      });
+      op.require(
+          op.randomize() with {
+          path == p;
+          writes == 1;
+          kind == dr_tx_tests_pkg::DR_DPD_OP_LUT;
+          bank == 1'(lut_bank);
+          });
     else
       op.require(op.randomize() with {
-        path == p;
-        writes == 1;
-        kind dist {
-          dr_tx_tests_pkg::DR_DPD_OP_LUT := 4,
-          DR_DPD_OP_STRUCTURE := 2,
-          DR_DPD_OP_COMMIT_IN_GAP := 1,
-          DR_DPD_OP_COMMIT_AT_STROBE := 1
-        };
-      });
-    access = '{path: p, label: label, req: '0, address: 0, data: 0, handshake: 0, data_cycle: 0,
-               bvalid_cycle: 0, resp: 0, refused_bits: 0};
+                 path == p;
+                 writes == 1;
+                 kind dist {
+                   dr_tx_tests_pkg::DR_DPD_OP_LUT := 4,
+                   DR_DPD_OP_STRUCTURE := 2,
+                   DR_DPD_OP_COMMIT_IN_GAP := 1,
+                   DR_DPD_OP_COMMIT_AT_STROBE := 1
+                 };
+                 });
+    access = '{
+        path: p,
+        label: label,
+        req: '0,
+        address: 0,
+        data: 0,
+        handshake: 0,
+        data_cycle: 0,
+        bvalid_cycle: 0,
+        resp: 0,
+        refused_bits: 0
+    };
     access.req.bank = op.bank;
     case (op.kind)
       dr_tx_tests_pkg::DR_DPD_OP_LUT: begin
@@ -390,9 +423,18 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
 
   function access_t commit_access(int p, bit bank, string label);
     access_t access;
-    access = '{path: p, label: label, req: '0, address: reg_addr("DPD_COMMIT", p),
-               data: {30'd0, 1'b1, bank}, handshake: 0, data_cycle: 0, bvalid_cycle: 0, resp: 0,
-               refused_bits: 0};
+    access = '{
+        path: p,
+        label: label,
+        req: '0,
+        address: reg_addr("DPD_COMMIT", p),
+        data: {30'd0, 1'b1, bank},
+        handshake: 0,
+        data_cycle: 0,
+        bvalid_cycle: 0,
+        resp: 0,
+        refused_bits: 0
+    };
     access.req.op = dr_pkg::DR_DPD_OP_COMMIT;
     access.req.bank = bank;
     access.req.at_strobe = 1;
@@ -435,7 +477,7 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     string what;
 
     judged = access.handshake + JUDGE_DELAY;
-    locked = dr_lock_probe_pkg::lock_at(access.path, judged);
+    locked = path_lock(access.path, judged);
     what = $sformatf(
         "%s: path %0d write 0x%08h to 0x%05h, handshake in cycle %0d, lock %0b in cycle %0d",
         access.label,
@@ -522,8 +564,8 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
                        ));
       return BROKEN;
     end
-    info($sformatf("%s, reached the actuator, which %s it", what, actuator_refused ? "refused" :
-                   "took"));
+    info($sformatf(
+         "%s, reached the actuator, which %s it", what, actuator_refused ? "refused" : "took"));
     return actuator_refused ? ACTUATOR_REFUSED : TAKEN;
   endfunction
 
@@ -549,14 +591,14 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
   function longint rise_offset(int p);
     longint offset;
     offset = -1;
-    foreach (dr_phase_probe_pkg::changes[i]) begin
+    foreach (dr_phase_log::changes[i]) begin
       longint solved;
       longint rise;
       if (i == 0) continue;
-      if (dr_phase_probe_pkg::changes[i].phase != dr_adapt_map::PHASE_UPDATE ||
-          dr_phase_probe_pkg::changes[i-1].phase != dr_adapt_map::PHASE_SOLVE)
+      if (dr_phase_log::changes[i].value != dr_adapt_map::PHASE_UPDATE ||
+          dr_phase_log::changes[i-1].value != dr_adapt_map::PHASE_SOLVE)
         continue;
-      solved = dr_phase_probe_pkg::changes[i].cycle;
+      solved = dr_phase_log::changes[i].cycle;
       if (visit_at(solved) != p) continue;
       rise = lock_change(p, 1, solved);
       if (rise < 0 || rise - solved > 2000) continue;
@@ -577,11 +619,13 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
   function int solves_before(int p, longint limit);
     int count;
     count = 0;
-    foreach (dr_phase_probe_pkg::changes[i]) begin
-      if (i == 0 || dr_phase_probe_pkg::changes[i].cycle >= limit) continue;
-      if (dr_phase_probe_pkg::changes[i].phase == dr_adapt_map::PHASE_UPDATE &&
-          dr_phase_probe_pkg::changes[i-1].phase == dr_adapt_map::PHASE_SOLVE &&
-          visit_at(dr_phase_probe_pkg::changes[i].cycle) == p)
+    foreach (dr_phase_log::changes[i]) begin
+      if (i == 0 || dr_phase_log::changes[i].cycle >= limit) continue;
+      if (dr_phase_log::changes[i].value == dr_adapt_map::PHASE_UPDATE &&
+          dr_phase_log::changes[i-1].value == dr_adapt_map::PHASE_SOLVE &&
+          visit_at(
+              dr_phase_log::changes[i].cycle
+          ) == p)
         count++;
     end
     return count;
@@ -614,9 +658,11 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
         return;
       end
       offset = rise_offset(p);
-      idle = !model.path[p].dpd.active_bank;
-      if (solves_before(p, solved) < int'(refusal.updates_before) || offset < 0 ||
-          !model.path[p].dpd.bank_valid[idle] || model.path[p].dpd.bank_pending[0] || model.path[p].dpd.bank_pending[1]) begin
+      idle   = !model.path[p].dpd.active_bank;
+      if (solves_before(
+              p, solved
+          ) < int'(refusal.updates_before) || offset < 0 || !model.path[p].dpd.bank_valid[idle] ||
+              model.path[p].dpd.bank_pending[0] || model.path[p].dpd.bank_pending[1]) begin
         wait_lock(p, 1, solved, 4000, rise);
         continue;
       end
@@ -724,20 +770,22 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
       longint targets[$];
       targets.push_back(-1);
       for (int i = 1; i < int'(refusal.drain_accesses); i++)
-        targets.push_back(rise + longint'($urandom_range(int'(drain_min) - 40, 0)));
+      targets.push_back(rise + longint'($urandom_range(int'(drain_min) - 40, 0)));
       targets.sort();
       foreach (targets[i]) begin
         if (i > 0 && longint'(env.sys.cycle) + 80 > edge_cycle) break;
         prepare(p, $sformatf("refusal %0d drain access %0d", index, i), access);
         send(access, targets[i] < longint'(env.sys.cycle) + 16 ? -1 : targets[i]);
         run_cycles(4);
-        judged = access.handshake + JUDGE_DELAY;
+        judged  = access.handshake + JUDGE_DELAY;
         outcome = judge(access);
         if (outcome == LOCK_REFUSED) lock_refused++;
         if (judged <= last_high)
           check(outcome == LOCK_REFUSED, $sformatf(
                 "%s: judged in cycle %0d, inside the drain, and not refused by the lock",
-                access.label, judged));
+                access.label,
+                judged
+                ));
         if (i > 0) continue;
 
         prepare(q, $sformatf("refusal %0d access to path %0d", index, q), access,
@@ -756,18 +804,22 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     send(access, edge_cycle);
     wait_lock(p, 0, rise, drain_max + 4000, fall);
     run_cycles(8);
-    judged = access.handshake + JUDGE_DELAY;
+    judged  = access.handshake + JUDGE_DELAY;
     outcome = judge(access);
     if (outcome == LOCK_REFUSED) lock_refused++;
     else if (outcome != BROKEN) reached++;
     if (judged <= last_high)
       check(outcome == LOCK_REFUSED, $sformatf(
-            "%s: judged in cycle %0d, inside the drain, and not refused by the lock", access.label,
-            judged));
+            "%s: judged in cycle %0d, inside the drain, and not refused by the lock",
+            access.label,
+            judged
+            ));
     if (judged >= first_low)
       check(outcome == ACTUATOR_REFUSED, $sformatf(
             "%s: judged in cycle %0d, after the drain, and did not reach the actuator",
-            access.label, judged));
+            access.label,
+            judged
+            ));
     if (fall < 0) begin
       dr_report::error($sformatf("path %0d: the lock that rose in cycle %0d never fell", p, rise));
       hold_strobes = 0;
@@ -797,7 +849,9 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
 
     // After the drain every request reaches the actuator, which refuses it
     // while the bank is pending
-    repeat ($urandom_range(2, 1)) begin
+    repeat ($urandom_range(
+        2, 1
+    )) begin
       run_cycles($urandom_range(200, 10));
       prepare(p, $sformatf("refusal %0d access after the drain", index), access);
       send(access, -1);
@@ -861,7 +915,7 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     loop_set = adapt.commits[p][last_loop];
 
     // The next visit passes over the pending path
-    visits = visits_placed[index];
+    visits   = visits_placed[index];
     deadline = env.sys.cycle + VISIT_CYCLES;
     while (visit_path.size() <= visits && longint'(env.sys.cycle) < deadline) run_cycles(20);
     if (visit_path.size() <= visits) begin
@@ -876,9 +930,10 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     hold_strobes = 0;
     env.strobe.wait_strobe();
     run_cycles(8);
-    check(model.path[p].dpd.active_bank == !loop_set.bank && !model.path[p].dpd.bank_pending[0] &&
+    check(
+        model.path[p].dpd.active_bank == !loop_set.bank && !model.path[p].dpd.bank_pending[0] &&
               !model.path[p].dpd.bank_pending[1],
-          $sformatf("path %0d: bank %0d not active after the strobe", p, !loop_set.bank));
+        $sformatf("path %0d: bank %0d not active after the strobe", p, !loop_set.bank));
     check(loop_requests(p, visit_cycle[visits], env.sys.cycle) == 0, $sformatf(
           "path %0d: loop requests while its bank was pending", p));
 
@@ -888,14 +943,13 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     taken = 0;
     for (int attempt = 0; attempt < 3 && !taken; attempt++) begin
       deadline = env.sys.cycle + VISIT_CYCLES;
-      while (dr_lock_probe_pkg::lock_at(p, env.sys.cycle - 1) && longint'(env.sys.cycle) < deadline)
-        run_cycles(1);
+      while (path_lock(p, env.sys.cycle - 1) && longint'(env.sys.cycle) < deadline) run_cycles(1);
       prepare(p, $sformatf("refusal %0d access after the strobe", index), access,
               int'(loop_set.bank));
       send(access, -1);
       run_cycles(4);
       outcome = judge(access);
-      taken = outcome == TAKEN;
+      taken   = outcome == TAKEN;
       check(outcome == TAKEN || outcome == LOCK_REFUSED, $sformatf(
             "%s: neither taken nor refused by the lock", access.label));
     end
@@ -929,11 +983,11 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
   virtual task run();
     bit placed;
 
-    if (dr_lock_probe_pkg::probes != 1 || dr_phase_probe_pkg::probes != 1) begin
+    if (dr_lock_log::probes != 1 || dr_phase_log::probes != 1) begin
       dr_report::error($sformatf(
                        "%0d lock probes and %0d phase probes bound, expected one each",
-                       dr_lock_probe_pkg::probes,
-                       dr_phase_probe_pkg::probes
+                       dr_lock_log::probes,
+                       dr_phase_log::probes
                        ));
       return;
     end

@@ -176,7 +176,7 @@ These targets run outside CI:
 | Target | What it does | Last run |
 |---|---|---|
 | `make slow-tests` | The seven eight-path engine tests that CI leaves out for its time budget (`adapt_eight`, `adapt_protect_other`, `adapt_gain_step`, `adapt_tdd_commit`, `adapt_floor_p8`, `adapt_path_rejects`, `adapt_path_reload`), about 60 CPU-minutes | Not as one target. All seven passed in the `make coverage` run on `c6494db`, and `adapt_path_rejects` again on `c3653d8` |
-| `make regress SEEDS=N` | The random, retune and commit tests and the receive tests that draw their settings, over seeds 1 to N, one line per test and seed | `e4d6282`: 450 passed over 50 seeds, and `tx_random_p8` 5 passed over 5 seeds. The eleven receive tests alone on `d0bda05`: 550 passed over 50 seeds |
+| `make regress SEEDS=N` | The random, retune and commit tests and the receive tests that draw their settings, over seeds 1 to N, one line per test and seed | `e4d6282`: 450 passed over 50 seeds, and `tx_random_p8` 5 passed over 5 seeds. The eleven receive tests alone on `d0bda05`: 550 passed over 50 seeds. `rx_tdd_timing`, `rx_agc_full_queue` and `rx_agc_closing_hit` on `6e46256`: 75 passed over 25 seeds (`REGRESS_TESTS` naming the three) |
 | `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `a0bc7df`, with four tests changed after it rerun on `339e0f6` (same RTL): passed (see Measured results) |
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
