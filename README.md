@@ -177,7 +177,7 @@ These targets run outside CI:
 |---|---|---|
 | `make slow-tests` | The seven eight-path engine tests that CI leaves out for its time budget (`adapt_eight`, `adapt_protect_other`, `adapt_gain_step`, `adapt_tdd_commit`, `adapt_floor_p8`, `adapt_path_rejects`, `adapt_path_reload`), about 60 CPU-minutes | Not as one target. All seven passed in the `make coverage` run on `c6494db`, and `adapt_path_rejects` again on `c3653d8` |
 | `make regress SEEDS=N` | The random, retune and commit tests and the receive tests that draw their settings, over seeds 1 to N, one line per test and seed | `e4d6282`: 450 passed over 50 seeds, and `tx_random_p8` 5 passed over 5 seeds. The eleven receive tests alone on `d0bda05`: 550 passed over 50 seeds. `rx_tdd_timing`, `rx_agc_full_queue` and `rx_agc_closing_hit` on `6e46256`: 75 passed over 25 seeds (`REGRESS_TESTS` naming the three) |
-| `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `a0bc7df`, with four tests changed after it rerun on `339e0f6` (same RTL): passed (see Measured results) |
+| `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `0eda2cc`: passed (see Measured results) |
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
 | `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `d6b5223` for `dr_path`, `8229938` for `dr_regs`, `dr_tdd` and `dr_regs_rx`, `68b2213` and `23ab4f6` for `dr_rx_path`, `b977676` for `dr_loop` and `dr_corr`, earlier commits for the other units: every unit run met (see Area and timing) |
@@ -223,9 +223,9 @@ customer's figures.
 | Judged NMSE over the 20 iterations after convergence, same run | -57.7 to -59.8 dB, no divergence | no divergence | `make test-adapt_long` |
 | Residual NMSE after the loop's update against `numpy.linalg.lstsq` on the same top-level capture, 32 terms | -61.03 dB against -61.11 dB (seed 1) | within 0.5 dB | `make test-adapt_lstsq` |
 | Residual NMSE after the first update following a structure change (16 to 20 terms), against `numpy.linalg.lstsq` on the same capture with the new basis | -59.06 dB against -59.17 dB (seed 1) | within 0.5 dB | `make test-adapt_structure` |
-| Line and branch coverage of `rtl/` over the whole suite, the tests of CI and the seven slow tests (141 tests with data, the Yosys query `regs_outputs` left out), exclusions in `dv/coverage/exclusions.tsv`. The suite ran on `a0bc7df` in 36 minutes on four cores, every test passed, and the four tests changed after it for the bins below (`ddc_random`, `rx_agc_continuous`, `rx_numpy_agc`, `tx_corner_tables`) were rerun with coverage on `339e0f6`, whose RTL is the same, and their data replaced the suite's before the judgement | 99.7% of lines (7,475 of 7,497), 98.1% of branches (1,686 of 1,718), the receive files and the timer at 100% of both | 90% each | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite, the tests of CI and the seven slow tests (153 tests with data, the Yosys query `regs_outputs` left out), exclusions in `dv/coverage/exclusions.tsv`. The suite ran on `0eda2cc` in 22 minutes on six cores and every test passed | 99.7% of lines (7,475 of 7,497), 98.2% of branches (1,687 of 1,718), the receive files and the timer at 100% of both | 90% each | `make coverage` |
 | Cover points of the test plan in the same run | 35 of 35 | all 35 | `make coverage` |
-| Covergroup bins in the same run | all 473 bins hit, and 6 more excluded as impossible in `dv/coverage/bin_exclusions.tsv`, each with its reason | every bin | `make coverage` |
+| Covergroup bins in the same run | all 586 bins hit, and 6 more excluded as impossible in `dv/coverage/bin_exclusions.tsv`, each with its reason | every bin | `make coverage` |
 | Random, retune and commit tests over seeds 1 to 50 (`tx_random`, `tx_dpd_random`, `tx_retune`, `tx_cfr_retune`, `tx_late_arm`, `tx_window_change`, `tx_clamp`, `regs_commit`, `regs_shadow`), and `tx_random_p8` over seeds 1 to 5, on `e4d6282` | 450 passed, 0 failed (42 minutes on two cores), and 5 passed, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the nine tests, `make regress SEEDS=5 REGRESS_TESTS=tx_random_p8` |
 | Receive tests that draw their settings, over seeds 1 to 50 (`rx_basic`, `rx_agc_leakage`, `rx_frame_switch`, `rx_disable_held`, `rx_reset`, `rx_strobe_resync`, `rx_agc_tdd`, `rx_agc_random`, `rx_ctl`, `rx_ctl_offsets`, `ddc_random`), one job at a time, on `df5a25a` | 543 passed, 7 failed, all seven in `rx_agc_tdd` (seeds 8, 13, 14, 17, 34, 42 and 43), in 47 minutes (29.5 CPU-minutes in the tests) | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the eleven tests |
 | The same eleven receive tests over seeds 1 to 50 on `d0bda05`, after the scene rules, the registered strobe and the shared bench set-up, four jobs at a time | 550 passed, 0 failed, in 10.5 minutes (27.8 CPU-minutes in the tests) | no failure | `make regress SEEDS=50 REGRESS_TESTS="..."` with the eleven tests |
