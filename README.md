@@ -150,21 +150,24 @@ and z3 (which Verilator's `randomize()` calls) must be on the path.
 CI has a budget of 150 CPU-minutes and a hard limit of 120 minutes on two
 cores. A whole `.ci/run` from a fresh clone with an empty `HOME` and
 `CI=true`, pinned to cores 0 and 1 with `taskset -c 0,1`, passed on
-`77ee4a1` in 61.2 minutes and 96.8 CPU-minutes: lint, elaboration with the
+`0eda2cc` in 62.2 minutes and 100.1 CPU-minutes: lint, elaboration with the
 unit-boundary check, 52 and 178 multipliers, the formal proofs,
-`135 passed, 0 failed`, and the 42 fault rows with 30 killed, 11 equivalent
+`147 passed, 0 failed`, and the 42 fault rows with 30 killed, 11 equivalent
 and m017 waived. The CPU-minutes are the user and system time of `.ci/run`
-and every process it waited for, as `/usr/bin/time` reports them (5,474 s
-and 332 s). Other jobs ran at the same time on the machine's other six
-cores, and none on cores 0 and 1. The same measurement on `68b2213`, before
-this round of work, gave 62.5 minutes and 88.5 CPU-minutes with 125 tests.
-The earlier figure of 104 minutes and 166.7 CPU-minutes on `fb135c3` was
-taken beside other jobs on the same two cores, so no test had to leave CI.
-The commits after `77ee4a1` changed test benches (a shared set-up of the
-two NumPy receive benches and of two engine probes, draws that reach four
-covergroup bins), left the Yosys query `regs_outputs` out of `make
-coverage`, and changed documents. The thirteen tests they touch passed
-again on `d0bda05` (`13 passed, 0 failed`).
+and every process it waited for, as `/usr/bin/time` reports them (5,655 s
+and 348 s). Other jobs ran on the machine's other six cores, and none on
+cores 0 and 1 apart from the last minutes of a stopped earlier run. The
+same measurement on `fedf300`, before the capture bench and the other new
+tests, gave 65.6 minutes and 103.8 CPU-minutes with 135 tests.
+
+Each Verilator build of a CI run goes through `scripts/verilator_lean.sh`,
+which deletes the precompiled headers, objects and archives of its output
+folder once the binary is linked, and `make mutants` deletes each fault
+tree's build after its verdict. A full run kept some 14 GB on disk before
+and now peaks at 2.6 GB, the venv and the compiler cache included (the
+clone's size sampled every 20 s in the run on `0eda2cc`). `.ci/run` prints
+the free disk at its start and end and stops at once with less than 4 GB
+free, because a full disk fails builds and tests at random.
 
 Test configurations come from constrained-random classes (`dv/tb/dr_rand_*.svh`
 for carriers, paths, actuator structures, TDD patterns and engine settings).
