@@ -49,6 +49,24 @@ package dr_adapt_probe_pkg;
       index = change_index(cycle);
       return index < 0 ? 0 : changes[index].value;
     endfunction
+
+    // One bit of the logged value, such as the lock of one path
+    static function bit bit_at(int position, longint cycle);
+      bit [31:0] value;
+      value = value_at(cycle);
+      return value[position];
+    endfunction
+
+    // First cycle after after in which the bit changes to level, or -1
+    static function longint bit_change(int position, bit level, longint after);
+      foreach (changes[i]) begin
+        longint at;
+        at = changes[i].cycle;
+        if (at <= after) continue;
+        if (bit_at(position, at) == level && bit_at(position, at - 1) != level) return at;
+      end
+      return -1;
+    endfunction
   endclass
 
   typedef dr_change_log#(PROBE_LOCK) dr_lock_log;

@@ -293,31 +293,13 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     return found;
   endfunction
 
-  // Lock of path p that the probe saw in a cycle
-  function bit path_lock(int p, longint cycle);
-    bit [31:0] locks;
-    locks = dr_lock_log::value_at(cycle);
-    return locks[p];
-  endfunction
-
-  // First cycle after after in which the lock of a path is at level, or -1
-  function longint lock_change(int p, bit level, longint after);
-    foreach (dr_lock_log::changes[i]) begin
-      longint at;
-      at = dr_lock_log::changes[i].cycle;
-      if (at <= after) continue;
-      if (path_lock(p, at) == level && path_lock(p, at - 1) != level) return at;
-    end
-    return -1;
-  endfunction
-
   task wait_lock(int p, bit level, longint after, longint max_cycles, output longint cycle);
     longint deadline;
     deadline = env.sys.cycle + max_cycles;
-    cycle = lock_change(p, level, after);
+    cycle = dr_lock_log::bit_change(p, level, after);
     while (cycle < 0 && longint'(env.sys.cycle) < deadline) begin
       @(posedge env.sys.clk);
-      cycle = lock_change(p, level, after);
+      cycle = dr_lock_log::bit_change(p, level, after);
     end
   endtask
 
@@ -477,7 +459,7 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     string what;
 
     judged = access.handshake + JUDGE_DELAY;
-    locked = path_lock(access.path, judged);
+    locked = dr_lock_log::bit_at(access.path, judged);
     what = $sformatf(
         "%s: path %0d write 0x%08h to 0x%05h, handshake in cycle %0d, lock %0b in cycle %0d",
         access.label,
@@ -600,7 +582,7 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
         continue;
       solved = dr_phase_log::changes[i].cycle;
       if (visit_at(solved) != p) continue;
-      rise = lock_change(p, 1, solved);
+      rise = dr_lock_log::bit_change(p, 1, solved);
       if (rise < 0 || rise - solved > 2000) continue;
       if (offset >= 0 && rise - solved != offset)
         info($sformatf(
@@ -683,7 +665,7 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
       send(access, judged);
       run_cycles(4);
       outcome = judge(access);
-      rise = lock_change(p, 1, solved);
+      rise = dr_lock_log::bit_change(p, 1, solved);
       if (outcome == TAKEN && model.path[p].dpd.bank_pending[idle] &&
           (rise < 0 || rise > access.handshake + JUDGE_DELAY)) begin
         info($sformatf(
@@ -726,6 +708,7 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     longint solved;
     longint rise;
     longint fall;
+    longint other_rise;
     longint drain_min;
     longint drain_max;
     longint first_low;
@@ -874,7 +857,8 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
           ));
     check(adapt.commit_count(p) == commits_before, $sformatf(
           "path %0d: the abandoned load committed", p));
-    check(lock_change(q, 1, rise) < 0 || lock_change(q, 1, rise) >= fall, $sformatf(
+    other_rise = dr_lock_log::bit_change(q, 1, rise);
+    check(other_rise < 0 || other_rise >= fall, $sformatf(
           "path %0d: its lock rose during the drain of path %0d", q, p));
     check(loop_requests(q, rise, fall) == 0, $sformatf(
           "path %0d: loop requests during the drain of path %0d", q, p));
@@ -943,7 +927,10 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     taken = 0;
     for (int attempt = 0; attempt < 3 && !taken; attempt++) begin
       deadline = env.sys.cycle + VISIT_CYCLES;
-      while (path_lock(p, env.sys.cycle - 1) && longint'(env.sys.cycle) < deadline) run_cycles(1);
+      while (dr_lock_log::bit_at(
+          p, env.sys.cycle - 1
+      ) && longint'(env.sys.cycle) < deadline)
+      run_cycles(1);
       prepare(p, $sformatf("refusal %0d access after the strobe", index), access,
               int'(loop_set.bank));
       send(access, -1);

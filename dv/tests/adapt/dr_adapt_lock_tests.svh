@@ -72,22 +72,7 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
 
   // Lock of the path that the probe saw in a cycle
   function bit lock_at(longint cycle);
-    bit [31:0] locks;
-    locks = dr_lock_log::value_at(cycle);
-    return locks[path];
-  endfunction
-
-  function int path_lock_change(longint after, bit level, output longint cycle);
-    cycle = -1;
-    foreach (dr_lock_log::changes[i]) begin
-      if (dr_lock_log::changes[i].cycle <= after) continue;
-      if (lock_at(dr_lock_log::changes[i].cycle) == level &&
-          lock_at(dr_lock_log::changes[i].cycle - 1) != level) begin
-        cycle = dr_lock_log::changes[i].cycle;
-        return 1;
-      end
-    end
-    return 0;
+    return dr_lock_log::bit_at(path, cycle);
   endfunction
 
   // First cycle after after with the lock of the path at level, or -1
@@ -96,7 +81,8 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
     deadline = env.sys.cycle + max_cycles;
     cycle = -1;
     while (longint'(env.sys.cycle) < deadline) begin
-      if (path_lock_change(after, level, cycle)) return;
+      cycle = dr_lock_log::bit_change(path, level, after);
+      if (cycle >= 0) return;
       @(posedge env.sys.clk);
     end
   endtask
