@@ -7,38 +7,14 @@ out=$2
 list=$3
 table=$4
 here=$(dirname "$0")
-source "$(dirname "$0")/macro_libs.sh"
+source "$here/boundary_read.sh"
 
 export TMPDIR=/tmp
 mkdir -p "$out"
-
-for tool in yosys python3; do
-  if ! command -v "$tool" >/dev/null; then
-    echo "boundary: $tool not found on PATH"
-    exit 1
-  fi
-done
-for file in "$list" "$table"; do
-  if [ ! -f "$file" ]; then
-    echo "boundary: missing $file"
-    exit 1
-  fi
-done
-
-libs=$(macro_libs boundary) || exit 1
-export BOUNDARY_LIBS=$(echo $libs)
-export BOUNDARY_FILES=$(grep -v '^\s*$' "$list" | tr '\n' ' ')
+boundary_inputs boundary: boundary "$list" "$table" || exit 1
 
 query() {
-  rm -rf "$out/$2"
-  mkdir -p "$out/$2"
-  BOUNDARY_MODE=$1 BOUNDARY_UNIT=$2 BOUNDARY_OUT=$out/$2 BOUNDARY_OPTIONS=$3 \
-    yosys -q -l "$out/$2/yosys.log" -c "$here/boundary.tcl" >"$out/$2/stdout.log" 2>&1
-  if [ $? -ne 0 ]; then
-    echo "boundary: cannot read $2, see $out/$2/yosys.log"
-    grep -iE 'error' "$out/$2/yosys.log" | head -n 10
-    return 1
-  fi
+  boundary_query boundary: "$1" "$2" "$out/$2" "$3"
 }
 
 # Two paths show every connection pattern between the units

@@ -8,33 +8,17 @@ list=$3
 table=$4
 build=$5
 here=$(dirname "$0")
-source "$here/macro_libs.sh"
+source "$here/boundary_read.sh"
 
 export TMPDIR=/tmp
 rm -rf "$out"
-mkdir -p "$out/top"
-
-for tool in yosys python3; do
-  if ! command -v "$tool" >/dev/null; then
-    echo "joint-timing: FAILED, $tool not found on PATH"
-    exit 1
-  fi
-done
-for file in "$list" "$table"; do
-  if [ ! -f "$file" ]; then
-    echo "joint-timing: FAILED, missing $file"
-    exit 1
-  fi
-done
+mkdir -p "$out"
+boundary_inputs "joint-timing: FAILED," joint-timing "$list" "$table" || exit 1
 
 # The connections of the top module at its default configuration, which is
 # the one every unit run synthesizes
-libs=$(macro_libs joint-timing) || exit 1
-export BOUNDARY_LIBS=$(echo $libs)
-export BOUNDARY_FILES=$(grep -v '^\s*$' "$list" | tr '\n' ' ')
-BOUNDARY_MODE=top BOUNDARY_UNIT=$top BOUNDARY_OUT=$out/top BOUNDARY_OPTIONS="" \
-  yosys -q -l "$out/top/yosys.log" -c "$here/boundary.tcl" >"$out/top/stdout.log" 2>&1
-if [ $? -ne 0 ] || [ ! -f "$out/top/top.json" ]; then
+boundary_query "joint-timing: FAILED," top "$top" "$out/top" "" || exit 1
+if [ ! -f "$out/top/top.json" ]; then
   echo "joint-timing: FAILED, cannot read $top, see $out/top/yosys.log"
   exit 1
 fi
