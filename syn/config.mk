@@ -53,8 +53,8 @@ export MACRO_PLACE_HALO = 2 2
 # margin keeps those repaired with room to spare.
 #
 # dr_txout routed short of fast-corner hold by 20.2 ps with 20 ps of margin,
-# and passed with 50 ps, so it keeps the larger margin of its own.
-ifeq ($(DR_TOP),dr_txout)
+# and dr_rx_agc by 12.2 ps, so both get a margin of 50 ps.
+ifneq ($(filter $(DR_TOP),dr_txout dr_rx_agc),)
 export HOLD_SLACK_MARGIN ?= 50
 endif
 export HOLD_SLACK_MARGIN ?= 20
