@@ -19,8 +19,8 @@ timing). The receive chain is the first of the later features. It runs on
 every path of the product and is bit-exact against the reference model at
 the top level on two and eight paths, and its NumPy figures meet the
 customer's targets, with the gain control in manual and in automatic mode.
-Three unit layouts pass sign-off at both corners (`dr_dpd_branch`, `dr_cap`
-and `dr_txout`). The known issues list what is missing or missed, among them
+Four unit layouts pass sign-off at both corners (`dr_dpd_branch`, `dr_cap`,
+`dr_txout` and the receive gain control `dr_rx_agc`). The known issues list what is missing or missed, among them
 layouts of anything larger and the whole-product synthesis.
 
 ```
@@ -334,6 +334,8 @@ meets with +835 ps in the flow.
 | `dr_dpd_branch` layout, third run, on `d7f4b24` (its RTL is unchanged since), with the port constraints of that commit | Passed: every net routed with no router DRC violation, both macros placed in the core, core 6,327 um2 at 45.6% utilization. Setup +740.7 ps (WC) and +1,340.7 ps (BC), hold +79.7 ps (WC) and +8.1 ps (BC), no negative slack. Power 5.32 mW (WC), 5.94 mW (BC). 87 minutes on two threads of a loaded machine | `make pnr PNR_TOP=dr_dpd_branch` |
 | `dr_cap` layout (eight `fakeram7_2048x39`), on `74a6d7c` | The first run stopped in clock tree synthesis at the resizer's buffer limit, with 7,299 hold buffers and a hold slack still at -306 ps, nearly all at input ports timed against the ideal clock at the port. The second, with the port delays on the virtual I/O clock, closed hold in clock tree synthesis with 5,484 buffers and reached +638.2 ps setup (WC) after global routing. Its detailed routing was killed twice by the machine's memory, at 12.4 GB, while other runs shared the machine | `make pnr PNR_TOP=dr_cap FLOW_F=rtl/adapt/dr_engine.f` |
 | `dr_cap` layout, third run, on `68b2213` (its RTL is unchanged since), started alone at the start of the work with the simulations kept small | Passed: every net routed with no router DRC violation, all eight macros placed, core 71,637 um2 at 41.1% utilization. Setup +769.3 ps (WC) and +1,221.4 ps (BC), hold +74.9 ps (WC) and +16.2 ps (BC), no negative slack. Power 23.61 mW (WC), 33.27 mW (BC). Detailed routing took 60 minutes on two threads and peaked at 16.6 GB, the whole run 80 minutes | `make pnr PNR_TOP=dr_cap` |
+| `dr_rx_agc` layout, first run, on `24565cc`, with the 20 ps hold margin (synthesis: 22,553 cells, +986.6 ps, `make synth SYNTH_TOP=dr_rx_agc`) | Routed with no router DRC violation, core 7,156 um2 at 44.3% utilization. Setup +743.8 ps (WC) and +1,228.5 ps (BC), hold +75.1 ps (WC) and -12.2 ps, TNS -212.6 ps (BC). Power 4.71 mW (WC), 7.63 mW (BC). It fails sign-off on fast-corner hold. 30 minutes, detailed routing peaked at 9.1 GB | `make pnr PNR_TOP=dr_rx_agc` |
+| `dr_rx_agc` layout, second run, same RTL, with the 50 ps hold margin that `syn/config.mk` now gives it | Passed: every net routed with no router DRC violation, core 7,156 um2 at 48.3% utilization, 2,596 hold buffers. Setup +721.6 ps (WC) and +1,217.3 ps (BC), hold +101.3 ps (WC) and +19.8 ps (BC), no negative slack. Power 5.31 mW (WC), 8.61 mW (BC). 39 minutes, detailed routing 22 minutes at a peak of 9.3 GB, with at most two simulations beside it | `make pnr PNR_TOP=dr_rx_agc` |
 | Gate-level check of the synthesized `dr_txout` netlist in Icarus, from X, against the RTL, on commit `df5de7f` | Every output known after reset and equal to the RTL's on all 3,996 cycles. The routed netlist of the first layout passed the same check on its older RTL, and was not run again | `make gls` |
 
 The runs of `dr_txout` and `dr_cap` after `d7f4b24` gave the port delays
@@ -401,10 +403,10 @@ open.
 
 | Issue | Reason |
 |---|---|
-| `dr_txout` passes its layout only with a hold margin of 50 ps, which doubles its hold buffers to 8,806. With the 20 ps that `syn/config.mk` gives the other units its fourth run missed fast-corner hold by 20.2 ps. `syn/config.mk` now sets 50 ps for `dr_txout` alone. The passing fifth run gave the same value on the command line, and no run was made with the setting in the file. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
+| `dr_txout` and `dr_rx_agc` pass their layouts only with a hold margin of 50 ps, which doubles the hold buffers of `dr_txout` to 8,806. With the 20 ps that `syn/config.mk` gives the other units, fast-corner hold was missed by 20.2 ps (`dr_txout`) and 12.2 ps (`dr_rx_agc`). `syn/config.mk` now sets 50 ps for these two. The passing run of `dr_rx_agc` took it from the file, and the one of `dr_txout` from the command line. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
 | `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
-| The receive chain has not been through the layout flow | The receive path is 417,537 cells, far above the size that the flow routes here in a session |
+| Of the receive chain only `dr_rx_agc` has been through the layout flow (passed on its second run, with a hold margin of 50 ps). `dr_ddc` and the whole receive path were not laid out | The receive path is 417,537 cells and `dr_ddc` most of it, far above the size that the flow routes here in a session |
 | `rx_agc_full_queue` turns every assertion off during its commit bursts, not only `a_dropped_change_spent` of the compensation, which must fail there | `$assertoff` in Verilator 5.052 ignores its scope. The outputs are still checked against the model in every cycle, and every assertion is on again between the bursts |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Three tests are independent of the model. `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`) drive `dr_rx_path` alone, with the receive window computed by the testbench. `rx_tdd_timing` checks the receive timing of `dr_tdd` through `dr_dfe` on two paths against its own calculation from the specification: the window and frame-start flags of every cycle, the cycle in which each switch point with a commit starts or stops a carrier, the receive epoch and the timer's events, over commits at random frame positions and moved, doubled and missing strobes. The sample values at the receive ports of the product are still compared with the model only | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,232 um2 (`dr_rx_path` in the flow), 43% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops. The compensation queue holds 54 code changes (756 flops), because releases may come one per block end, eight cycles apart, whatever the analog latency. Each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | Only the compensation was made smaller (894 um2 per path). The second carrier copy stays, because the committed copy can change within five cycles of a switch point, for example with a commit at the first strobe and another at the next boundary (receive gain control design, section "Settings in the receive path"). Dropping it would need a limit on the receive offset or a longer hold of the committed copy, both changes to the timer's specified behaviour |
