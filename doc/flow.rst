@@ -349,6 +349,16 @@ needs the machine to itself while it routes.
      - +114.0 / +3.5
      - 0
      - passed
+   * - ``dr_rx_agc``, ``24565cc``, hold margin 20 ps
+     - +743.8 / +1,228.5
+     - +75.1 / -12.2 (TNS -212.6)
+     - 0
+     - fails fast-corner hold
+   * - ``dr_rx_agc``, same RTL, hold margin 50 ps
+     - +721.6 / +1,217.3
+     - +101.3 / +19.8
+     - 0
+     - passed
 
 The fourth ``dr_txout`` run closed hold at the slow corner with 4,127 hold
 buffers from clock tree synthesis, but the fast corner still misses on
@@ -358,7 +368,10 @@ margin, because the flow repairs hold before detailed routing. We did not
 check this path by path. ``make gls
 GLS_NETLIST=routed`` passed on this run's netlist. The fifth run, with
 ``HOLD_SLACK_MARGIN=50`` on the command line, inserted 8,806 hold buffers
-and passed at both corners. The margin stays at 20 ps in ``syn/config.mk``
+and passed at both corners. The receive gain control ``dr_rx_agc`` (22,553 cells after
+synthesis) missed fast-corner hold in the same way with 20 ps, and passed
+with 50 ps taken from ``syn/config.mk`` (2,596 hold buffers, 39 minutes,
+detailed routing at 9.3 GB). The margin stays at 20 ps in ``syn/config.mk``
 for the other units, which pass with it.
 
 Gate-level check
