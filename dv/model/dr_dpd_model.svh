@@ -6,10 +6,12 @@ class dr_dpd_model;
   localparam int unsigned HISTORY = 20;
 
   typedef struct {
-    dr_iq_t   x;
-    int       bin;
-    bit       window;
-    bit       window_seq;
+    dr_iq_t          x;
+    int              bin;
+    longint unsigned power;
+    longint unsigned partner;
+    bit              window;
+    bit              window_seq;
   } tap_t;
 
   int unsigned branches;
@@ -20,6 +22,11 @@ class dr_dpd_model;
   bit             active_bank;
   bit             bank_valid[2];
   bit             bank_pending[2];
+
+  // Pair state, pair_mode is the pair input of the last cycle stepped
+  bit             pair_mode;
+  bit             pair_pending;
+  bit             pair_wait;
 
   // Gated samples, newest at the back
   tap_t           history[$];
@@ -35,11 +42,14 @@ class dr_dpd_model;
   function void reset();
     tap_t zero_tap;
     dr_pair_t zero_pair;
-    zero_tap = '{x: '0, bin: 0, window: 0, window_seq: 0};
+    zero_tap = '{x: '0, bin: 0, power: 0, partner: 0, window: 0, window_seq: 0};
     zero_pair = '0;
     active_bank = 0;
     bank_valid = '{0, 0};
     bank_pending = '{0, 0};
+    pair_mode = 0;
+    pair_pending = 0;
+    pair_wait = 0;
     foreach (structure[b]) structure[b] = '0;
     foreach (lut[b, k, i]) lut[b][k][i] = '0;
     history.delete();
@@ -51,13 +61,27 @@ class dr_dpd_model;
     saturations = 0;
   endfunction
 
-  static function int bin_of(dr_iq_t x);
-    longint p;
+  // Largest k up to 127 with k^2 * 2^16 <= power
+  static function int bin_of_power(longint unsigned power);
     int k;
-    p = dr_model_math::power(x);
-    k = 127;
-    while (k > 0 && longint'(k) * k * 65536 > p) k--;
+    k = int'($floor($sqrt(real'(power) / 65536.0)));
+    if (k > 127) k = 127;
+    while (k > 0 && longint'(k) * k * 65536 > power) k--;
+    while (k < 127 && longint'(k + 1) * (k + 1) * 65536 <= power) k++;
     return k;
+  endfunction
+
+  static function int bin_of(dr_iq_t x);
+    return bin_of_power(dr_model_math::power(x));
+  endfunction
+
+  static function int source_bin(dr_index_source_e source, longint unsigned power,
+                                 longint unsigned partner);
+    case (source)
+      DR_SOURCE_PARTNER: return bin_of_power(partner);
+      DR_SOURCE_JOINT: return bin_of_power((power + partner) >> 1);
+      default: return bin_of_power(power);
+    endcase
   endfunction
 
   // Request accepted in the current cycle, returns 1 when refused
@@ -80,7 +104,7 @@ class dr_dpd_model;
         if (req.bank == active_bank || !bank_valid[req.bank] || bank_pending[0] ||
             bank_pending[1])
           return 1;
-        if (req.at_strobe) bank_pending[req.bank] = 1;
+        if (req.at_strobe || pair_mode) bank_pending[req.bank] = 1;
         else active_bank = req.bank;
         return 0;
       end
@@ -104,10 +128,12 @@ class dr_dpd_model;
     return tap.x;
   endfunction
 
-  local function int tap_bin(int newest, int delay, bit seq);
+  local function int tap_bin(int newest, int delay, bit seq, dr_index_source_e source);
     tap_t tap;
     tap = history[newest - delay];
     if (!tap.window || tap.window_seq != seq) return 0;
+    if (source == DR_SOURCE_PARTNER || source == DR_SOURCE_JOINT)
+      return source_bin(source, tap.power, tap.partner);
     return tap.bin;
   endfunction
 
@@ -138,7 +164,8 @@ class dr_dpd_model;
           dr_iq_t l;
           if (!s.enable[k]) continue;
           a = tap_sample(newest, int'(s.sample_delay[k]), in.side.window_seq);
-          l = lut[active_bank][k][tap_bin(newest, int'(s.bin_delay[k]), in.side.window_seq)];
+          l = lut[active_bank][k][tap_bin(newest, int'(s.bin_delay[k]), in.side.window_seq,
+                                          s.source[k])];
           sum_re += longint'(a.i) * longint'(l.i) - longint'(a.q) * longint'(l.q);
           sum_im += longint'(a.i) * longint'(l.q) + longint'(a.q) * longint'(l.i);
         end
@@ -157,8 +184,9 @@ class dr_dpd_model;
 
   // One cycle: takes the pair on in, returns the pair on out. Requests and
   // the strobe of this cycle are applied after the step.
-  function dr_pair_t step(dr_pair_t in, bit bypass);
+  function dr_pair_t step(dr_pair_t in, bit bypass, bit pair = 0);
     dr_pair_t selected;
+    pair_mode = pair;
 
     // Gate and record the newest pair
     for (int lane = 0; lane < DR_LANES; lane++) begin
@@ -166,7 +194,9 @@ class dr_dpd_model;
       tap.window = in.side.window;
       tap.window_seq = in.side.window_seq;
       tap.x = in.side.window ? in.lane[lane] : '0;
-      tap.bin = bin_of(tap.x);
+      tap.power = dr_model_math::power(tap.x);
+      tap.bin = bin_of_power(tap.power);
+      tap.partner = 0;
       history.push_back(tap);
     end
     waiting.push_back(in);
@@ -186,6 +216,32 @@ class dr_dpd_model;
     out = compute(in, bypass);
     foreach (saved[i]) history.push_back(saved[i]);
     return out;
+  endfunction
+
+  // Partner power of the pair that entered three cycles ago. It crossed the
+  // partner's output flop and our input flop, and is taken only if pair is
+  // high in the cycle it arrives. A missing partner gives zero.
+  function void exchange(dr_dpd_model partner);
+    int first;
+    first = history.size() - 4 * DR_LANES;
+    for (int lane = 0; lane < DR_LANES; lane++)
+      history[first + lane].partner =
+          (pair_mode && partner != null) ? partner.history[first + lane].power : 0;
+  endfunction
+
+  // Pending flags and swaps at the end of a cycle. pending_before is the
+  // bank state at the start of the cycle and partner_pending the partner's
+  // pair_pending flop of the cycle. Out of pair mode this is the strobe rule.
+  function void end_cycle(dr_dpd_model partner, bit pending_before[2], bit partner_pending,
+                          bit strobe, bit pulse);
+    bit pending;
+    bit swap;
+    exchange(partner);
+    pending = pending_before[0] || pending_before[1];
+    swap = pair_mode && pair_pending && partner_pending && (strobe || pulse);
+    pair_wait = pair_mode && pending && !swap && !partner_pending;
+    pair_pending = pair_mode && pending && !swap;
+    if (swap || (!pair_mode && strobe)) frame_strobe(pending_before);
   endfunction
 
 endclass

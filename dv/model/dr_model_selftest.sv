@@ -722,6 +722,238 @@ module dr_model_selftest;
     expect_equal(answer.rsp.reference_power, 390_234, "mean with 25 empty samples");
   endtask
 
+  // One cycle of two paired actuators, in the order of the transmit model
+  function automatic void pair_cycle(dr_dpd_model dpd[2], dr_pair_t in[2], bit pair, bit strobe,
+                                     bit pulse, output dr_pair_t out[2]);
+    bit start_pending[2][2];
+    bit partner_pending[2];
+    for (int p = 0; p < 2; p++) start_pending[p] = dpd[p].bank_pending;
+    for (int p = 0; p < 2; p++) out[p] = dpd[p].step(in[p], 0, pair);
+    for (int p = 0; p < 2; p++) partner_pending[p] = dpd[1-p].pair_pending;
+    for (int p = 0; p < 2; p++)
+      dpd[p].end_cycle(dpd[1-p], start_pending[p], partner_pending[p], strobe, pulse);
+  endfunction
+
+  // Load branch 0 of a bank, entry of bin b from the function given, and commit it
+  function automatic void load_branch(dr_dpd_model dpd, bit bank, dr_index_source_e source,
+                                      int unsigned step_per_bin, int unsigned flat, bit commit);
+    dr_dpd_req_t req;
+    req = '0;
+    req.op = DR_DPD_OP_LUT;
+    req.bank = bank;
+    for (int b = 0; b < 128; b++) begin
+      req.bin = 7'(b);
+      req.value = dr_model_math::make_iq(flat + step_per_bin * b, 0);
+      expect_true(!dpd.request(req), "pair LUT write accepted");
+    end
+    req.op = DR_DPD_OP_STRUCT;
+    req.structure = '0;
+    req.structure.enable = 8'h01;
+    req.structure.source[0] = source;
+    expect_true(!dpd.request(req), "pair structure write accepted");
+    if (!commit) return;
+    req.op = DR_DPD_OP_COMMIT;
+    req.at_strobe = 0;
+    expect_true(!dpd.request(req), "pair commit accepted");
+  endfunction
+
+  function automatic dr_pair_t flat_pair(int i0, int q0, int i1, int q1);
+    dr_pair_t pair;
+    pair = '0;
+    pair.side.window = 1;
+    pair.lane[0] = dr_model_math::make_iq(i0, q0);
+    pair.lane[1] = dr_model_math::make_iq(i1, q1);
+    return pair;
+  endfunction
+
+  // Partner and joint bins of the bin example, paired and unpaired. Entry b
+  // is b/64, so output I over 256 is the bin when the input is one half.
+  task automatic check_pair_bins(dr_index_source_e source, bit pair, int expected_i[2],
+                                 int expected_q[2]);
+    dr_dpd_model dpd[2];
+    dr_pair_t in[2];
+    dr_pair_t out[2];
+    string what;
+    what = $sformatf("%s bins %s", source.name(), pair ? "paired" : "unpaired");
+    foreach (dpd[p]) begin
+      dpd[p] = new(8);
+      load_branch(dpd[p], 1, source, 256, 0, 1);
+    end
+    in[0] = flat_pair(16384, 0, 16384, 0);
+    in[1] = flat_pair(8192, 1, 8192, 1);
+    for (int t = 0; t < 40; t++) begin
+      pair_cycle(dpd, in, pair, 0, 0, out);
+      if (t < 32) continue;
+      for (int p = 0; p < 2; p++)
+        for (int lane = 0; lane < DR_LANES; lane++) begin
+          expect_equal(out[p].lane[lane].i, expected_i[p], $sformatf("%s, path %0d I", what, p));
+          expect_equal(out[p].lane[lane].q, expected_q[p], $sformatf("%s, path %0d Q", what, p));
+        end
+    end
+  endtask
+
+  // Partner power lined up with the own sample of the same cycle, and taken
+  // only while pair is high in the cycle it arrives, three cycles after in
+  task automatic check_pair_alignment();
+    int levels[5] = '{0, 4096, 8192, 16384, 24576};
+    int level_bins[5] = '{0, 16, 32, 64, 96};
+    int last_pair_cycle = 100;
+    dr_dpd_model dpd[2];
+    dr_pair_t in[2];
+    dr_pair_t out[2];
+    foreach (dpd[p]) dpd[p] = new(8);
+    load_branch(dpd[0], 1, DR_SOURCE_PARTNER, 256, 0, 1);
+    load_branch(dpd[1], 1, DR_SOURCE_OWN, 0, 16384, 1);
+    in[0] = flat_pair(16384, 0, 16384, 0);
+    for (int t = 0; t < 160; t++) begin
+      in[1] = flat_pair(levels[t % 5], 0, 0, levels[(t + 2) % 5]);
+      pair_cycle(dpd, in, t <= last_pair_cycle, 0, 0, out);
+      if (t >= 30) begin
+        int entered;
+        bit taken;
+        entered = t - 24;
+        taken = entered + 3 <= last_pair_cycle;
+        expect_equal(out[0].lane[0].i, taken ? 256 * level_bins[entered % 5] : 0,
+                     $sformatf("partner bin of lane 0 entered at %0d", entered));
+        expect_equal(out[0].lane[1].i, taken ? 256 * level_bins[(entered + 2) % 5] : 0,
+                     $sformatf("partner bin of lane 1 entered at %0d", entered));
+      end
+    end
+  endtask
+
+  // Commits on one path and then the other, swapped by the strobe, then by
+  // the pair pulse. Bank 1 halves the signal and bank 0 quarters it.
+  task automatic check_pair_swap();
+    dr_dpd_model dpd[2];
+    dr_pair_t in[2];
+    dr_pair_t out[2];
+    dr_dpd_req_t commit;
+    foreach (dpd[p]) begin
+      dpd[p] = new(8);
+      load_branch(dpd[p], 1, DR_SOURCE_OWN, 0, 8192, 0);
+    end
+    in[0] = flat_pair(8000, -4000, 8000, -4000);
+    in[1] = flat_pair(-6000, 2000, -6000, 2000);
+    commit = '0;
+    commit.op = DR_DPD_OP_COMMIT;
+    commit.bank = 1;
+    for (int t = 0; t <= 700; t++) begin
+      bit strobe;
+      bit pulse;
+      strobe = t == 105 || t == 500;
+      pulse = t == 602 || t == 603;
+      pair_cycle(dpd, in, 1, strobe, pulse, out);
+
+      // Commits accepted in the cycle just stepped
+      if (t == 100) begin
+        expect_true(!dpd[0].request(commit), "immediate commit on path 0 accepted in pair mode");
+        expect_true(dpd[0].bank_pending[1] && dpd[0].active_bank == 0,
+                    "immediate commit on path 0 held pending in pair mode");
+      end
+      if (t == 110) expect_true(!dpd[1].request(commit), "commit on path 1 accepted");
+      if (t == 580) begin
+        commit.bank = 0;
+        foreach (dpd[p]) load_branch(dpd[p], 0, DR_SOURCE_OWN, 0, 4096, 0);
+      end
+      if (t == 600) expect_true(!dpd[1].request(commit), "second commit on path 1 accepted");
+      if (t == 601) expect_true(!dpd[0].request(commit), "second commit on path 0 accepted");
+
+      // Flags as seen in cycle t + 1
+      if (t == 100) expect_true(!dpd[0].pair_pending, "path 0 pair_pending low in 101");
+      if (t == 101) expect_true(dpd[0].pair_pending && dpd[0].pair_wait,
+                                "path 0 pair_pending and pair_wait high in 102");
+      if (t == 105) expect_true(dpd[0].active_bank == 0 && dpd[0].bank_pending[1],
+                                "strobe with one path pending changes nothing");
+      if (t == 111) expect_true(dpd[0].pair_wait && dpd[1].pair_pending && !dpd[1].pair_wait,
+                                "path 1 pending in 112 without waiting");
+      if (t == 112) expect_true(!dpd[0].pair_wait, "path 0 pair_wait low in 113");
+      if (t == 499) expect_true(dpd[0].active_bank == 0 && dpd[1].active_bank == 0,
+                                "no swap before the strobe");
+      if (t == 500)
+        for (int p = 0; p < 2; p++)
+          expect_true(dpd[p].active_bank == 1 && !dpd[p].bank_pending[1] && !dpd[p].pair_pending,
+                      $sformatf("path %0d swapped at the strobe", p));
+      if (t == 602) expect_true(dpd[0].active_bank == 1 && dpd[1].active_bank == 1,
+                                "pulse with one pair_pending flag changes nothing");
+      if (t == 603) expect_true(dpd[0].active_bank == 0 && dpd[1].active_bank == 0,
+                                "both paths swapped at the second pulse");
+
+      // Output pairs, bypass before the first swap
+      if (t >= 30)
+        for (int p = 0; p < 2; p++) begin
+          int shift;
+          dr_iq_t seen;
+          dr_iq_t sent;
+          shift = (t >= 623) ? 2 : (t >= 520) ? 1 : 0;
+          seen = out[p].lane[1];
+          sent = in[p].lane[1];
+          expect_equal(seen.i, sent.i >>> shift, $sformatf("path %0d output I at %0d", p, t));
+          expect_equal(seen.q, sent.q >>> shift, $sformatf("path %0d output Q at %0d", p, t));
+        end
+    end
+  endtask
+
+  // Two output stages in pair mode, the threshold of the even path
+  task automatic pair_protect_run(bit pair, int level[2], logic [31:0] threshold[2],
+                                  output longint rise[2], output longint backoff[2]);
+    dr_txout_model txout[2];
+    dr_txout_cfg_t cfg[2];
+    foreach (txout[p]) begin
+      txout[p] = new();
+      cfg[p] = '0;
+      cfg[p].gain = 16'h4000;
+      cfg[p].backoff_gain = 16'h1000;
+      cfg[p].protect_threshold = threshold[p];
+      rise[p] = -1;
+      backoff[p] = -1;
+    end
+    for (longint t = 0; t < 300; t++) begin
+      longint unsigned partner_sum[2];
+      bit protect_before[2];
+      foreach (txout[p]) partner_sum[p] = txout[1-p].exchanged_sum();
+      foreach (txout[p]) begin
+        dr_pair_t in;
+        dr_pair_t out;
+        in = flat_pair(t >= 92 ? level[p] : 0, 0, t >= 92 ? level[p] : 0, 0);
+        protect_before[p] = txout[p].protect;
+        out = txout[p].step(in, cfg[p], 0, pair, partner_sum[p], cfg[0].protect_threshold);
+        if (txout[p].protect && !protect_before[p]) begin
+          rise[p] = t + 1;
+          expect_true(txout[p].protect_event, "protect_event with the rise");
+        end
+        if (backoff[p] < 0 && level[p] != 0 && out.lane[0].i == level[p] / 4) backoff[p] = t;
+      end
+    end
+  endtask
+
+  // The pair example of the output stage, each band alone, and one band
+  // above the threshold with the other silent
+  task automatic check_pair_protect();
+    logic [31:0] threshold[2];
+    int level[2];
+    longint rise[2];
+    longint backoff[2];
+    threshold = '{32'h0600_0000, 32'h0000_0100};
+    level = '{8192, 8192};
+    pair_protect_run(1, level, threshold, rise, backoff);
+    for (int p = 0; p < 2; p++) begin
+      expect_equal(rise[p], 110, $sformatf("pair example, path %0d protect rises", p));
+      expect_equal(backoff[p], 117, $sformatf("pair example, path %0d first backoff pair", p));
+    end
+    threshold = '{32'h0600_0000, 32'h0600_0000};
+    pair_protect_run(0, level, threshold, rise, backoff);
+    for (int p = 0; p < 2; p++)
+      expect_equal(rise[p], -1, $sformatf("band %0d alone below its threshold", p));
+    level = '{12288, 0};
+    pair_protect_run(1, level, threshold, rise, backoff);
+    expect_equal(rise[0], 109, "one band above the pair threshold, path 0");
+    expect_equal(rise[1], 109, "one band above the pair threshold, silent path 1");
+    expect_equal(backoff[0], 116, "one band above the pair threshold, first backoff pair");
+    pair_protect_run(0, level, threshold, rise, backoff);
+    expect_equal(rise[0], 107, "the same band unpaired trips by its own rule");
+    expect_equal(rise[1], -1, "the silent band unpaired stays clear");
+  endtask
+
   initial begin
     string proto_file;
     if (!$value$plusargs("CFR_PROTO=%s", proto_file)) proto_file = "doc/interface/cfr_proto.rst";
@@ -748,6 +980,13 @@ module dr_model_selftest;
     check_ddc_queue();
     check_rx_window();
     check_capture();
+    check_pair_bins(DR_SOURCE_PARTNER, 1, '{8192, 8192}, '{0, 1});
+    check_pair_bins(DR_SOURCE_JOINT, 1, '{12800, 6400}, '{0, 1});
+    check_pair_bins(DR_SOURCE_PARTNER, 0, '{0, 0}, '{0, 0});
+    check_pair_bins(DR_SOURCE_JOINT, 0, '{11520, 2816}, '{0, 0});
+    check_pair_alignment();
+    check_pair_swap();
+    check_pair_protect();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS");
     else $display("FAIL");

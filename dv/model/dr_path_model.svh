@@ -42,7 +42,8 @@ class dr_path_model;
   function dr_pair_t step(longint t, dr_path_cfg_t cfg, bit commit, bit frame_strobe,
                           bit beat_valid[DR_MAX_CARRIERS], dr_iq_t beat_data[DR_MAX_CARRIERS],
                           logic [31:0] sync_phase[DR_MAX_CARRIERS], dr_side_t side,
-                          bit protect_clear);
+                          bit protect_clear, longint unsigned partner_sum = 0,
+                          logic [31:0] pair_threshold = 0);
     dr_pair_t pair;
     bit busy;
     pair = duc.step(t, cfg.duc, commit, frame_strobe, beat_valid, beat_data, sync_phase, side);
@@ -52,8 +53,8 @@ class dr_path_model;
     if (busy) all_busy_cycles++;
     pair = clipper.step(pair, cfg.cfr);
     actuator_input = pair;
-    pair = dpd.step(pair, !cfg.dpd_enable);
-    return txout.step(pair, cfg.txout, protect_clear);
+    pair = dpd.step(pair, !cfg.dpd_enable, cfg.pair);
+    return txout.step(pair, cfg.txout, protect_clear, cfg.pair, partner_sum, pair_threshold);
   endfunction
 
 endclass

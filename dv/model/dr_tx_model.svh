@@ -14,6 +14,7 @@ class dr_tx_model;
   dr_path_cfg_t  active[DR_MAX_PATHS];
   dr_tdd_cfg_t   shadow_table;
   logic [DR_MAX_PATHS-1:0] shadow_enable;
+  logic [DR_MAX_PAIRS-1:0] shadow_pair;
   dr_path_cfg_t  committed[DR_MAX_PATHS];
 
   // Actuator front end per path
@@ -22,6 +23,7 @@ class dr_tx_model;
   bit                     lut_bank[DR_MAX_PATHS];
   logic [31:0]            sample_delay[DR_MAX_PATHS];
   logic [31:0]            bin_delay[DR_MAX_PATHS];
+  logic [31:0]            struct_source[DR_MAX_PATHS];
   dr_dpd_req_t            dpd_requests[DR_MAX_PATHS][$];
 
   // Set when a port monitor feeds every actuator request with request(),
@@ -32,6 +34,10 @@ class dr_tx_model;
   // A PATH_CMD clear reaches dr_txout one cycle after the write takes
   // effect, because the path registers it once
   bit                     protect_clear_written[DR_MAX_PATHS];
+
+  // Pair pulse of the loop as it reaches both actuators of a pair, set by a
+  // test for the next step only
+  bit                     pair_pulse[DR_MAX_PAIRS];
 
   // Time
   bit            running;
@@ -61,12 +67,15 @@ class dr_tx_model;
       lut_bank[p] = 0;
       sample_delay[p] = 0;
       bin_delay[p] = 0;
+      struct_source[p] = 0;
       dpd_requests[p].delete();
       protect_clear[p] = 0;
       protect_clear_written[p] = 0;
     end
     shadow_table = '0;
     shadow_enable = '0;
+    shadow_pair = '0;
+    foreach (pair_pulse[k]) pair_pulse[k] = 0;
     tdd.reset();
   endfunction
 
@@ -80,6 +89,11 @@ class dr_tx_model;
     origin = release_cycle + RESET_RELEASE;
     for (int p = 0; p < paths; p++) path[p].reset(origin);
     running = 1;
+  endfunction
+
+  // The partner of a path, or -1 for the last path of an odd build
+  function int partner_of(int p);
+    return ((p ^ 1) < paths) ? (p ^ 1) : -1;
   endfunction
 
   function bit dac_expected_valid(longint cycle);
@@ -100,6 +114,10 @@ class dr_tx_model;
     end
     if (address == 18'h01C) begin
       shadow_enable = data[7:0];
+      return 2'b00;
+    end
+    if (address == 18'h020) begin
+      for (int k = 0; k < DR_MAX_PAIRS; k++) shadow_pair[k] = data[k] && (2 * k + 1 < paths);
       return 2'b00;
     end
     if (address >= 18'h00100 && address < 18'h00200) begin
@@ -186,9 +204,12 @@ class dr_tx_model;
         req.structure.enable = data[7:0];
         req.structure.sample_delay = sample_delay[p];
         req.structure.bin_delay = bin_delay[p];
+        for (int k = 0; k < DR_MAX_BRANCHES; k++)
+          req.structure.source[k] = dr_index_source_e'(struct_source[p][2*k+:2]);
         if (actuator_from_port) return 2'b00;
         return path[p].dpd.request(req) ? 2'b10 : 2'b00;
       end
+      12'h0AC: struct_source[p] = {16'd0, data[15:0]};
       12'h0A4: begin
         dr_dpd_req_t req;
         req = '0;
@@ -211,6 +232,9 @@ class dr_tx_model;
     bit commit;
     dr_tdd_model::timer_table_t load;
     bit pending_before[DR_MAX_PATHS][2];
+    bit partner_pending[DR_MAX_PATHS];
+    bit clear_next[DR_MAX_PATHS];
+    longint unsigned partner_sum[DR_MAX_PATHS];
 
     // Commit decision and apply
     load = '{table_: shadow_table, path_enable: shadow_enable};
@@ -219,10 +243,15 @@ class dr_tx_model;
       for (int p = 0; p < paths; p++) begin
         committed[p] = shadow[p];
         committed[p].enable = shadow_enable[p];
+        committed[p].pair = shadow_pair[p/2] && partner_of(p) >= 0;
         path[p].build_done(dr_cfr_builder::build(committed[p].duc));
       end
     end
     if (commit) for (int p = 0; p < paths; p++) active[p] = committed[p];
+
+    // Window sums crossing between the paths of a pair
+    for (int p = 0; p < paths; p++)
+      partner_sum[p] = (partner_of(p) >= 0) ? path[partner_of(p)].txout.exchanged_sum() : 0;
 
     for (int p = 0; p < paths; p++) begin
       dr_side_t side;
@@ -236,11 +265,27 @@ class dr_tx_model;
         sync_phase[c] = (source < paths) ? path[source].duc.phase_of(c, t - 1) : 32'd0;
       for (int b = 0; b < 2; b++) pending_before[p][b] = path[p].dpd.bank_pending[b];
       dac[p] = path[p].step(t, active[p], commit, frame_strobe, beat_valid[p], beat_data[p],
-                            sync_phase, side, protect_clear[p]);
-      protect_clear[p] = protect_clear_written[p];
-      protect_clear_written[p] = 0;
-      if (frame_strobe) path[p].dpd.frame_strobe(pending_before[p]);
+                            sync_phase, side, protect_clear[p], partner_sum[p],
+                            active[p & ~1].txout.protect_threshold);
     end
+
+    // A clear of either path of a pair clears both
+    for (int p = 0; p < paths; p++)
+      clear_next[p] = protect_clear_written[p] ||
+          (active[p].pair && partner_of(p) >= 0 && protect_clear_written[partner_of(p)]);
+    for (int p = 0; p < paths; p++) begin
+      protect_clear[p] = clear_next[p];
+      protect_clear_written[p] = 0;
+    end
+
+    // Powers, pending flags and swaps, with the partner's flags of this cycle
+    for (int p = 0; p < paths; p++)
+      partner_pending[p] = (partner_of(p) >= 0) ? path[partner_of(p)].dpd.pair_pending : 0;
+    for (int p = 0; p < paths; p++)
+      path[p].dpd.end_cycle((partner_of(p) >= 0) ? path[partner_of(p)].dpd : null,
+                            pending_before[p], partner_pending[p], frame_strobe,
+                            pair_pulse[p/2]);
+    foreach (pair_pulse[k]) pair_pulse[k] = 0;
   endfunction
 
 endclass

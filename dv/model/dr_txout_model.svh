@@ -7,6 +7,7 @@ class dr_txout_model;
   localparam int unsigned BLOCK_CYCLES = 1024;
   localparam int unsigned BLOCK_HISTORY = 16;
   localparam int unsigned AVG_UPDATE_DELAY = 18;
+  localparam int unsigned PAIR_EXCHANGE_CYCLES = 3;
 
   typedef struct {
     longint          index;
@@ -21,6 +22,9 @@ class dr_txout_model;
   longint unsigned recent_power[$];
   bit protect;
   longint unsigned window_sum_before;
+
+  // Window sums of the last three cycles, oldest first, for the pair compare
+  longint unsigned recent_sums[$];
   bit protect_event;
   longint saturations;
   longint protect_events;
@@ -59,6 +63,8 @@ class dr_txout_model;
     repeat (PROTECT_CYCLES) recent_power.push_back(0);
     protect = 0;
     window_sum_before = 0;
+    recent_sums.delete();
+    repeat (PAIR_EXCHANGE_CYCLES) recent_sums.push_back(0);
     protect_event = 0;
     saturations = 0;
     protect_events = 0;
@@ -180,9 +186,19 @@ class dr_txout_model;
     return out;
   endfunction
 
+  // Own window sum that the partner compares in the coming step, sent through
+  // our pair_power flop and its input register
+  function longint unsigned exchanged_sum();
+    return recent_sums[0];
+  endfunction
+
   // The gain of the pair that came in the previous cycle is chosen now, with
   // this cycle's protect and configuration. protect_clear acts after the step.
-  function dr_pair_t step(dr_pair_t in, dr_txout_cfg_t cfg, bit protect_clear);
+  // In pair mode the sum of both windows that completed three cycles ago is
+  // compared with the even path's threshold instead of the own rule.
+  function dr_pair_t step(dr_pair_t in, dr_txout_cfg_t cfg, bit protect_clear,
+                          bit pair_mode = 0, longint unsigned partner_sum = 0,
+                          logic [31:0] pair_threshold = 0);
     dr_pair_t out;
     longint unsigned window_sum;
     bit trip;
@@ -200,12 +216,18 @@ class dr_txout_model;
 
     // The sum of the previous cycle is compared with this cycle's threshold,
     // which matters when a commit sets the threshold under a high sum
-    trip = cfg.protect_threshold != 0 &&
-        window_sum_before > 16 * longint'(cfg.protect_threshold);
+    if (pair_mode)
+      trip = pair_threshold != 0 &&
+          recent_sums[0] + partner_sum > 16 * longint'(pair_threshold);
+    else
+      trip = cfg.protect_threshold != 0 &&
+          window_sum_before > 16 * longint'(cfg.protect_threshold);
     protect_event = trip && (!protect || protect_clear);
     if (protect_event) protect_events++;
     protect = trip || (protect && !protect_clear);
     window_sum_before = window_sum;
+    recent_sums.push_back(window_sum);
+    void'(recent_sums.pop_front());
     meters(out, cfg);
     return out;
   endfunction
