@@ -28,6 +28,11 @@ class dr_dpd_model;
   bit             pair_pending;
   bit             pair_wait;
 
+  // A pending bank became active at the end of the cycle last stepped. The
+  // requests of that cycle are judged against the state before the swap,
+  // which still had a pending bank, so every one of them is refused.
+  bit             swapped;
+
   // Gated samples, newest at the back
   tap_t           history[$];
   dr_pair_t       waiting[$];
@@ -50,6 +55,7 @@ class dr_dpd_model;
     pair_mode = 0;
     pair_pending = 0;
     pair_wait = 0;
+    swapped = 0;
     foreach (structure[b]) structure[b] = '0;
     foreach (lut[b, k, i]) lut[b][k][i] = '0;
     history.delete();
@@ -86,6 +92,7 @@ class dr_dpd_model;
 
   // Request accepted in the current cycle, returns 1 when refused
   function bit request(dr_dpd_req_t req);
+    if (swapped) return 1;
     case (req.op)
       DR_DPD_OP_LUT: begin
         if (req.bank == active_bank || bank_pending[req.bank] || req.branch >= branches)
@@ -187,6 +194,7 @@ class dr_dpd_model;
   function dr_pair_t step(dr_pair_t in, bit bypass, bit pair = 0);
     dr_pair_t selected;
     pair_mode = pair;
+    swapped = 0;
 
     // Gate and record the newest pair
     for (int lane = 0; lane < DR_LANES; lane++) begin
@@ -241,7 +249,10 @@ class dr_dpd_model;
     swap = pair_mode && pair_pending && partner_pending && (strobe || pulse);
     pair_wait = pair_mode && pending && !swap && !partner_pending;
     pair_pending = pair_mode && pending && !swap;
-    if (swap || (!pair_mode && strobe)) frame_strobe(pending_before);
+    if (swap || (!pair_mode && strobe)) begin
+      frame_strobe(pending_before);
+      swapped = pending;
+    end
   endfunction
 
 endclass

@@ -877,6 +877,11 @@ module dr_model_selftest;
                                 "pulse with one pair_pending flag changes nothing");
       if (t == 603) expect_true(dpd[0].active_bank == 0 && dpd[1].active_bank == 0,
                                 "both paths swapped at the second pulse");
+      if (t == 603) begin
+        commit.bank = 1;
+        expect_true(dpd[0].request(commit), "commit in the cycle of the pair swap refused");
+      end
+      if (t == 604) expect_true(!dpd[0].request(commit), "commit after the pair swap accepted");
 
       // Output pairs, bypass before the first swap
       if (t >= 30)
