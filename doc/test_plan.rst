@@ -370,7 +370,14 @@ nonzero values stays as well.
        model records it cycle by cycle, so a lost or doubly counted sample
        next to a read fails
    * - ``model_selftest``
-     - The reference model's own checks, without RTL
+     - The reference model's own checks, without RTL. For pairs: the
+       partner and joint bins of the actuator example (64 and 32 give 50),
+       paired and unpaired, the partner power lined up with the own sample
+       and dropped three cycles after ``pair`` falls, the swap example of
+       the actuator section with a strobe and a pulse that find one flag
+       set, a refused commit in the swap cycle, and the pair protection
+       example (``protect`` in cycle 110, backoff from 117), each band alone
+       below its threshold, and one band above the pair threshold
 
 Receive tests
 =============

@@ -129,6 +129,17 @@ after its effect, so the write is always known by then, and it never goes in
 ahead of the samples of an earlier cycle. The response of an actuator write
 is compared with the model's prediction once it arrives.
 
+The model steps the two paths of a pair as a unit. Before any path steps, it
+takes the window sums that each output stage completed three cycles earlier
+and hands them to the partner. After every path has stepped, each actuator
+gets its partner's power of the pair that entered three cycles before, and
+then the strobe or pair swap is applied from both pending flags of the
+cycle. The order in which the paths are stepped therefore never matters. An
+actuator request in the cycle of a strobe or pair swap is judged against
+the state before the swap and is refused. The loop's pair pulse is not
+built yet, so a test sets it in the model (``pair_pulse``) for the cycle in
+which it reaches both actuators.
+
 The reset helpers of ``dr_env`` are ``reset_assert`` (drops ``rst_n`` at a
 random point inside a cycle, or at ``+RESET_PHASE_PS=<n>`` after an edge),
 ``reset_release`` (raises it a quarter period after an edge),
