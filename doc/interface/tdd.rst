@@ -356,22 +356,47 @@ Closed window
 After reset every path is not receive live, ``side.epoch`` is 0 and no
 switch point is pending. A resynchronization in cycle ``t`` (a first
 strobe, a mismatching strobe, or a taken commit whose frame length clears
-``sync``) makes every path not receive live from cycle ``t + 3`` and
-cancels every switch point from ``t + 3`` on. The window stays closed, the
-continuous bit notwithstanding, until the path's next switch point, which
-comes from the first boundary of the newly synchronized timer. Commits taken
-in the meantime stay pending for that switch point. The receive side has no
-look-ahead, so unlike the TX windows it closes at once instead of at the
-ADC time of the strobe.
+``sync``) cancels every switch point of every path from ``t + 3`` on. The
+next switch point of each path comes from the first boundary of the newly
+synchronized timer, and commits taken in the meantime stay pending for it.
+
+What happens to the window in the meantime depends on the continuous bit of
+the receive table in effect in cycle ``t + 2``:
+
+* A path whose bit is clear (a TDD path) is not receive live from
+  ``t + 3`` until its next switch point. The receive side has no
+  look-ahead, so unlike the TX windows it closes at once instead of at the
+  ADC time of the strobe.
+* A path whose bit is set (held open for continuous reception) stays
+  receive live, so its window field stays 1 in every cycle. Its samples
+  keep flowing with the settings of its last switch point, because the
+  realignment is a timing event of the transmit side that does not concern
+  it. Only its switch points are cancelled, so ``side.frame_start`` stays 0
+  and ``side.epoch`` keeps its value until the first switch point of the
+  new timer, where switch points, epoch changes and the frame-start flag
+  resume as usual.
+* A path that is not receive live, after reset or a resynchronization,
+  stays so until its next switch point, whatever the bit of a pending
+  commit.
+
+For example, a path committed with the continuous bit set and switch
+points every frame sees a mismatching strobe. Its window field stays 1 and
+no pair is dropped. A commit taken one cycle after the mismatch (which
+clears the continuous bit and retunes a carrier) stays pending, the path
+keeps receiving with the old settings and the continuous bit, and both
+take effect together at the first switch point of the resynchronized
+timer, where ``side.epoch`` toggles and the window follows the new table
+from then on.
 
 Resynchronizations that follow each other closer than three cycles apart,
 for example two mismatching strobes in consecutive cycles, each apply this
 rule from their own cycle. The earliest one therefore decides: with
-resynchronizations in ``t`` and ``t + 1``, every path is not receive live
-from ``t + 3``, and a switch point in ``t + 3`` is cancelled. A later one
-never reopens the window or brings back a switch point. A switch point in
-``t + 2`` or earlier still happens, so the path is receive live in that
-cycle and closes in ``t + 3``.
+resynchronizations in ``t`` and ``t + 1``, every switch point from ``t + 3``
+on is cancelled and every TDD path is not receive live from ``t + 3``. A
+later one never reopens a window or brings back a switch point, and never
+closes a continuous path. A switch point in ``t + 2`` or earlier still
+happens, so the path is receive live in that cycle, and the continuous bit
+that it applies decides whether the path closes in ``t + 3``.
 
 Receive commit
 ~~~~~~~~~~~~~~

@@ -302,7 +302,8 @@ module dr_tdd_rx
           if (take_q) begin
             pending_q <= 1'b1;
           end
-          if (resync_q) begin
+          // A realignment never closes a path held open for continuous reception
+          if (resync_q && !continuous_q) begin
             live_q <= 1'b0;
           end
         end
@@ -382,6 +383,10 @@ module dr_tdd_rx
 
     a_switch_at_frame_start :
     assert property (@(posedge clk) disable iff (!rst_n) rx_switch[p] |-> rx_side[p].frame_start);
+
+    // Continuous reception rides through a realignment
+    a_continuous_stays_live :
+    assert property (@(posedge clk) disable iff (!rst_n) live_q && continuous_q |=> live_q);
 
     a_frame_start_live :
     assert property (@(posedge clk) disable iff (!rst_n) switch_q |-> live_q);
