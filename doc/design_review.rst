@@ -453,3 +453,36 @@ specification and the ports of ``dr_cap`` alone.
      - ``cap_reset_write`` reads both buffers back in full after six resets
        at random cycles in the writes, and ``cap_reset`` after resets in
        every other phase of a capture
+
+Continuous reception across a realignment
+=========================================
+
+Continuous reception was changed after the receive chain had closed, and
+the change had the same review as the dual-band plan beside it. No fault
+was shown. The row keeps the case that led to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R25
+     - A mismatching strobe on a radio whose path 0 is held open for
+       continuous reception. The realignment closed the receive window of
+       every path until the resynchronized timer's first switch point, so
+       path 0 dropped up to a frame of uplink samples for a timing event
+       of the transmit side that does not concern it.
+     - medium
+     - A realignment still closes the windows of TDD paths and cancels
+       every switch point, but a path whose receive table in effect has
+       the continuous bit set stays receive live with its last settings.
+       Switch points, epoch changes and the frame-start flag resume from
+       the first boundary of the resynchronized timer.
+     - ``rx_strobe_resync`` (top level), with continuous and TDD paths
+       across single mismatching strobes, two in consecutive cycles, a
+       commit pending across the realignment and a taken commit that
+       clears ``sync``, and ``rx_tdd_timing`` against its own calculation

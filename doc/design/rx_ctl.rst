@@ -70,10 +70,14 @@ boundary cycle, so the countdown of that boundary starts one cycle after
 the last one has finished, and the committed settings change only at the
 end of that cycle. ``a_one_countdown`` checks it.
 
-A resynchronization cancels the countdown and clears the live flag of
-every path two cycles after the event, so the window field is zero from the
-third cycle. A commit taken meanwhile leaves its pending flag set, and the
-next switch point carries it.
+A resynchronization cancels the countdown of every path two cycles after
+the event. It also clears the live flag of a path whose active table has
+the continuous bit clear, so the window field of a TDD path is zero from the
+third cycle. A path held open for continuous reception keeps its live flag
+and its active table, because a realignment of the transmit timing does
+not concern it, and ``a_continuous_stays_live`` checks that it never
+closes. A commit taken meanwhile leaves its pending flag set, and the next
+switch point carries it.
 
 Register pages
 --------------

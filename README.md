@@ -411,7 +411,7 @@ open.
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Three tests are independent of the model. `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`) drive `dr_rx_path` alone, with the receive window computed by the testbench. `rx_tdd_timing` checks the receive timing of `dr_tdd` through `dr_dfe` on two paths against its own calculation from the specification: the window and frame-start flags of every cycle, the cycle in which each switch point with a commit starts or stops a carrier, the receive epoch and the timer's events, over commits at random frame positions and moved, doubled and missing strobes. The sample values at the receive ports of the product are still compared with the model only | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,232 um2 (`dr_rx_path` in the flow), 43% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops. The compensation queue holds 54 code changes (756 flops), because releases may come one per block end, eight cycles apart, whatever the analog latency. Each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | Only the compensation was made smaller (894 um2 per path). The second carrier copy stays, because the committed copy can change within five cycles of a switch point, for example with a commit at the first strobe and another at the next boundary (receive gain control design, section "Settings in the receive path"). Dropping it would need a limit on the receive offset or a longer hold of the committed copy, both changes to the timer's specified behaviour |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +656 ps, with the half-band engine as the worst unit |
-| A strobe realignment closes the receive window of every open path from three cycles after the mismatching strobe, continuous reception included, and the window stays closed until the next frame position 0. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD timer, "Receive window and switch point" and "Closed window"), because the receive side has no look-ahead to place the new frame's windows. Two mismatching strobes in consecutive cycles close the window from the first one (`rx_strobe_resync`). Keeping continuous reception open across a realignment would change a written rule and needs a review |
+| A strobe realignment closes the receive window of every TDD path from three cycles after the mismatching strobe until the path's next switch point, from the first boundary of the resynchronized timer. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD timer, "Receive window and switch point" and "Closed window"), because the receive side has no look-ahead to place the new frame's windows. Paths held open for continuous reception are not closed and keep their last settings until that switch point, and two mismatching strobes in consecutive cycles close the TDD windows from the first one (`rx_strobe_resync`) |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
 | The loop proof is bounded at depth 24 and covers `dr_loop_regen` with `dr_loop_writer` only. The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide the clipper bound within 29 minutes. It follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
