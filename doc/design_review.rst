@@ -355,7 +355,8 @@ bench against the reference model.
    * - R16
      - Two mismatching frame strobes in consecutive cycles, ``t`` and
        ``t + 1``, with continuous reception on one path and offsets of -37
-       and -19. The receive window of every open path closes in ``t + 3``
+       and -19. The receive window of every open path (continuous
+       reception included, before R25) closes in ``t + 3``
        in the RTL and one cycle later in the reference model, which also
        lets a switch point in ``t + 3`` through. The specification did not
        spell out which of the two decides.
