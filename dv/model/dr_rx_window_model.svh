@@ -116,7 +116,8 @@ class dr_rx_window_model;
           commit_since_switch[p] = 0;
         end
       end
-      if (cancel_from >= 0 && t >= cancel_from) live[p] = 0;
+      // The continuous bit in effect since t + 2 keeps the path live
+      if (cancel_from >= 0 && t >= cancel_from && !receive_timing[p].continuous) live[p] = 0;
       side[p].window = open_at(p, position[p]);
       side[p].epoch = epoch[p];
     end

@@ -481,24 +481,121 @@ endclass
 // beats of carriers 0 to 2 at 122.88 MS/s, whose reference cycles take every
 // schedule slot between them. Their sinks must be always ready, so that each
 // beat is taken in the first cycle it is presented.
+//
+// Besides the model's flag, a test can state spans of cycles whose window
+// flag it knows, spans without a frame start, and the switch points whose
+// frame start each probe carrier must carry.
 class dr_rx_window_listener extends dr_rx_model_listener;
   // From dr_rx_path to dr_ddc (6) and on to the first presented cycle (22)
   localparam longint BEAT_LAG = 28;
   localparam int unsigned PROBE_CARRIERS = 3;
 
-  bit     model_flag      [DR_MAX_PATHS][longint];
-  longint compared        [DR_MAX_PATHS];
-  longint last_compared   [DR_MAX_PATHS];
-  longint gaps            [DR_MAX_PATHS];
-  longint flag_mismatches [DR_MAX_PATHS];
-  longint model_disagrees;
-  longint closed_runs     [DR_MAX_PATHS];
-  bit     last_flag       [DR_MAX_PATHS];
+  typedef struct {
+    longint from;
+    longint upto;
+    bit     window;
+    string  label;
+    longint checked;
+    longint wrong;
+  } span_t;
+
+  typedef struct {
+    longint cycle;
+    string  label;
+    int     seen;
+    int     carried;
+  } switch_t;
+
+  bit      model_flag      [DR_MAX_PATHS][longint];
+  longint  compared        [DR_MAX_PATHS];
+  longint  last_compared   [DR_MAX_PATHS];
+  longint  gaps            [DR_MAX_PATHS];
+  longint  flag_mismatches [DR_MAX_PATHS];
+  longint  model_disagrees;
+  longint  closed_runs     [DR_MAX_PATHS];
+  bit      last_flag       [DR_MAX_PATHS];
+
+  // Expectations of the test
+  span_t   window_spans    [DR_MAX_PATHS][$];
+  span_t   quiet_spans     [DR_MAX_PATHS][$];
+  switch_t switch_points   [DR_MAX_PATHS][$];
+  longint  silent_until    [DR_MAX_PATHS];
+  longint  last_beat       [DR_MAX_PATHS][PROBE_CARRIERS];
+  longint  early_beats     [DR_MAX_PATHS];
+  longint  stray_starts    [DR_MAX_PATHS];
 
   function new(dr_rx_chain_model model, dr_rx_scoreboard scoreboard, dr_rx_coverage coverage,
                int unsigned paths, int unsigned carriers);
     super.new(model, scoreboard, coverage, paths, carriers);
-    for (int p = 0; p < DR_MAX_PATHS; p++) last_compared[p] = -1;
+    for (int p = 0; p < DR_MAX_PATHS; p++) begin
+      last_compared[p] = -1;
+      silent_until[p] = -1;
+      for (int c = 0; c < PROBE_CARRIERS; c++) last_beat[p][c] = -1;
+    end
+  endfunction
+
+  // The window flag of path p is the given value in every cycle from..upto
+  function void expect_window(int p, longint from, longint upto, bit window, string label);
+    window_spans[p].push_back('{from, upto, window, label, 0, 0});
+  endfunction
+
+  // No frame start in from..upto
+  function void expect_quiet(int p, longint from, longint upto, string label);
+    quiet_spans[p].push_back('{from, upto, 0, label, 0, 0});
+  endfunction
+
+  // A switch point in this cycle, so the first beat of every probe carrier
+  // for it or a later cycle carries the frame start and is at most two
+  // cycles late
+  function void expect_switch(int p, longint cycle, string label);
+    switch_points[p].push_back('{cycle, label, 0, 0});
+  endfunction
+
+  // No probe beat for a cycle before this one
+  function void expect_silence(int p, longint upto);
+    silent_until[p] = upto;
+  endfunction
+
+  local function void check_stated(int p, int c, longint m, bit window, bit frame_start);
+    bit explained = 0;
+
+    if (m < silent_until[p]) begin
+      early_beats[p]++;
+      if (early_beats[p] <= 5)
+        $display("rx window: path %0d carrier %0d: beat for cycle %0d, none expected before %0d",
+                 p, c, m, silent_until[p]);
+    end
+
+    foreach (window_spans[p][i]) begin
+      if (m < window_spans[p][i].from || m > window_spans[p][i].upto) continue;
+      window_spans[p][i].checked++;
+      if (window != window_spans[p][i].window) begin
+        window_spans[p][i].wrong++;
+        if (window_spans[p][i].wrong <= 5)
+          $display("rx window: path %0d cycle %0d: window %0b, expected %0b (%s)", p, m, window,
+                   window_spans[p][i].window, window_spans[p][i].label);
+      end
+    end
+
+    foreach (switch_points[p][i]) begin
+      if (switch_points[p][i].cycle > m || switch_points[p][i].cycle <= last_beat[p][c]) continue;
+      explained = 1;
+      switch_points[p][i].seen++;
+      if (frame_start && m - switch_points[p][i].cycle < 3) switch_points[p][i].carried++;
+      else
+        $display("rx window: path %0d carrier %0d: beat for cycle %0d, frame start %0b, switch point %0d (%s)",
+                 p, c, m, frame_start, switch_points[p][i].cycle, switch_points[p][i].label);
+    end
+
+    if (frame_start && !explained)
+      foreach (quiet_spans[p][i]) begin
+        if (m < quiet_spans[p][i].from || m > quiet_spans[p][i].upto) continue;
+        stray_starts[p]++;
+        if (stray_starts[p] <= 5)
+          $display("rx window: path %0d carrier %0d: frame start for cycle %0d (%s)", p, c, m,
+                   quiet_spans[p][i].label);
+      end
+    last_beat[p][c] = m;
   endfunction
 
   virtual function void cycle_checked(longint n, dr_rx_ports_t now);
@@ -508,7 +605,10 @@ class dr_rx_window_listener extends dr_rx_model_listener;
       model_flag[p][n] = model.side_at[p][n].window;
       for (int c = 0; c < PROBE_CARRIERS; c++) begin
         bit expected;
-        if (!(now.tvalid[p][c] && now.tready[p][c]) || !model_flag[p].exists(m)) continue;
+        if (!(now.tvalid[p][c] && now.tready[p][c])) continue;
+        check_stated(p, c, m, now.tuser[p][c][DR_RX_TUSER_WINDOW],
+                     now.tuser[p][c][DR_RX_TUSER_FRAME_START]);
+        if (!model_flag[p].exists(m)) continue;
         expected = model_flag[p][m];
         if (model.tvalid[p][c] && model.tuser[p][c][DR_RX_TUSER_WINDOW] != expected)
           model_disagrees++;
@@ -534,20 +634,93 @@ class dr_rx_window_listener extends dr_rx_model_listener;
       if (model_flag[p].exists(m - 4)) model_flag[p].delete(m - 4);
     end
   endfunction
+
+  // Every stated span fully read and right, and every switch point carried
+  function int unsigned stated_errors(int p);
+    int unsigned errors = 0;
+    foreach (window_spans[p][i]) begin
+      span_t span = window_spans[p][i];
+      $display("rx window: path %0d, %s: window %0b in cycles %0d to %0d, %0d read, %0d wrong",
+               p, span.label, span.window, span.from, span.upto, span.checked, span.wrong);
+      if (span.checked != span.upto - span.from + 1 || span.wrong != 0) errors++;
+    end
+    foreach (switch_points[p][i]) begin
+      switch_t point = switch_points[p][i];
+      $display("rx window: path %0d, %s: switch point %0d carried by %0d of %0d probe beats",
+               p, point.label, point.cycle, point.carried, point.seen);
+      if (point.seen != PROBE_CARRIERS || point.carried != PROBE_CARRIERS) errors++;
+    end
+    return errors + int'(early_beats[p] != 0) + int'(stray_starts[p] != 0);
+  endfunction
 endclass
 
-// Two mismatching frame strobes in consecutive cycles while path 0 receives
-// continuously and path 1 in its TDD windows, with every carrier running.
-// Beyond the usual port comparison, each path's window flag is compared
-// with the model in every cycle from the first switch point on.
+// Where the strobes of dr_rx_strobe_resync_test land, and the offsets
+class dr_rand_rx_resync_plan extends dr_rand_item;
+  rand bit          held_path;
+  rand int          offset         [2];
+  rand int unsigned early_lead;
+  rand int unsigned single_position;
+  rand int unsigned pending_lead;
+  rand int unsigned double_position;
+  rand int unsigned short_frame;
+
+  constraint c_offset {
+    foreach (offset[p]) offset[p] inside {[-120 : 120]};
+    offset[0] != offset[1];
+  }
+
+  // A strobe this many cycles after a decision lands before the switch
+  // point of that decision on both paths
+  constraint c_leads {
+    early_lead inside {[40 : 400]};
+    pending_lead inside {[40 : 400]};
+    foreach (offset[p]) {
+      early_lead + 40 <= 555 + offset[p];
+      pending_lead + 40 <= 555 + offset[p];
+    }
+  }
+
+  // Frame positions after every TDD receive window has opened again
+  constraint c_positions {
+    single_position inside {[2000 : 3400]};
+    double_position inside {[2000 : 3400]};
+  }
+
+  constraint c_short {short_frame inside {[600 : 1000]};}
+
+  function new(string name = "resync plan");
+    super.new(name);
+  endfunction
+
+  virtual function string convert2string();
+    return $sformatf(
+        "%s: path %0d held open, offsets %0d and %0d, early mismatch %0d after the decision, single at %0d, pending mismatch %0d after the decision, double at %0d, short frame %0d",
+        name,
+        held_path,
+        offset[0],
+        offset[1],
+        early_lead,
+        single_position,
+        pending_lead,
+        double_position,
+        short_frame
+    );
+  endfunction
+endclass
+
+// Strobe realignments with one path held open for continuous reception and
+// the other in its TDD windows, every carrier running. The steps are in run().
+// Each path's window flag is compared with the model in every cycle, and with
+// the test's own expectation in the spans that the realignments decide.
 class dr_rx_strobe_resync_test extends dr_rx_test_base;
-  // Frame position of the moved strobe, clear of the windows and the boundary
-  localparam longint MOVED_POSITION = 3000;
+  localparam longint DECISION_LEAD = 555;
 
   dr_rx_window_listener windows;
+  dr_rand_rx_resync_plan plan;
+  bit expected_epoch[2];
 
   function new();
-    cycle_limit = 80_000;
+    cycle_limit = 110_000;
   endfunction
 
   virtual function dr_rx_model_listener make_listener();
@@ -575,14 +748,98 @@ class dr_rx_strobe_resync_test extends dr_rx_test_base;
     return cfg;
   endfunction
 
+  // First switch point of a path after the last realignment in cycle t
+  function longint switch_after(int p, longint t);
+    return t + frame_length + 1 + longint'(plan.offset[p]);
+  endfunction
+
+  function longint latest_switch(longint t);
+    return switch_after(0, t) > switch_after(1, t) ? switch_after(0, t) : switch_after(1, t);
+  endfunction
+
+  // Moves the next strobe, which must not have been driven yet, so that the
+  // block sees it in cycle t
+  function void strobe_at(longint t);
+    env.strobe.move_next(t - longint'(env.strobe.next_block_strobe()));
+  endfunction
+
+  // What a realignment in t, and one in t + 1 for a double, must do
+  function void expect_realignment(longint t, bit double_strobe, int tdd_path, string label);
+    longint last;
+    last = double_strobe ? t + 1 : t;
+    windows.expect_window(tdd_path, t + 3, switch_after(tdd_path, last) - 1, 0,
+                          {label, ", TDD path closed"});
+    for (int p = 0; p < env.paths; p++) begin
+      windows.expect_quiet(p, t + 3, switch_after(p, last) - 1, label);
+      windows.expect_switch(p, switch_after(p, last), {label, ", first switch point"});
+    end
+  endfunction
+
+  task check_epochs(string when);
+    for (int p = 0; p < env.paths; p++) begin
+      bit [31:0] value;
+      read_address(dr_rx_regs::address(p, dr_rx_regs::RX_STATUS), value);
+      check(value[dr_rx_regs::STATUS_EPOCH] == expected_epoch[p] &&
+                model.window.epoch[p] == expected_epoch[p], $sformatf(
+            "RX_STATUS of path %0d %s: epoch %0b, model %0b, expected %0b",
+            p,
+            when,
+            value[dr_rx_regs::STATUS_EPOCH],
+            model.window.epoch[p],
+            expected_epoch[p]
+            ));
+    end
+  endtask
+
+  task check_timer(bit armed, bit taken, bit synchronized, string when);
+    bit [31:0] value;
+    reg_read("STATUS", value);
+    check(value[dr_reg_map::STATUS_ARMED] == armed && value[dr_reg_map::STATUS_TAKEN] == taken &&
+              value[dr_reg_map::STATUS_SYNCED] == synchronized, $sformatf(
+          "STATUS %s reads armed %0b, taken %0b, synchronized %0b, expected %0b %0b %0b",
+          when,
+          value[dr_reg_map::STATUS_ARMED],
+          value[dr_reg_map::STATUS_TAKEN],
+          value[dr_reg_map::STATUS_SYNCED],
+          armed,
+          taken,
+          synchronized
+          ));
+  endtask
+
+  // Every register of a receive page with the continuous bit replaced
+  task apply_rx_held(int p, bit continuous_on, bit retuned);
+    dr_rx_cfg_t value;
+    value = rx_cfg[p].pack(retuned);
+    value.timing.continuous = continuous_on;
+    apply_rx(p, value);
+  endtask
+
   virtual task run();
     dr_rand_tdd tdd;
-    int offsets[2] = '{-37, -19};
-    longint moved;
+    int held;
+    int other;
+    longint t1;
+    longint t2;
+    longint t3;
+    longint t4;
+    longint pending_decision;
+    longint short_decision;
+    longint first;
+    longint last_checked;
     bit [31:0] value;
 
-    // Transmit windows early in the frame, so that both receive windows are
-    // open at the moved strobe
+    plan = new();
+    plan.require(plan.randomize() with {
+                 held_path == 0 -> offset[0] < 0 && offset[1] >= 0;
+                 held_path == 1 -> offset[1] < 0 && offset[0] >= 0;
+                 });
+    plan.print();
+    held  = int'(plan.held_path);
+    other = 1 - held;
+
+    // Transmit windows early in the frame, so that the TDD receive windows
+    // are open at the moved strobes
     tdd = new("tdd");
     tdd.require(tdd.randomize() with {
                 frame_length == 4096;
@@ -599,7 +856,7 @@ class dr_rx_strobe_resync_test extends dr_rx_test_base;
     for (int p = 0; p < env.paths; p++) begin
       dr_rand_rx_path cfg;
       dr_rand_adc stimulus;
-      cfg = draw_path(p, offsets[p%2], p == 0);
+      cfg = draw_path(p, plan.offset[p], p == held);
       rx_cfg.push_back(cfg);
       apply_rx(p, cfg.pack());
       stimulus = draw_stimulus($sformatf("path %0d adc", p));
@@ -612,27 +869,102 @@ class dr_rx_strobe_resync_test extends dr_rx_test_base;
     arm_commit();
     start_strobes(2000);
 
-    // The strobe after strobe 2 moves to frame position 3000, and a second
-    // one follows in the next cycle. The later strobes keep to the second.
-    wait_until(strobe_cycle(2) + 1000);
-    moved = strobe_cycle(2) + MOVED_POSITION;
-    env.strobe.move_next(moved - strobe_cycle(3));
+    // Realignment cycles of the whole run
+    t1 = first_strobe + frame_length - DECISION_LEAD + longint'(plan.early_lead);
+    t2 = t1 + frame_length + longint'(plan.single_position);
+    pending_decision = t2 + 2 * frame_length - DECISION_LEAD;
+    t3 = pending_decision + longint'(plan.pending_lead);
+    t4 = t3 + frame_length + longint'(plan.double_position);
+    short_decision = t4 + 1 + 2 * frame_length - DECISION_LEAD;
+    first = t4 + 1 + 3 * frame_length;
+    last_checked = first + frame_length + 100;
+    info($sformatf(
+         "realignments at %0d, %0d, %0d (decision %0d), %0d and %0d, sync cleared at %0d, first strobe at %0d",
+         t1, t2, t3, pending_decision, t4, t4 + 1, short_decision, first));
+
+    // What they decide
+    for (int p = 0; p < env.paths; p++) begin
+      windows.expect_silence(p, switch_after(p, t1));
+      windows.expect_switch(p, switch_after(p, t1), "not yet live, first switch point");
+    end
+    expect_realignment(t2, 0, other, "single mismatch");
+    expect_realignment(t3, 0, other, "commit pending");
+    expect_realignment(t4, 1, held, "double mismatch");
+    for (int p = 0; p < env.paths; p++) begin
+      windows.expect_quiet(p, short_decision + 3, switch_after(p, first) - 1, "sync cleared");
+      windows.expect_switch(p, switch_after(p, first), "sync cleared, first switch point");
+    end
+    windows.expect_window(held, short_decision + 3, switch_after(held, first) - 1, 0,
+                          "sync cleared, TDD path closed");
+    windows.expect_window(held, switch_after(held, t1), switch_after(held, t3) - 1, 1,
+                          "held open across two realignments");
+    windows.expect_window(other, switch_after(other, t3), last_checked, 1,
+                          "held open across two realignments and a sync loss");
+    windows.expect_window(held, switch_after(held, first), last_checked, 1,
+                          "held open after the sync loss");
+
+    // Step 1: the first strobe takes the commit, and a mismatch after the
+    // first decision cancels its switch point before either path is live
+    wait_until(first_strobe + 100);
+    strobe_at(t1);
+    wait_until(first_strobe + frame_length + 300);
+    check_epochs("after the cancelled switch point");
+    wait_until(latest_switch(t1) + 200);
+    foreach (expected_epoch[p]) expected_epoch[p] = 1;
+    check_epochs("after the first switch point");
+
+    // Step 2: one mismatching strobe late in the frame
+    strobe_at(t2);
+
+    // Step 3: the commit is taken at the decision before a mismatch, stays
+    // pending, and turns the held path to TDD and the other to continuous
+    // reception at the first switch point of the new timer
+    wait_until(t2 + frame_length + 200);
+    apply_rx_held(held, 0, 1);
+    apply_rx_held(other, 1, 0);
+    arm_commit();
+    wait_until(t2 + frame_length + 1000);
+    strobe_at(t3);
+    wait_until(t3 + 3);
+    check_timer(0, 1, 1, "after the pending mismatch");
+    check_epochs("with the commit pending");
+    wait_until(latest_switch(t3) + 200);
+    foreach (expected_epoch[p]) expected_epoch[p] = 0;
+    check_epochs("after the pending commit applied");
+
+    // Step 4: two mismatching strobes in consecutive cycles
+    strobe_at(t4);
     env.strobe.double_next();
-    wait_until(moved + 2);
-    first_strobe = moved + 1 - 3 * frame_length;
-    info($sformatf("strobes at %0d and %0d, the next at %0d", moved, moved + 1, strobe_cycle(4)));
-    wait_until(strobe_cycle(6));
+
+    // Step 5: a commit whose frame length clears sync, then a first strobe
+    // without a commit and one that takes a commit turning the TDD path to
+    // continuous reception while it is not receive live
+    wait_until(t4 + 1 + frame_length + 200);
+    reg_write("TDD_FRAME_LENGTH", 32'(plan.short_frame));
+    reg_write("TDD_PERIOD", 32'd0);
+    for (int w = 0; w < DR_WINDOWS; w++) reg_write("WIN_START", 32'd0, 0, w);
+    arm_commit();
+    wait_until(short_decision + DECISION_LEAD + 40);
+    check_timer(0, 0, 0, "after the first strobe that kept sync clear");
+    apply_tdd(tdd);
+    apply_rx_held(held, 1, 1);
+    arm_commit();
+    check_epochs("with two commits pending");
+    wait_until(first + 3);
+    check_timer(0, 0, 1, "after the first strobe");
+    first_strobe = first;
+    wait_until(latest_switch(first) + 200);
+    foreach (expected_epoch[p]) expected_epoch[p] = 1;
+    check_epochs("after the switch point of the first strobe");
 
     reg_read("EVENT_STATUS", value);
-    check(value[2], $sformatf("EVENT_STATUS reads 0x%0h without the strobe mismatch bit", value));
+    check(value[dr_reg_map::EVENT_STROBE_MISMATCH], $sformatf(
+          "EVENT_STATUS reads 0x%0h without the strobe mismatch bit", value));
     for (int p = 0; p < env.paths; p++)
-      check(model.window.switches[p] >= 4, $sformatf(
-            "path %0d: %0d switch points, expected two before and two after the resync",
-            p,
-            model.window.switches[p]
-            ));
+      check(model.window.switches[p] >= 6, $sformatf(
+            "path %0d: %0d switch points, expected six or more", p, model.window.switches[p]));
 
-    quiesce(6);
+    quiesce(1);
     for (int p = 0; p < env.paths; p++) begin
       compare_counters(p);
       check_status(p);
@@ -649,7 +981,7 @@ class dr_rx_strobe_resync_test extends dr_rx_test_base;
            windows.closed_runs[p],
            windows.gaps[p]
            ));
-      check(windows.compared[p] >= 5 * frame_length, $sformatf(
+      check(windows.compared[p] >= 8 * frame_length, $sformatf(
             "path %0d: the window flag of only %0d cycles was compared", p, windows.compared[p]));
       check(windows.gaps[p] == 0, $sformatf(
             "path %0d: %0d gaps in the cycles whose window flag was compared", p, windows.gaps[p]));
@@ -658,6 +990,9 @@ class dr_rx_strobe_resync_test extends dr_rx_test_base;
             p,
             windows.flag_mismatches[p]
             ));
+      check(windows.stated_errors(p) == 0, $sformatf(
+            "path %0d: the window or frame-start flag differs from what the realignments decide",
+            p));
     end
     check(windows.model_disagrees == 0, $sformatf(
           "the model's own tuser disagrees with its window flag %0d times", windows.model_disagrees

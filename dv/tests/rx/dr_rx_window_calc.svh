@@ -165,7 +165,7 @@ class dr_rx_window_calc;
     return 1;
   endfunction
 
-  // Every path closes from t + 3, and no switch point from then on happens
+  // No switch point from t + 3 on happens, and every TDD path closes then
   local function void resynchronize(longint t);
     for (int p = 0; p < paths; p++) begin
       for (int i = pending[p].size() - 1; i >= 0; i--)
@@ -268,8 +268,10 @@ class dr_rx_window_calc;
       bit in_guard;
       longint modulus;
 
+      // A path held open for continuous reception stays live, and its
+      // switch point in m was cancelled with the others
       while (close_at[p].size() != 0 && close_at[p][0] <= m) begin
-        if (close_at[p][0] == m) receive_live[p] = 0;
+        if (close_at[p][0] == m && !rx_active[p].continuous) receive_live[p] = 0;
         void'(close_at[p].pop_front());
       end
 

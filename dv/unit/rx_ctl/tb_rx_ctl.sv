@@ -143,6 +143,7 @@ package tb_rx_ctl_pkg;
     longint position;
     longint switch_at;
     longint live_off_at;
+    int held_open;
     dr_tdd_cfg_t next_table;
     bit next_enable;
     dr_rx_timing_t next_timing;
@@ -157,6 +158,7 @@ package tb_rx_ctl_pkg;
       position = 0;
       switch_at = -1;
       live_off_at = -1;
+      held_open = 0;
       table_ = '0;
       enable = 0;
       timing = '0;
@@ -221,7 +223,10 @@ package tb_rx_ctl_pkg;
         end
       end else begin
         position = position == modulus() - 1 ? 0 : position + 1;
-        if (m == live_off_at) live = 0;
+        if (m == live_off_at) begin
+          if (!timing.continuous) live = 0;
+          else if (live) held_open++;
+        end
       end
       side.epoch  = epoch;
       side.window = live && (timing.continuous || !any_used() || !covered(position));
@@ -327,6 +332,7 @@ module tb_rx_ctl;
   int negative_switches = 0;
   int resyncs = 0;
   int unguarded_switches = 0;
+  int continuous_holds = 0;
   int window_cycles[P];
   bit auto_strobe = 0;
   bit take_sampled = 0;
@@ -888,11 +894,16 @@ module tb_rx_ctl;
     $display("checks %0d, switches %0d (%0d with a negative offset), resyncs %0d", checks,
              switches, negative_switches, resyncs);
     $display("%0d boundaries without a guard", unguarded_switches);
-    for (int p = 0; p < P; p++) $display("path %0d: %0d window cycles", p, window_cycles[p]);
+    for (int p = 0; p < P; p++) begin
+      $display("path %0d: %0d window cycles, held open across %0d resynchronizations", p,
+               window_cycles[p], paths[p].held_open);
+      continuous_holds += paths[p].held_open;
+    end
     if (switches < COMMITS) fail("too few receive switch points");
     if (negative_switches == 0) fail("no switch point with a negative offset");
     if (resyncs < 3) fail("too few resynchronizations");
     if (unguarded_switches == 0) fail("no switch point without a guard");
+    if (continuous_holds == 0) fail("no continuous path live across a resynchronization");
     for (int p = 0; p < P; p++) begin
       if (window_cycles[p] == 0) fail($sformatf("path %0d never had its receive window open", p));
     end
