@@ -50,6 +50,48 @@ module dr_cover_tdd (
   strobe_missing_seen : cover property (@(posedge clk) disable iff (!rst_n) strobe_missing);
 endmodule
 
+module dr_cover_tdd_rx
+  import dr_pkg::*;
+#(
+    parameter int unsigned PATHS = 8
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    resync,
+    input dr_rx_side_t [PATHS-1:0] rx_side
+);
+  // A TDD path closes at most three cycles after a resynchronization, so a
+  // window still open six cycles on, and in every cycle between, belongs to a
+  // path held open for continuous reception
+  localparam int unsigned HOLD_CYCLES = 6;
+
+  logic [ PATHS-1:0] open_since;
+  logic [       2:0] since_resync;
+  logic              counting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_since   <= '0;
+      since_resync <= '0;
+      counting     <= 1'b0;
+    end else if (resync) begin
+      for (int p = 0; p < PATHS; p++) open_since[p] <= rx_side[p].window;
+      since_resync <= '0;
+      counting     <= 1'b1;
+    end else if (counting) begin
+      for (int p = 0; p < PATHS; p++) open_since[p] <= open_since[p] && rx_side[p].window;
+      since_resync <= since_resync + 3'd1;
+      counting     <= since_resync != 3'(HOLD_CYCLES - 1);
+    end
+  end
+
+  for (genvar p = 0; p < PATHS; p++) begin : g_path
+    continuous_live_across_resync :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        counting && since_resync == 3'(HOLD_CYCLES - 1) && open_since[p] && rx_side[p].window);
+  end
+endmodule
+
 module dr_cover_feed (
     input logic clk,
     input logic rst_n,
@@ -171,6 +213,15 @@ bind dr_tdd dr_cover_tdd cover_tdd (
     .table_late     (table_late),
     .strobe_mismatch(strobe_mismatch),
     .strobe_missing (strobe_missing)
+);
+
+bind dr_tdd_rx dr_cover_tdd_rx #(
+    .PATHS(CFG.paths)
+) cover_tdd_rx (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .resync (resync),
+    .rx_side(rx_side)
 );
 
 bind dr_duc_feed dr_cover_feed cover_feed (

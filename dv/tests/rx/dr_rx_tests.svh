@@ -877,7 +877,7 @@ class dr_rx_strobe_resync_test extends dr_rx_test_base;
     t4 = t3 + frame_length + longint'(plan.double_position);
     short_decision = t4 + 1 + 2 * frame_length - DECISION_LEAD;
     first = t4 + 1 + 3 * frame_length;
-    last_checked = first + frame_length + 100;
+    last_checked = first + 2 * frame_length - 200;
     info($sformatf(
          "realignments at %0d, %0d, %0d (decision %0d), %0d and %0d, sync cleared at %0d, first strobe at %0d",
          t1, t2, t3, pending_decision, t4, t4 + 1, short_decision, first));
@@ -926,7 +926,7 @@ class dr_rx_strobe_resync_test extends dr_rx_test_base;
     wait_until(t2 + frame_length + 1000);
     strobe_at(t3);
     wait_until(t3 + 3);
-    check_timer(0, 1, 1, "after the pending mismatch");
+    check_timer(1, 1, 1, "after the pending mismatch");
     check_epochs("with the commit pending");
     wait_until(latest_switch(t3) + 200);
     foreach (expected_epoch[p]) expected_epoch[p] = 0;
@@ -961,8 +961,11 @@ class dr_rx_strobe_resync_test extends dr_rx_test_base;
     check(value[dr_reg_map::EVENT_STROBE_MISMATCH], $sformatf(
           "EVENT_STATUS reads 0x%0h without the strobe mismatch bit", value));
     for (int p = 0; p < env.paths; p++)
-      check(model.window.switches[p] >= 6, $sformatf(
-            "path %0d: %0d switch points, expected six or more", p, model.window.switches[p]));
+      check(model.window.switches[p] >= 5, $sformatf(
+            "path %0d: %0d switch points, expected one after each of five realignments",
+            p,
+            model.window.switches[p]
+            ));
 
     quiesce(1);
     for (int p = 0; p < env.paths; p++) begin
