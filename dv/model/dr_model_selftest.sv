@@ -661,6 +661,68 @@ module dr_model_selftest;
   endtask
 
 
+  // The continuous-reception example of the TDD section, "Closed window", on
+  // the table above: the path is held open from the first commit, a second
+  // commit that clears the continuous bit is taken at the decision in cycle
+  // 7495, and a mismatching strobe follows in 7496. The window stays open and
+  // the commit waits for the first switch point of the new timer in 11797.
+  task automatic check_rx_held_open();
+    dr_tdd_model tdd;
+    dr_rx_window_model receive;
+    dr_tdd_model::timer_table_t table_;
+    dr_rx_cfg_t load_rx[DR_MAX_PATHS];
+    longint switch_cycles[$];
+    longint takes[$];
+    tdd = new(1);
+    receive = new(1);
+    table_ = '{table_: '0, path_enable: 1};
+    table_.table_.frame_length = 4000;
+    table_.table_.period = 1000;
+    table_.table_.window[0] = '{enable: 1, start: 100, stop: 200};
+    foreach (load_rx[p]) begin
+      load_rx[p] = '0;
+      load_rx[p].enable = 1;
+      load_rx[p].timing.continuous = 1;
+      load_rx[p].timing.guard_tx_rx = 20;
+      load_rx[p].timing.guard_rx_tx = 10;
+      load_rx[p].timing.offset = 300;
+    end
+    tdd.arm(0);
+    for (longint t = 0; t < 14000; t++) begin
+      bit taken;
+      bit applied;
+      dr_rx_side_t side[DR_MAX_PATHS];
+      bit rx_switch[DR_MAX_PATHS];
+      longint r;
+      if (t == 5000) begin
+        foreach (load_rx[p]) load_rx[p].timing.continuous = 0;
+        tdd.arm(t);
+      end
+      receive.step(t, tdd, t == 50 || t == 4050 || t == 7496 || t == 11496, table_, load_rx, taken,
+                   applied, side, rx_switch);
+      if (taken) takes.push_back(t);
+      if (side[0].frame_start) switch_cycles.push_back(t);
+      if (t < 4351) continue;
+      if (t < 11797) begin
+        expect_true(side[0].window && side[0].epoch && rx_switch[0] == (t == 4351),
+                    $sformatf("held open with the first settings in cycle %0d", t));
+        continue;
+      end
+      r = (t - 11797) % 1000;
+      expect_equal(side[0].window, r < 90 || r >= 220, $sformatf("TDD window in cycle %0d", t));
+      expect_equal(rx_switch[0], t == 11797, $sformatf("rx_switch in cycle %0d", t));
+      expect_equal(side[0].epoch, 0, $sformatf("receive epoch in cycle %0d", t));
+    end
+    expect_equal(takes.size(), 2, "commits taken");
+    if (takes.size() == 2) expect_equal(takes[1], 7495, "second commit taken at the decision");
+    expect_equal(switch_cycles.size(), 2, "switch points");
+    if (switch_cycles.size() == 2) begin
+      expect_equal(switch_cycles[0], 4351, "first switch point");
+      expect_equal(switch_cycles[1], 7496 + 4000 + 1 + 300, "first switch point of the new timer");
+    end
+  endtask
+
+
   // The capture examples of the specification. The request is taken in
   // cycle 1,000 and the window opens in 1,300 with a ramp-up of four cycles.
   // Every observation sample carries its stream index, and the reference
@@ -747,6 +809,7 @@ module dr_model_selftest;
     check_ddc_dc();
     check_ddc_queue();
     check_rx_window();
+    check_rx_held_open();
     check_capture();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS");

@@ -956,12 +956,13 @@ class dr_rx_tdd_timing_test extends dr_test_base;
     timing.advance(longint'(env.sys.cycle));
     for (int p = 0; p < env.paths; p++) begin
       info($sformatf(
-           "path %0d: %0d probe beats compared (%0d in the window), %0d switch points (%0d cancelled), %0d frame starts, carrier 3: %0d beats over %0d runs",
+           "path %0d: %0d probe beats compared (%0d in the window), %0d switch points (%0d cancelled), held open across %0d resynchronizations, %0d frame starts, carrier 3: %0d beats over %0d runs",
            p,
            timing.compared[p],
            timing.open_cycles[p],
            timing.calc.switches[p].size(),
            timing.calc.cancelled[p],
+           timing.calc.held_open[p],
            timing.frame_starts[p],
            timing.last_beats[p],
            timing.last_runs[p]

@@ -81,6 +81,7 @@ class dr_rx_window_calc;
   dr_calc_rx_t          rx_active     [DR_MAX_PATHS];
   dr_calc_switch_done_t switches      [DR_MAX_PATHS]          [$];
   longint               cancelled     [DR_MAX_PATHS];
+  longint               held_open     [DR_MAX_PATHS];
 
   // Window and frame-start field per path and cycle at dr_rx_path
   bit                   window        [DR_MAX_PATHS][longint];
@@ -272,6 +273,7 @@ class dr_rx_window_calc;
       // switch point in m was cancelled with the others
       while (close_at[p].size() != 0 && close_at[p][0] <= m) begin
         if (close_at[p][0] == m && !rx_active[p].continuous) receive_live[p] = 0;
+        else if (close_at[p][0] == m && receive_live[p]) held_open[p]++;
         void'(close_at[p].pop_front());
       end
 
