@@ -370,7 +370,13 @@ nonzero values stays as well.
        model records it cycle by cycle, so a lost or doubly counted sample
        next to a read fails
    * - ``model_selftest``
-     - The reference model's own checks, without RTL
+     - The reference model's own checks, without RTL. Among them, the
+       receive window example of the TDD section and its continuous
+       reception case: a path held open from the first commit, a commit
+       that clears the continuous bit taken at the decision in cycle 7495
+       and a mismatching strobe in 7496. The window must stay 1 with the
+       first epoch in every cycle up to the first switch point of the new
+       timer (11797), where the epoch toggles and the TDD window takes over
 
 Receive tests
 =============
@@ -454,18 +460,46 @@ receive counter of every path with the model's count.
        the run after the reset is compared like the one before it
      - Reset in mid-traffic on every stream
    * - ``rx_strobe_resync``
-     - Two frame strobes in consecutive cycles at frame position 3000, both
-       mismatching, with path 0 in continuous reception at offset -37 and
-       path 1 in its TDD windows at offset -19, every carrier running.
-       Carriers 0 to 2 run at 122.88 MS/s behind consumers that are always
-       ready, so their beats carry the window flag of every cycle. The test
-       reads that flag back 28 cycles after the cycle at ``dr_rx_path`` and
-       compares it with the model's window in every cycle from the first
-       switch point on, with no cycle left out. It also needs the mismatch
-       bit of ``EVENT_STATUS`` and two switch points after the
-       resynchronization
-     - A resynchronization while every window is open, and a second one
-       before the first has closed them
+     - Five strobe realignments on two paths, one held open for continuous
+       reception and the other in its TDD windows, every carrier running.
+       ``dr_rand_rx_resync_plan`` draws which path is held open, one
+       negative and one non-negative offset and the frame positions of the
+       moved strobes, and ``dr_rand_rx_path`` the rest of each path.
+       (1) The first strobe takes the first commit, and a mismatch 40 to
+       400 cycles after the first decision cancels its switch point while
+       neither path is receive live. No probe beat may come before the first
+       switch point of the new timer. (2) A single mismatch late in the
+       frame. (3) A commit that turns the held path to TDD with retuned
+       carriers and the other path to continuous reception is taken at a
+       decision, and a mismatch follows 40 to 400 cycles later, before its
+       switch point. ``STATUS`` must show the commit taken and not yet
+       applied after the mismatch, and the new settings and the epoch
+       toggle must come at the first switch point of the new timer.
+       (4) Two mismatching strobes in consecutive cycles, roles swapped.
+       (5) A commit with a frame shorter than 1,024 cycles clears sync, the
+       next strobe keeps it clear, and the one after that takes a commit
+       that sets the continuous bit of the closed TDD path. Carriers 0 to 2
+       run at 122.88 MS/s behind consumers that are always ready, so their
+       beats carry the window flag of every cycle at ``dr_rx_path``, read
+       back 28 cycles later. The flag is compared with the model in every
+       cycle from the first switch point on, with no cycle left out. Apart
+       from the model, the test computes from the TDD section the cycles
+       ``t + 3`` of each realignment and the first switch point
+       ``t + F + 1 + o`` of the new timer (from the later strobe of a
+       double), and requires that the held path's window flag is 1 in
+       every cycle from its first switch point to its switch to TDD, and
+       the other path's from its switch to continuous reception to the end,
+       that a TDD path's flag is 0 in every cycle from ``t + 3`` to that
+       switch point, that no frame start comes in between, and that every
+       probe carrier carries the frame start of each first switch point
+       within two cycles. Every cycle of these spans must be read. The
+       receive epoch of ``RX_STATUS`` is read before and after each
+       switch point with a commit, ``STATUS.SYNCHRONIZED`` while sync is
+       clear, and the mismatch bit of ``EVENT_STATUS`` at the end
+     - A continuous path live across single, double and sync-clearing
+       realignments, a path not yet receive live at one, a commit pending
+       across one, and a switch from continuous reception to TDD and back
+       at the first switch point after one
    * - ``rx_tdd_timing``
      - The receive timing of ``dr_tdd`` through the product, against
        ``dr_rx_window_calc``, a cycle-stepped calculation written from the
@@ -482,7 +516,10 @@ receive counter of every path with the model's count.
        give the window flag of every cycle and the frame-start flag, checked
        against the switch points. Carrier 3 must start and stop its runs in
        exactly the cycles that each switch point with a commit gives, and
-       every beat of it is expected or refused to the cycle. After each step
+       every beat of it is expected or refused to the cycle. A path whose
+       continuous bit is set stays receive live across every realignment,
+       as the calculation follows the TDD section, and the run reports how
+       often that happened on each path. After each step
        ``EVENT_STATUS``, ``STATUS.SYNCHRONIZED`` and the receive epoch of
        ``RX_STATUS`` are compared, read clear of the cycles in which they
        change
@@ -561,6 +598,9 @@ and constraints.
        random tables, guards, continuous reception and offsets of both
        signs, and in ``rx_ctl_offsets`` with every offset range drawn
        alike so that offset 0 and the clamped offsets reach a switch point.
+       A resynchronization closes a path only when the continuous bit in
+       effect two cycles after it is clear, and both runs fail unless some
+       path was held open across a resynchronization.
        The third commit of both is drawn with no guard on any path, so that
        every run meets boundaries without a guard, and the run fails if it
        met none.
@@ -1890,6 +1930,12 @@ are reached when any instance reaches them.
      - A strobe away from its prediction, and a predicted strobe that does
        not come
      - ``tx_strobe_move``, ``regs_irq``
+   * - ``continuous_live_across_resync``
+     - A path whose receive window stays 1 in the cycle of a
+       resynchronization and the six after it, which only a path held open
+       for continuous reception can do, because a TDD path closes three
+       cycles after it
+     - ``rx_strobe_resync``, ``rx_tdd_timing``
    * - ``carrier_underflow``
      - A pull from an empty carrier FIFO
      - ``tx_underflow``
