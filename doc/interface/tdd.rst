@@ -381,7 +381,7 @@ the receive table in effect in cycle ``t + 2``:
 
 For example, a path committed with the continuous bit set and switch
 points every frame sees a mismatching strobe. Its window field stays 1 and
-no pair is dropped. A commit taken one cycle after the mismatch (which
+no pair is dropped. A commit taken in the cycle before the mismatch (which
 clears the continuous bit and retunes a carrier) stays pending, the path
 keeps receiving with the old settings and the continuous bit, and both
 take effect together at the first switch point of the resynchronized

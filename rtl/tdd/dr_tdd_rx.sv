@@ -384,9 +384,21 @@ module dr_tdd_rx
     a_switch_at_frame_start :
     assert property (@(posedge clk) disable iff (!rst_n) rx_switch[p] |-> rx_side[p].frame_start);
 
-    // Continuous reception rides through a realignment
+    // Continuous reception rides through a realignment. The antecedent is
+    // registered here, because Verilator mixed the paths of a |=> on the
+    // block's own signals and fired on TDD paths.
+    logic held_open_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_open_q <= 1'b0;
+      end else begin
+        held_open_q <= live_q && continuous_q;
+      end
+    end
+
     a_continuous_stays_live :
-    assert property (@(posedge clk) disable iff (!rst_n) live_q && continuous_q |=> live_q);
+    assert property (@(posedge clk) disable iff (!rst_n) held_open_q |-> live_q);
 
     a_frame_start_live :
     assert property (@(posedge clk) disable iff (!rst_n) switch_q |-> live_q);
