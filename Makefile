@@ -63,6 +63,34 @@ VL_COVER_RUN_FLAGS = +verilator+coverage+file+$(COVERAGE_DATA)/$${DR_TEST_NAME}.
 DR_COVER_SOURCES = dv/coverage/dr_cover_points.sv dv/coverage/dr_cover_groups.sv
 endif
 
+# Shared testbench binaries
+#
+# A binary that several tests run is a file target on its sources. Verilator
+# links it under a temporary name that is then renamed over the old binary,
+# so a running test keeps the file it started and a starting test always
+# finds a whole one, even when another test rebuilds it meanwhile. The
+# temporary name is removed first, so the link always runs and the binary is
+# newer than its sources afterwards. builds.log beside the binary counts the
+# links.
+
+# $(call dr_link,ARGUMENTS) is the recipe of the binary $@
+define dr_link
+	@mkdir -p $(@D)
+	@rm -f $@.new
+	$(VERILATOR) $(VL_TEST_FLAGS) -Mdir $(@D) -o $(@F).new $(1) >$(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	@mv -f $@.new $@
+	@echo "linked $@" >>$(@D)/builds.log
+endef
+
+# $(call dr_binary,BINARY) brings a binary up to date in a test's recipe. The
+# lock makes two test makes that both find it stale link it once.
+dr_binary = mkdir -p $(dir $(1)) && flock $(1).lock $(MAKE) --no-print-directory $(1)
+
+# $(call dr_binary_of,TESTS,BINARY) records the binary the tests run, which
+# make test builds before it starts them
+dr_binary_of = $(foreach name,$(1),$(eval DR_BINARY_$(name) := $(2)))
+
 # Keep this the first rule, so fragments cannot change the default goal
 .PHONY: all
 all: test
@@ -88,15 +116,17 @@ slow-tests:
 
 # Each test runs in its own make with -k semantics. A result counts as a pass
 # only when the target exits 0 and the last PASS or FAIL line of its log is PASS.
-# The shared top-level binaries are built first, so that a test's time limit
-# covers its run and not a build it happened to wait for. A binary that fails
-# to build fails every test that needs it.
+# The shared binaries of the chosen tests are built first, so that a test's
+# time limit covers its run and not a build it happened to wait for. A binary
+# that fails to build fails every test that needs it.
+DR_TEST_BINARIES = $(sort $(foreach name,$(TESTS),$(DR_BINARY_$(name))))
+
 test:
 	@if [ -z "$(strip $(TESTS))" ]; then echo "no tests in TESTS"; echo "0 passed, 0 failed"; exit 1; fi
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@echo "building $(words $(DR_TB_BINARIES)) top-level testbench binaries"
-	@$(MAKE) --no-print-directory -k -j $(JOBS) tb-binaries || true
+	@echo "building $(words $(DR_TEST_BINARIES)) shared testbench binaries"
+	@$(if $(DR_TEST_BINARIES),$(MAKE) --no-print-directory -k -j $(JOBS) $(DR_TEST_BINARIES) || true)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) \
 	  $(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_ORDERED_TESTS))) || true
 	@bash scripts/run_tests.sh summary $(RESULTS) $(TESTS)

@@ -18,10 +18,7 @@ DR_ADAPT8_BIN = $(BUILD)/tb/adapt_p8/Vtb_top
 DR_TB_BINARIES += $(DR_ADAPT_BIN) $(DR_ADAPT8_BIN)
 
 $(BUILD)/tb/adapt_p%/Vtb_top: $(DR_ADAPT_SOURCES)
-	@mkdir -p $(BUILD)/tb/adapt_p$*
-	$(VERILATOR) $(VL_TEST_FLAGS) $(DR_TB_FLAGS) -GPATHS=$* $(DR_ADAPT_FLAGS) \
-	  -Mdir $(BUILD)/tb/adapt_p$* -o Vtb_top dv/tb/tb_top.sv >$(BUILD)/tb/adapt_p$*/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/tb/adapt_p$*/build.log; exit 1; }
+	$(call dr_link,$(DR_TB_FLAGS) -GPATHS=$* $(DR_ADAPT_FLAGS) dv/tb/tb_top.sv)
 
 # $(call dr_adapt_run,FOLDER,TEST[,PATHS[,REDIRECT]]) builds under the lock,
 # writes the carrier stimulus into the folder and runs the test there, with
@@ -31,9 +28,8 @@ $(BUILD)/tb/adapt_p%/Vtb_top: $(DR_ADAPT_SOURCES)
 dr_adapt_seed = $(if $(filter adapt_%,$(1)),--seed $(SEED))
 
 define dr_adapt_run
-	@mkdir -p $(1) $(BUILD)/tb
-	flock $(BUILD)/tb/adapt_p$(or $(3),2).lock $(MAKE) --no-print-directory \
-	  $(BUILD)/tb/adapt_p$(or $(3),2)/Vtb_top
+	@mkdir -p $(1)
+	$(call dr_binary,$(BUILD)/tb/adapt_p$(or $(3),2)/Vtb_top)
 	$(PYTHON) dv/py/cfr.py generate $(1) $(call dr_adapt_seed,$(2))
 	cd $(1) && $(abspath $(BUILD))/tb/adapt_p$(or $(3),2)/Vtb_top +TEST=$(2) $(VL_RUN_FLAGS) \
 	  $(DR_ADAPT_PLUSARGS) $(4)
@@ -41,6 +37,7 @@ endef
 
 # $(call dr_adapt_test,TEST[,PATHS])
 define dr_adapt_test
+DR_BINARY_$(1) := $(BUILD)/tb/adapt_p$(or $(2),2)/Vtb_top
 .PHONY: test-$(1)
 test-$(1):
 	$$(call dr_adapt_run,$(BUILD)/$(1),$(1),$(2))
@@ -57,6 +54,7 @@ test-adapt_closed_loop:
 	$(call dr_adapt_run,$(BUILD)/adapt_closed_loop,adapt_closed_loop)
 	$(PYTHON) dv/py/adapt.py measure $(BUILD)/adapt_closed_loop --strict
 TESTS += adapt_closed_loop
+$(call dr_binary_of,adapt_closed_loop,$(DR_ADAPT_BIN))
 
 # The same closed loop on every seed of ADAPT_SEEDS, JOBS at a time.
 # adapt-metrics prints one line per seed and the worst of each figure
@@ -85,6 +83,7 @@ test-adapt_drift:
 	$(call dr_adapt_run,$(BUILD)/adapt_drift,adapt_drift)
 	$(PYTHON) dv/py/adapt.py nmse $(BUILD)/adapt_drift --tag after
 TESTS += adapt_lstsq adapt_drift
+$(call dr_binary_of,adapt_lstsq adapt_drift,$(DR_ADAPT_BIN))
 
 # The full-size loop runs take longer than the default limit
 $(RESULTS)/adapt_closed_loop.result: TEST_TIMEOUT = 1800
@@ -107,6 +106,7 @@ adapt-metrics-8:
 	$(call dr_adapt_run,$(BUILD)/adapt_metrics_8,adapt_eight,8)
 	$(PYTHON) dv/py/adapt.py eight $(BUILD)/adapt_metrics_8
 SLOW_TESTS += adapt_eight
+$(call dr_binary_of,adapt_eight,$(DR_ADAPT8_BIN))
 $(RESULTS)/adapt_eight.result: TEST_TIMEOUT = 5400
 
 # The same test at full size (+ADAPT_FULL), outside CI. It runs for several
@@ -117,8 +117,8 @@ DR_ADAPT8_FULL_DIR = $(BUILD)/adapt_metrics_8_full
 adapt-metrics-8-full:
 	rm -f $(DR_ADAPT8_FULL_DIR)/loop.txt $(DR_ADAPT8_FULL_DIR)/pa_p*.txt \
 	  $(DR_ADAPT8_FULL_DIR)/ref_p*.txt
-	@mkdir -p $(DR_ADAPT8_FULL_DIR) $(BUILD)/tb
-	flock $(BUILD)/tb/adapt_p8.lock $(MAKE) --no-print-directory $(DR_ADAPT8_BIN)
+	@mkdir -p $(DR_ADAPT8_FULL_DIR)
+	$(call dr_binary,$(DR_ADAPT8_BIN))
 	cp $(DR_ADAPT8_BIN) $(DR_ADAPT8_FULL_DIR)/Vtb_top
 	$(PYTHON) dv/py/cfr.py generate $(DR_ADAPT8_FULL_DIR) --seed $(SEED)
 	cd $(DR_ADAPT8_FULL_DIR) && ./Vtb_top +TEST=adapt_eight +ADAPT_FULL $(VL_RUN_FLAGS) \
@@ -175,6 +175,7 @@ test-adapt_structure:
 	$(call dr_adapt_run,$(BUILD)/adapt_structure,adapt_structure)
 	$(PYTHON) dv/py/adapt.py lstsq $(BUILD)/adapt_structure
 TESTS += adapt_structure
+$(call dr_binary_of,adapt_structure,$(DR_ADAPT_BIN))
 DR_LONG_TESTS += adapt_structure
 $(RESULTS)/adapt_structure.result: TEST_TIMEOUT = 1800
 # Clamped capture length and orders past 32 coefficients. The solver probe

@@ -13,17 +13,15 @@ DR_RX_FLAGS = -GRX_CHAINS=1 +define+DR_TESTS_RX -Idv/model -Idv/tests/rx \
 DR_TB_BINARIES += $(BUILD)/tb/rx_p2/Vtb_top $(BUILD)/tb/rx_p8/Vtb_top
 
 $(BUILD)/tb/rx_p%/Vtb_top: $(DR_RX_SOURCES)
-	@mkdir -p $(BUILD)/tb/rx_p$*
-	$(VERILATOR) $(VL_TEST_FLAGS) $(DR_TB_FLAGS) -GPATHS=$* $(DR_RX_FLAGS) \
-	  -Mdir $(BUILD)/tb/rx_p$* -o Vtb_top dv/tb/tb_top.sv >$(BUILD)/tb/rx_p$*/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/tb/rx_p$*/build.log; exit 1; }
+	$(call dr_link,$(DR_TB_FLAGS) -GPATHS=$* $(DR_RX_FLAGS) dv/tb/tb_top.sv)
 
 # $(call dr_rx_test,TARGET_NAME,TEST_CLASS_NAME,PATHS)
 define dr_rx_test
+DR_BINARY_$(1) := $(BUILD)/tb/rx_p$(3)/Vtb_top
 .PHONY: test-$(1)
 test-$(1):
-	@mkdir -p $(BUILD)/$(1) $(BUILD)/tb
-	flock $(BUILD)/tb/rx_p$(3).lock $(MAKE) --no-print-directory $(BUILD)/tb/rx_p$(3)/Vtb_top
+	@mkdir -p $(BUILD)/$(1)
+	$$(call dr_binary,$(BUILD)/tb/rx_p$(3)/Vtb_top)
 	cd $(BUILD)/$(1) && $(abspath $(BUILD))/tb/rx_p$(3)/Vtb_top +TEST=$(2) $(VL_RUN_FLAGS)
 endef
 

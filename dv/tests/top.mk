@@ -1,8 +1,7 @@
 # Top-level tests on tb_top
 #
 # A test group builds one tb_top binary per path count and runs each of its
-# tests in that binary with +TEST=<name>. Parallel test makes share a binary,
-# so the build runs under flock and the first one to get the lock builds it.
+# tests in that binary with +TEST=<name>.
 
 DR_TB_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh dv/tb/*.sv dv/tb/*.svh) \
   $(DR_COVER_SOURCES)
@@ -14,18 +13,16 @@ DR_TB_FLAGS = --timescale 1ps/1ps --top-module tb_top -Idv/tb \
 define dr_tb_binary
 DR_TB_BINARIES += $(BUILD)/tb/$(1)/Vtb_top
 $(BUILD)/tb/$(1)/Vtb_top: $(DR_TB_SOURCES) $(4)
-	@mkdir -p $(BUILD)/tb/$(1)
-	$(VERILATOR) $(VL_TEST_FLAGS) $(DR_TB_FLAGS) -GPATHS=$(2) $(3) \
-	  -Mdir $(BUILD)/tb/$(1) -o Vtb_top dv/tb/tb_top.sv >$(BUILD)/tb/$(1)/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/tb/$(1)/build.log; exit 1; }
+	$$(call dr_link,$(DR_TB_FLAGS) -GPATHS=$(2) $(3) dv/tb/tb_top.sv)
 endef
 
 # $(call dr_tb_test,TARGET_NAME,TEST_CLASS_NAME,BUILD_NAME,PLUSARGS)
 define dr_tb_test
+DR_BINARY_$(1) := $(BUILD)/tb/$(3)/Vtb_top
 .PHONY: test-$(1)
 test-$(1):
-	@mkdir -p $(BUILD)/$(1) $(BUILD)/tb
-	flock $(BUILD)/tb/$(3).lock $(MAKE) --no-print-directory $(BUILD)/tb/$(3)/Vtb_top
+	@mkdir -p $(BUILD)/$(1)
+	$$(call dr_binary,$(BUILD)/tb/$(3)/Vtb_top)
 	cd $(BUILD)/$(1) && $(abspath $(BUILD))/tb/$(3)/Vtb_top +TEST=$(2) $(VL_RUN_FLAGS) $(4)
 endef
 
@@ -48,10 +45,12 @@ $(foreach name,$(DR_REGS_TESTS),$(eval $(call dr_tb_test,$(name),$(name),top_p2)
 $(eval $(call dr_tb_test,regs_access_p8,regs_access,top_p8))
 
 # Amplifier and receiver models against NumPy
+$(call dr_binary_of,tb_models cfr_targets,$(BUILD)/tb/top_p2/Vtb_top)
+
 .PHONY: test-tb_models
 test-tb_models:
-	@mkdir -p $(BUILD)/tb_models $(BUILD)/tb
-	flock $(BUILD)/tb/top_p2.lock $(MAKE) --no-print-directory $(BUILD)/tb/top_p2/Vtb_top
+	@mkdir -p $(BUILD)/tb_models
+	$(call dr_binary,$(BUILD)/tb/top_p2/Vtb_top)
 	cd $(BUILD)/tb_models && $(abspath $(BUILD))/tb/top_p2/Vtb_top +TEST=tb_models +MODEL_DIR=. \
 	  $(VL_RUN_FLAGS)
 	$(PYTHON) dv/py/models.py $(BUILD)/tb_models
@@ -64,7 +63,7 @@ cfr-metrics test-cfr_targets:
 	@mkdir -p $(DR_CFR_DIR)
 	$(PYTHON) dv/py/cfr.py selfcheck
 	$(PYTHON) dv/py/cfr.py generate $(DR_CFR_DIR)
-	flock $(BUILD)/tb/top_p2.lock $(MAKE) --no-print-directory $(BUILD)/tb/top_p2/Vtb_top
+	$(call dr_binary,$(BUILD)/tb/top_p2/Vtb_top)
 	cd $(DR_CFR_DIR) && $(abspath $(BUILD))/tb/top_p2/Vtb_top +TEST=cfr_metrics +CFR_DIR=. \
 	  $(VL_RUN_FLAGS)
 	$(PYTHON) dv/py/cfr.py measure $(DR_CFR_DIR) $(if $(filter test-cfr_targets,$@),--strict)

@@ -7,17 +7,16 @@ CAP_BENCH := $(BUILD)/cap_bench/Vtb_cap
 
 TESTS += $(addprefix cap_,$(CAP_SCENARIOS))
 
-$(CAP_BENCH): $(CAP_RTL) $(CAP_DIR)/tb_cap.sv $(CAP_MODEL) dv/unit/common/tb_unit_pkg.sv
-	@mkdir -p $(BUILD)/cap_bench
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_cap -Mdir $(BUILD)/cap_bench -o Vtb_cap \
-	  -Idv/model $(CAP_RTL) dv/model/dr_model_pkg.sv dv/unit/common/tb_unit_pkg.sv \
-	  $(CAP_DIR)/tb_cap.sv >$(BUILD)/cap_bench/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/cap_bench/build.log; exit 1; }
-	@touch $@
+CAP_FLAGS = --top-module tb_cap -Idv/model $(CAP_RTL) dv/model/dr_model_pkg.sv \
+  dv/unit/common/tb_unit_pkg.sv $(CAP_DIR)/tb_cap.sv
+DR_TB_BINARIES += $(CAP_BENCH)
+$(call dr_binary_of,$(addprefix cap_,$(CAP_SCENARIOS)),$(CAP_BENCH))
 
-# The scenarios share one binary, built under a lock as for the gain-control bench
+$(CAP_BENCH): $(CAP_RTL) $(CAP_DIR)/tb_cap.sv $(CAP_MODEL) dv/unit/common/tb_unit_pkg.sv
+	$(call dr_link,$(CAP_FLAGS))
+
 .PHONY: $(addprefix test-cap_,$(CAP_SCENARIOS))
 $(addprefix test-cap_,$(CAP_SCENARIOS)): test-cap_%:
 	@mkdir -p $(BUILD)/cap_$*
-	flock $(BUILD)/cap_bench.lock $(MAKE) --no-print-directory $(CAP_BENCH)
+	$(call dr_binary,$(CAP_BENCH))
 	cd $(BUILD)/cap_$* && $(abspath $(CAP_BENCH)) $(VL_RUN_FLAGS) +TEST=$*

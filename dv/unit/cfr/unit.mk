@@ -7,17 +7,16 @@ CFR_BENCH := $(BUILD)/cfr_bench/Vtb_cfr
 
 TESTS += $(addprefix cfr_,$(CFR_SCENARIOS))
 
-$(CFR_BENCH): $(CFR_RTL) $(CFR_DIR)/tb_cfr.sv $(CFR_MODEL)
-	@mkdir -p $(BUILD)/cfr_bench
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_cfr -Mdir $(BUILD)/cfr_bench -o Vtb_cfr \
-	  -Idv/model $(CFR_RTL) dv/model/dr_model_pkg.sv $(CFR_DIR)/tb_cfr.sv \
-	  >$(BUILD)/cfr_bench/build.log 2>&1 || { tail -n 40 $(BUILD)/cfr_bench/build.log; exit 1; }
+CFR_FLAGS = --top-module tb_cfr -Idv/model $(CFR_RTL) dv/model/dr_model_pkg.sv $(CFR_DIR)/tb_cfr.sv
+DR_TB_BINARIES += $(CFR_BENCH)
+$(call dr_binary_of,$(addprefix cfr_,$(CFR_SCENARIOS)),$(CFR_BENCH))
 
-# The scenarios share one binary, and the lock keeps parallel test makes from
-# building it at the same time
+$(CFR_BENCH): $(CFR_RTL) $(CFR_DIR)/tb_cfr.sv $(CFR_MODEL)
+	$(call dr_link,$(CFR_FLAGS))
+
 .PHONY: $(addprefix test-cfr_,$(CFR_SCENARIOS))
 $(addprefix test-cfr_,$(CFR_SCENARIOS)): test-cfr_%:
 	@mkdir -p $(BUILD)/cfr_$*
-	flock $(BUILD)/cfr_bench.lock $(MAKE) --no-print-directory $(CFR_BENCH)
+	$(call dr_binary,$(CFR_BENCH))
 	cd $(BUILD)/cfr_$* && $(abspath $(CFR_BENCH)) $(VL_RUN_FLAGS) +scenario=$* \
 	  +CFR_PROTO=$(abspath doc/interface/cfr_proto.rst)

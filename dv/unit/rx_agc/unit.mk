@@ -8,20 +8,18 @@ RX_AGC_BENCH := $(BUILD)/rx_agc_bench/Vtb_rx_agc
 
 TESTS += $(addprefix rx_agc_,$(RX_AGC_SCENARIOS))
 
-$(RX_AGC_BENCH): $(RX_AGC_RTL) $(RX_AGC_DIR)/tb_rx_agc.sv $(RX_AGC_MODEL) $(RX_AGC_COMMON)
-	@mkdir -p $(BUILD)/rx_agc_bench
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_agc -Mdir $(BUILD)/rx_agc_bench -o Vtb_rx_agc \
-	  -Idv/model -Idv/unit/common $(RX_AGC_RTL) dv/model/dr_model_pkg.sv $(RX_AGC_DIR)/tb_rx_agc.sv \
-	  >$(BUILD)/rx_agc_bench/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_agc_bench/build.log; exit 1; }
-	@touch $@
+RX_AGC_FLAGS = --top-module tb_rx_agc -Idv/model -Idv/unit/common $(RX_AGC_RTL) \
+  dv/model/dr_model_pkg.sv $(RX_AGC_DIR)/tb_rx_agc.sv
+DR_TB_BINARIES += $(RX_AGC_BENCH)
+$(call dr_binary_of,$(addprefix rx_agc_,$(RX_AGC_SCENARIOS)),$(RX_AGC_BENCH))
 
-# The scenarios share one binary, and the lock keeps parallel test makes from
-# building it at the same time. The touch above marks the binary as new even
-# when the link found nothing to redo, so that it is not built again each run.
+$(RX_AGC_BENCH): $(RX_AGC_RTL) $(RX_AGC_DIR)/tb_rx_agc.sv $(RX_AGC_MODEL) $(RX_AGC_COMMON)
+	$(call dr_link,$(RX_AGC_FLAGS))
+
 .PHONY: $(addprefix test-rx_agc_,$(RX_AGC_SCENARIOS))
 $(addprefix test-rx_agc_,$(RX_AGC_SCENARIOS)): test-rx_agc_%:
 	@mkdir -p $(BUILD)/rx_agc_$*
-	flock $(BUILD)/rx_agc_bench.lock $(MAKE) --no-print-directory $(RX_AGC_BENCH)
+	$(call dr_binary,$(RX_AGC_BENCH))
 	cd $(BUILD)/rx_agc_$* && $(abspath $(RX_AGC_BENCH)) $(VL_RUN_FLAGS) +TEST=$*
 
 # Seeds that once failed the TDD scenario's reach checks, kept as cases of their own
@@ -29,10 +27,11 @@ RX_AGC_TDD_SEEDS := 8 13 14 17 34 42 43
 RX_AGC_TDD_CASES := $(addprefix rx_agc_tdd_seed,$(RX_AGC_TDD_SEEDS))
 
 TESTS += $(RX_AGC_TDD_CASES)
+$(call dr_binary_of,$(RX_AGC_TDD_CASES),$(RX_AGC_BENCH))
 
 .PHONY: $(addprefix test-,$(RX_AGC_TDD_CASES))
 test-rx_agc_tdd_seed%: override SEED = $*
 $(addprefix test-,$(RX_AGC_TDD_CASES)): test-rx_agc_tdd_seed%:
 	@mkdir -p $(BUILD)/rx_agc_tdd_seed$*
-	flock $(BUILD)/rx_agc_bench.lock $(MAKE) --no-print-directory $(RX_AGC_BENCH)
+	$(call dr_binary,$(RX_AGC_BENCH))
 	cd $(BUILD)/rx_agc_tdd_seed$* && $(abspath $(RX_AGC_BENCH)) $(VL_RUN_FLAGS) +TEST=tdd

@@ -6,21 +6,19 @@ RX_CTL_BENCH := $(BUILD)/rx_ctl_bench/tb_rx_ctl
 
 TESTS += rx_ctl
 
+RX_CTL_FLAGS = --top-module tb_rx_ctl -Idv/model -Idv/unit/common $(RX_CTL_RTL) \
+  dv/unit/common/tb_unit_pkg.sv $(RX_CTL_DIR)/tb_rx_ctl.sv
+DR_TB_BINARIES += $(RX_CTL_BENCH)
+$(call dr_binary_of,rx_ctl rx_ctl_offsets,$(RX_CTL_BENCH))
+
 $(RX_CTL_BENCH): $(RX_CTL_RTL) $(RX_CTL_DIR)/tb_rx_ctl.sv $(wildcard dv/model/*.svh) \
   $(wildcard dv/unit/common/tb_*.sv*)
-	@mkdir -p $(BUILD)/rx_ctl_bench
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_ctl -Mdir $(BUILD)/rx_ctl_bench \
-	  -Idv/model -Idv/unit/common -o tb_rx_ctl $(RX_CTL_RTL) dv/unit/common/tb_unit_pkg.sv \
-	  $(RX_CTL_DIR)/tb_rx_ctl.sv \
-	  >$(BUILD)/rx_ctl_bench/build.log 2>&1 || { tail -n 40 $(BUILD)/rx_ctl_bench/build.log; exit 1; }
-	@touch $@
+	$(call dr_link,$(RX_CTL_FLAGS))
 
-# Both tests share one binary, and the lock keeps parallel test makes from
-# building it at the same time
 .PHONY: test-rx_ctl
 test-rx_ctl:
 	@mkdir -p $(BUILD)/rx_ctl
-	flock $(BUILD)/rx_ctl_bench.lock $(MAKE) --no-print-directory $(RX_CTL_BENCH)
+	$(call dr_binary,$(RX_CTL_BENCH))
 	$(RX_CTL_BENCH) $(VL_RUN_FLAGS)
 
 # The same bench with every offset range drawn alike, which reaches offset 0
@@ -30,7 +28,7 @@ TESTS += rx_ctl_offsets
 .PHONY: test-rx_ctl_offsets
 test-rx_ctl_offsets:
 	@mkdir -p $(BUILD)/rx_ctl_offsets
-	flock $(BUILD)/rx_ctl_bench.lock $(MAKE) --no-print-directory $(RX_CTL_BENCH)
+	$(call dr_binary,$(RX_CTL_BENCH))
 	$(RX_CTL_BENCH) $(VL_RUN_FLAGS) +OFFSET_RANGES
 
 # The receive pages over AXI4-Lite through dr_regs, with and without receive chains

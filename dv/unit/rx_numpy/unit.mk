@@ -10,32 +10,20 @@ TESTS += rx_numpy rx_path_model
 
 .PHONY: test-rx_numpy test-rx_path_model
 
-# Both tests run one binary, built once in the prebuild phase of make test.
-# It is a file target on every source it could read, so a test that starts
-# while the other runs finds it up to date and never relinks it under the
-# running test. The lock still serializes two makes that both find it stale.
 RX_NUMPY_SOURCES = $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/model/*.sv dv/model/*.svh \
   dv/unit/common/* $(RX_NUMPY_DIR)/*.sv)
+RX_NUMPY_FLAGS = --top-module tb_rx_numpy -Idv/model -Idv/unit/common -f rtl/common/common.f \
+  -f rtl/sim/sim.f -f rtl/duc/dr_duc.f -f rtl/rx/rx.f dv/model/dr_model_pkg.sv \
+  $(RX_NUMPY_DIR)/tb_rx_numpy.sv
 DR_TB_BINARIES += $(RX_NUMPY_BIN)
+$(call dr_binary_of,rx_numpy rx_path_model,$(RX_NUMPY_BIN))
 
 $(RX_NUMPY_BIN): $(RX_NUMPY_SOURCES)
 	@test -f rtl/rx/rx.f || { echo "rtl/rx/rx.f is missing"; echo FAIL; exit 1; }
-	@mkdir -p $(RX_NUMPY_OUT)
-	flock $(RX_NUMPY_OUT)/build.lock $(MAKE) --no-print-directory rx-numpy-link
+	$(call dr_link,$(RX_NUMPY_FLAGS))
 
-.PHONY: rx-numpy-link
-rx-numpy-link:
-	@if [ -x $(RX_NUMPY_BIN) ] && [ -z "$$(find $(RX_NUMPY_SOURCES) -newer $(RX_NUMPY_BIN) 2>/dev/null | head -n 1)" ]; then \
-	  echo "$(RX_NUMPY_BIN) is up to date"; exit 0; fi; \
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_rx_numpy \
-	  -Mdir $(RX_NUMPY_OUT)/obj -o tb_rx_numpy -Idv/model -Idv/unit/common \
-	  -f rtl/common/common.f -f rtl/sim/sim.f -f rtl/duc/dr_duc.f -f rtl/rx/rx.f dv/model/dr_model_pkg.sv \
-	  $(RX_NUMPY_DIR)/tb_rx_numpy.sv >$(RX_NUMPY_OUT)/build.log 2>&1 \
-	  || { tail -n 40 $(RX_NUMPY_OUT)/build.log; echo FAIL; exit 1; }; \
-	touch $(RX_NUMPY_BIN); \
-	echo "built $(RX_NUMPY_BIN)" >>$(RX_NUMPY_OUT)/builds.log
-
-test-rx_numpy: $(RX_NUMPY_BIN)
+test-rx_numpy:
+	$(call dr_binary,$(RX_NUMPY_BIN))
 	$(PYTHON) dv/py/rx.py selfcheck --seed $(SEED) >$(RX_NUMPY_OUT)/selfcheck.log 2>&1 \
 	  || { cat $(RX_NUMPY_OUT)/selfcheck.log; echo FAIL; exit 1; }
 	$(PYTHON) dv/py/rx.py generate $(RX_NUMPY_OUT) --seed $(SEED)
@@ -49,8 +37,9 @@ test-rx_numpy: $(RX_NUMPY_BIN)
 	done
 	$(PYTHON) dv/py/rx.py measure $(RX_NUMPY_OUT)
 
-test-rx_path_model: $(RX_NUMPY_BIN)
+test-rx_path_model:
 	@mkdir -p $(BUILD)/rx_path_model
+	$(call dr_binary,$(RX_NUMPY_BIN))
 	$(PYTHON) dv/py/rx.py generate $(BUILD)/rx_path_model --seed $(SEED)
 	$(RX_NUMPY_BIN) $(VL_RUN_FLAGS) +seed=$(SEED) +model \
 	  +stimulus=$(BUILD)/rx_path_model/rx_carriers.txt +output=$(BUILD)/rx_path_model/rx_carriers_out.txt
