@@ -435,9 +435,17 @@ every cycle and compares every output of ``dr_cap`` in that cycle. Its
 scenarios lay out the TX window of the captured path from the request
 cycle, so that a reject cause can be placed in an exact cycle of the
 capture, and they read back both buffers through the alignment port after
-each capture. The eight ``cap_*`` tests share one binary, built under a
-lock as the gain-control tests share theirs. Which units keep a
+each capture. The eight ``cap_*`` tests share one binary, as the
+gain-control, CFR, DDC and DUC tests share theirs. Which units keep a
 bench, and why, is given in the test plan, section "Unit tests".
+
+A shared binary is a file target on its sources, and ``make test`` builds
+the binaries of the chosen tests before it starts any of them. A test that
+finds its binary stale rebuilds it under a lock, and Verilator links it
+under a temporary name that is then renamed over the old file. A running
+test therefore keeps the binary it started with, and a starting test never
+sees a half-written one. Each link adds a line to ``builds.log`` beside the
+binary.
 
 The correlator and solver benches read their cases from files that NumPy
 writes and write back what the unit produced, which NumPy then checks.
@@ -470,7 +478,7 @@ templates for the groups' fragments:
   ``$(BUILD)/tb/BUILD_NAME/Vtb_top`` with the group's define and files in
   ``FLAGS``.
 * ``$(call dr_tb_test,TARGET,TEST,BUILD_NAME,PLUSARGS)`` defines
-  ``test-TARGET``, which builds the binary under a lock and runs test
+  ``test-TARGET``, which brings the binary up to date and runs test
   ``TEST`` in ``$(BUILD)/TARGET``.
 
 The register tests, ``tb_models`` and the CFR measurement share one binary
