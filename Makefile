@@ -126,13 +126,19 @@ test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
 	@echo "building $(words $(DR_TEST_BINARIES)) shared testbench binaries"
-	@$(if $(DR_TEST_BINARIES),$(MAKE) --no-print-directory -k -j $(JOBS) $(DR_TEST_BINARIES) || true)
+	@$(if $(DR_TEST_BINARIES),$(MAKE) --no-print-directory -k -j $(JOBS) \
+	  $(addsuffix .prebuild,$(DR_TEST_BINARIES)) || true)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) \
 	  $(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_ORDERED_TESTS))) || true
 	@bash scripts/run_tests.sh summary $(RESULTS) $(TESTS)
 
 .PHONY: tb-binaries
 tb-binaries: $(DR_TB_BINARIES)
+
+# The prebuild takes each binary's lock as a test would, in case another make
+# works in the same build folder
+%.prebuild:
+	@$(call dr_binary,$*)
 
 $(RESULTS)/%.result:
 	@mkdir -p $(RESULTS)
