@@ -76,7 +76,7 @@ layouts of anything larger and the whole-product synthesis.
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, unit bench `cap_*` against the model in every cycle (every reject cause at the edges of its range, trigger and window rules, the power floor, both read ports, resets in every phase, the 2^22-cycle time-out), and the top-level engine tests |
 | Software reads of the capture buffers in a fixed 9 cycles, answered `SLVERR` while the engine captures, aligns or correlates | built, checked cycle by cycle against the loop phase (`adapt_capture_read`) |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
-| Receive chain on every path, a build option (`CFG.rx_chains`, on in the product): ADC inputs registered once, a receive window per path in ADC time with guards, a signed DAC-to-ADC offset and continuous reception, and a receive switch point at the frame boundary in ADC time where the receive settings and window table take effect with a receive epoch | built, bit-exact against the model at the top level (`rx_basic`, `rx_frame_switch`, `rx_p8`), the window flag of every cycle across two mismatching strobes in consecutive cycles (`rx_strobe_resync`), the receive timing against a calculation of its own that uses no model class (`rx_tdd_timing`), and in the unit bench `rx_ctl` |
+| Receive chain on every path, a build option (`CFG.rx_chains`, on in the product): ADC inputs registered once, a receive window per path in ADC time with guards, a signed DAC-to-ADC offset and continuous reception that stays open across a strobe realignment, and a receive switch point at the frame boundary in ADC time where the receive settings and window table take effect with a receive epoch | built, bit-exact against the model at the top level (`rx_basic`, `rx_frame_switch`, `rx_p8`), the window flag of every cycle of held-open and TDD paths across single and consecutive mismatching strobes, commits pending across the realignment and a commit that clears the synchronization (`rx_strobe_resync`), the receive timing against a calculation of its own that uses no model class (`rx_tdd_timing`), and in the unit bench `rx_ctl` |
 | Receive gain control: peak and mean over blocks of 2^B in-window samples, attack on overrange or a high block peak with a hold-off, release after quiet blocks at the window close (or at a block boundary in continuous reception), overload at the largest code, manual mode, exact compensation 10^(a/20) switched after the programmed analog latency | built, unit bench `rx_agc_*` and top level `rx_agc_leakage` |
 | Four-carrier channelizing downconverter per path: 32-bit phase-continuous NCOs with the phase load from another path, three-multiplier mixers, one time-shared x3 decimator and one half-band engine with fixed per-carrier slots for decimation by 6, 12 or 24, gain, rounding and counted saturation, a nine-sample queue and an AXI4-Stream master per carrier | built, unit bench `ddc_*` and top level; disable and re-rate under a held beat (`rx_disable_held`), reset in mid-traffic (`rx_reset`) |
 | Receive register pages at `0x0A000 + 0x100 * p`, shadowed and committed with the rest, with saturating counters and interrupt bits | built, `rx_regs_axi` and the top-level receive tests |
@@ -412,6 +412,7 @@ open.
 | The receive path is 57,232 um2 (`dr_rx_path` in the flow), 43% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops. The compensation queue holds 54 code changes (756 flops), because releases may come one per block end, eight cycles apart, whatever the analog latency. Each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | Only the compensation was made smaller (894 um2 per path). The second carrier copy stays, because the committed copy can change within five cycles of a switch point, for example with a commit at the first strobe and another at the next boundary (receive gain control design, section "Settings in the receive path"). Dropping it would need a limit on the receive offset or a longer hold of the committed copy, both changes to the timer's specified behaviour |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +656 ps, with the half-band engine as the worst unit |
 | A strobe realignment closes the receive window of every TDD path from three cycles after the mismatching strobe until the path's next switch point, from the first boundary of the resynchronized timer. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD timer, "Receive window and switch point" and "Closed window"), because the receive side has no look-ahead to place the new frame's windows. Paths held open for continuous reception are not closed and keep their last settings until that switch point, and two mismatching strobes in consecutive cycles close the TDD windows from the first one (`rx_strobe_resync`) |
+| Verilator 5.052 evaluated a `|=>` property on the signals of one generate iteration of `dr_tdd_rx` with the antecedent of another, so `a_continuous_stays_live` fired on TDD paths while path 0 was held open. Its antecedent is now registered by hand and the assertion uses `|->` | Seen on this one assertion only, by its failures in `rx_ctl`, `rx_strobe_resync` and `rx_tdd_timing`. The other `|=>` properties of the RTL index arrays by the loop variable instead of using a generate block's own signals, and were not checked one by one for the same fault |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
 | The loop proof is bounded at depth 24 and covers `dr_loop_regen` with `dr_loop_writer` only. The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide the clipper bound within 29 minutes. It follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
