@@ -453,3 +453,100 @@ specification and the ports of ``dr_cap`` alone.
      - ``cap_reset_write`` reads both buffers back in full after six resets
        at random cycles in the writes, and ``cap_reset`` after resets in
        every other phase of a capture
+
+Review of dual-band predistortion and continuous reception
+==========================================================
+
+Dual-band predistortion changed the architecture, so it had the same review
+before its design work. The change to continuous reception across a strobe
+realignment, which never closes a path held open for continuous reception,
+was reviewed with it, and no fault was shown there (row R25). Rows R20 to
+R24 are the findings on pairs. None of their tests is in the suite yet, so
+each of those rows names the planned test that must cover it, not yet run
+(see the test plan, section "Dual-band tests").
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R20
+     - Software loads path 1 of a converged pair and asks for the swap at
+       the strobe. Path 1 swaps alone, so band A runs the loop's set and
+       band B a software set, and the next pair visit judges the software
+       set and may roll both bands back, dropping the load. Enabling DPD on
+       one path of a pair does the same with the identity set.
+     - high
+     - In pair mode every swap is a pair swap. A bank committed on one path
+       stays pending until its partner has one too, and both swap in one
+       cycle, at the pair pulse for the loop and at the strobe for
+       software. Enabling DPD and a change of pair mode load the identity
+       set into both paths.
+     - Planned, not yet run: ``dual_r20_pair_swap`` commits software sets
+       on one and then both paths of a pair while the loop runs, checking
+       the pending state, the common swap cycle at the DAC of both paths
+       and bit-exact output, and ``dual_soft_commit_held`` commits on one
+       path while the loop holds the pair. The common swap is also to be
+       written as SVA and proved in SymbiYosys on two small actuators
+       (planned proof ``dual_pair_swap``, not yet run)
+   * - R21
+     - Bands A and B at 0.6 of the PA limit each put 1.2 of it into the
+       shared PA, and no per-path threshold can both catch that and not trip
+       when one band alone runs at 0.7.
+     - high
+     - In pair mode the paths exchange their short-window sums through one
+       register each way, the sum is compared with the even path's
+       threshold, and a trip backs off both paths within 32 samples, the
+       exchange included.
+     - Planned, not yet run: ``dual_r21_pair_protect`` drives each band
+       below and the pair above the threshold, and one band alone above
+       it, checking the trip, the backoff of both paths within 32 samples
+       and the loop skipping the pair while another path adapts.
+       ``dual_overpower`` trips one band while another path adapts
+   * - R22
+     - An unpaired path with a branch indexed by the partner or joint
+       source is visited, but its single-band capture holds no partner
+       reference, so the fitted basis is not what the actuator applies.
+     - medium
+     - The loop skips such a path and sets a status bit. Software loads may
+       still use those sources.
+     - Planned, not yet run: ``dual_r22_skip`` names a partner source on an
+       unpaired path with the loop on, checking the skip, the status bit
+       and that other paths keep adapting
+   * - R23
+     - With band B's carriers off, its Gram matrix is zero, its solve fails
+       on every visit, and the pair rule then blocks band A's updates for as
+       long as band B is off.
+     - medium
+     - A band below the capture's power floor is held. Its current set is
+       rewritten into its idle bank so the pair swap stays common, and it
+       takes no part in judgement or the solve-failure rule. Both bands
+       below the floor reject the capture.
+     - Planned, not yet run: ``dual_r23_held_band`` switches band B's
+       carriers off and on again in closed loop, checking that band A keeps
+       converging and band B's set is unchanged while it is off
+   * - R24
+     - The pair budget gave the solve and update 14,000 and 5,000 cycles per
+       band against unit budgets of 60,000 and 30,000, which hid that with
+       the budgets a pair iteration takes about 567,000 of its 600,000
+       cycles.
+     - low
+     - The specification states both figures, about 424,000 cycles at the
+       measured solve and update cost and 567,000 with the unit budgets,
+       and the pair iteration is measured.
+     - Planned, not yet run: ``dual_closed_loop`` reads ``ITER_CYCLES`` of
+       every pair iteration over five seeds
+   * - R25
+     - The change to continuous reception: a strobe realignment never
+       closes a path held open for continuous reception, whose samples keep
+       flowing with their last settings while its switch points are
+       cancelled.
+     - none
+     - Reviewed with no fault shown. No change to the plan.
+     - Not yet built or run. ``rx_strobe_resync`` checks the present rule,
+       under which a realignment also closes a continuous path, and must
+       change with it

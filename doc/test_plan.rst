@@ -1492,6 +1492,112 @@ Measurements and model checks
        composite. ``cfr_targets`` fails when a target is missed, and
        ``make cfr-metrics`` only prints the figures.
 
+Dual-band tests
+===============
+
+These tests are planned and not yet in the suite. None has been written or
+run, and ``make list-tests`` does not list them. They are written from the
+interface specification, sections "Dual-band pairs", "Pair captures" and
+"Pair visits" and the pair subsections of the actuator and output-stage
+sections, with expectations from the reference model in ``dv/model`` once it
+covers pairs, and from NumPy for the solved coefficients.
+
+The testbench amplifier of a pair places band A at ``-df`` and band B at
+``+df`` on a composite at four times the sample rate, applies one
+Wiener-Hammerstein model to the composite, and gives each observation
+receiver a filter and decimator for its own band. The cross-band terms
+therefore come from the amplifier and never from the actuator's structure.
+For each band of a pair the targets are those of the specification: within
+four pair iterations the ACLR improves by at least 15 dB over no
+predistortion and the NMSE falls below -35 dB, the solved coefficients come
+within 0.5 dB NMSE of ``numpy.linalg.lstsq`` on the same capture and basis,
+and the pair iteration takes at most 600,000 cycles from the end of the
+capture to the pair swap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``dual_closed_loop``
+     - Pair 0 on the two-path build in closed loop with own, partner and
+       joint branches. Both bands' ACLR, NMSE and ``lstsq`` targets, the
+       common swap cycle at both DACs on every pair swap, bit-exact output
+       against the model, and ``ITER_CYCLES`` of every pair iteration over
+       five seeds against 600,000 (R24)
+     - Planned, not yet in the suite
+   * - ``dual_eight``
+     - Eight-path build with pairs 0 and 3 beside four single-band paths,
+       all adapting. Every path meets its targets, the round robin visits
+       each pair once in the slot of its even path, and a single-band
+       path's sets never change at a pair swap. Runs in ``make slow-tests``
+     - Planned, not yet in the suite
+   * - ``dual_r20_pair_swap``
+     - Software sets committed on path 1 and then on path 0 of a converged
+       pair while the loop runs, both immediate and at the strobe. Path 1
+       stays pending alone and the pair is skipped, both swap at the
+       strobe in one cycle, the first new pairs reach both DACs in the same
+       cycle, and output is bit-exact. Enabling DPD on one path of the
+       pair loads identity into both with one pair swap (R20)
+     - Planned, not yet in the suite
+   * - ``dual_r21_pair_protect``
+     - Each band at 0.6 of the even path's threshold, so the pair sum
+       trips. Protection latches on both paths and both reach backoff
+       within 32 samples of the sample that completed the window. One band
+       alone at 0.7 does not trip. On a four-path build the loop skips the
+       pair while path 2 adapts (R21)
+     - Planned, not yet in the suite
+   * - ``dual_r22_skip``
+     - A partner source in ``ADAPT_SOURCE`` of an unpaired path with the
+       loop on. The path is never visited, ``PATH_ADAPT_STATUS`` bit 4 is
+       set, other paths keep adapting, and the bit clears once the source
+       is removed or the pair is formed (R22)
+     - Planned, not yet in the suite
+   * - ``dual_r23_held_band``
+     - Band B's carriers switched off for several pair visits and on again.
+       Band B is held, its LUTs are rewritten unchanged, ``CNT_HOLD`` and
+       bit 3 count and show it, and band A keeps converging. Both bands off
+       rejects with ``DR_CAP_LOW_POWER`` (R23)
+     - Planned, not yet in the suite
+   * - ``dual_overpower``
+     - Overpower on one band of pair 0 while path 2 of a four-path build
+       adapts, including a trip in the cycle of a pair swap. The swap goes ahead
+       on both paths, both back off, the pair rolls back at the next idle
+       point, and the other path's iterations are unaffected
+     - Planned, not yet in the suite
+   * - ``dual_obs1_saturation``
+     - Receiver 1 saturates, by ``obs1_overrange`` and by a full-scale
+       sample, in the middle of a pair capture, and ``obs1_valid`` drops in
+       another. Each is rejected with the right code, path 1 in
+       ``ADAPT_LAST_REJECT`` and bit 8 set, and retried
+     - Planned, not yet in the suite
+   * - ``dual_mode_change_armed``
+     - Pair mode switched on, and in another run off, by a commit that
+       applies while a capture of the pair is armed. The capture is
+       rejected with ``DR_CAP_PAIR_CHANGE``, is not retried, and the next
+       visit loads identity into both paths
+     - Planned, not yet in the suite
+   * - ``dual_soft_commit_held``
+     - Software commits on one path of a pair in every phase of a pair
+       visit. Refused with ``SLVERR`` while ``dpd_lock`` is high, held
+       pending otherwise, and the pair load that finds the pending bank is
+       abandoned with no request on either path
+     - Planned, not yet in the suite
+   * - ``dual_reset``
+     - Reset in mid-traffic with a pair adapting, at random points of a
+       pair visit, twice. A register write and read in the first cycle
+       after each reset, both actuators in bypass, ``PAIR_CTRL`` and the
+       pair state zero, and the next pair visit from the identity load
+     - Planned, not yet in the suite
+   * - Proof ``dual_pair_swap``
+     - Two small actuators of one pair in SymbiYosys: every output sample
+       of both paths comes from banks made active by one swap. Written as
+       a one-expression assertion for sby and as concurrent SVA in both
+       actuators, run in every simulation
+     - Planned, not yet in the suite
+
 Unit tests
 ==========
 

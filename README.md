@@ -403,6 +403,7 @@ open.
 
 | Issue | Reason |
 |---|---|
+| Dual-band predistortion (pairs of paths, a second observation receiver) is specified in the interface specification, section "Dual-band pairs", and not built. `dr_pkg` and the register header carry its types and registers, and no unit uses them yet. Its tests are planned and not in the suite (test plan, section "Dual-band tests") | The specification comes first, so that the units, the reference model and the tests are built to one text |
 | `dr_txout` and `dr_rx_agc` pass their layouts only with a hold margin of 50 ps, which doubles the hold buffers of `dr_txout` to 8,806. With the 20 ps that `syn/config.mk` gives the other units, fast-corner hold was missed by 20.2 ps (`dr_txout`) and 12.2 ps (`dr_rx_agc`). `syn/config.mk` now sets 50 ps for these two. The passing run of `dr_rx_agc` took it from the file, and the one of `dr_txout` from the command line. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
 | `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
