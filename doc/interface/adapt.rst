@@ -1832,6 +1832,16 @@ sample grid, which is the grid on which the two actuators see each other's
 power, so the partner reference of sample ``n`` is simply buffer sample
 ``n`` of the other half.
 
+For example, with the trigger of the single-band example (``S = 1,314``),
+``N = 4,096``, ``D_0 = 5`` and ``D_1 = 8``, observation sample 0 of band A
+is lane 1 of cycle 1,316 and that of band B is lane 0 of cycle 1,318. The
+receivers end in ``C_0 = 3,364`` and ``C_1 = 3,365``, so ``C = 3,365``. An
+``obs1_overrange`` in cycle 2,000 rejects the capture with
+``DR_CAP_OVERRANGE`` in that cycle, ``rsp_valid`` rises in 2,002, and
+``ADAPT_LAST_REJECT`` then reads status 1, path ``2k + 1`` and bit 8 set.
+The same overrange in cycle 1,317 is outside receiver 1's range, which
+starts in 1,318, and is not a cause.
+
 Reject causes
 ~~~~~~~~~~~~~
 
@@ -1972,8 +1982,7 @@ Pair visits
 The loop holds a pair mode for every pair, which ``PAIR_STATUS`` shows. It
 takes the pair bits of ``path_cfg`` at every idle point, before it chooses
 the next visit, and in every cycle in which it is idle, so a change of mode
-never reaches a visit in progress. With the loop idle, ``PAIR_STATUS``
-follows the apply cycle of a commit within 16 cycles. When the mode of a
+never reaches a visit in progress. When the mode of a
 pair changes, both of its paths are marked for an identity load (step 1a of
 the visit), whichever way the mode went.
 
@@ -2013,15 +2022,15 @@ A pair visit runs the steps of a single-band visit with these changes.
 #. **Band A, then band B.** For each band that is not held: alignment,
    correlation, the NMSE ``m`` of the band, and its solve when ``K`` of
    the band is above zero. A failed alignment ends the visit with no
-   update on either path. ``G_ref`` of a band is measured from its first
+   judgement and no update on either path. ``G_ref`` of a band is measured from its first
    alignment, as on a single path, and a held band's is left alone.
 #. **Judgement.** Each band taking part is judged against its own last
    good set and good NMSE with the table of `NMSE and judgement`_, and the
    pair outcome follows from the table below.
 #. **Update.** If the pair is accepted, no solve failed and both paths can
-   still be visited at the last beat of the visit's last solve, the loop forms ``c + mu * dc``
-   for each band taking part and makes a pair load with these sets and the
-   held band's active set.
+   still be visited at the last beat of the visit's last solve, the loop
+   forms ``c + mu * dc`` for each band taking part and makes a pair load
+   with these sets and the held band's active set.
 
 .. list-table::
    :header-rows: 1
@@ -2034,13 +2043,18 @@ A pair visit runs the steps of a single-band visit with these changes.
        fitted against one capture. Each loads its last good set, and
        ``newer``, the run and ``converged`` clear on both paths.
        ``diverged`` and ``rolled_back`` are raised once. No update.
-   * - No rollback, a band reloads identity
-     - That band reloads identity as in step 1a, with good NMSE ``m``, and
-       ``identity_reload`` is raised. The other band keeps its active set
-       and its last good set is not replaced. No update.
+   * - No rollback, one or both bands reload identity
+     - Each such band reloads identity as in step 1a, with good NMSE
+       ``m``, and ``identity_reload`` is raised once. A band that accepted
+       keeps its active set, and its last good set is not replaced. No
+       update.
    * - Every band taking part accepts
      - Each band's active set becomes its last good set with good NMSE
        ``m``, and ``newer`` clears. The update goes ahead.
+
+Every outcome that loads a set, a rollback or an identity reload, makes one
+pair load, in which a band that loads nothing new and a held band rewrite
+their active sets.
 
 Both bands of a pair share one run and one ``converged`` flag. An accepted
 pair grows the run when ``m`` of every band taking part is below
@@ -2107,6 +2121,14 @@ written at the same clock edge, 1 for a held band and 0 otherwise, and holds
 until the next pair visit of the pair reaches its judgement.
 ``ADAPT_STATUS`` bit 7 is set with the path field at the settle step of a
 pair visit and shows the even path until the visit ends.
+``ADAPT_LAST_REJECT``, its bit 8 included, changes at the clock edge at
+which ``cap_rejected`` sets its ``IRQ_STATUS`` bit. ``PAIR_STATUS`` and
+``PATH_ADAPT_STATUS`` bit 4 change only at idle points (see `Pair
+visits`_), so with the loop idle a read whose AR handshake comes 16 or more
+cycles after the apply cycle, or after the cycle in which an
+``ADAPT_SOURCE`` write takes effect, returns the new value. A
+``PAIR_STATUS`` bit of a pair whose odd path the build does not have reads
+zero.
 
 Protection, gain and commands on a pair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -156,6 +156,19 @@ The capture, the per-band alignment and correlation, the pair visit, its
 judgement and its status are specified in the adaptation engine section,
 subsections "Pair captures" and "Pair visits".
 
+Reset
+-----
+
+There is one clock domain, so a reset always takes both paths of a pair
+together. It clears ``PAIR_CTRL``, shadow and active, so every path leaves
+reset unpaired, and it clears the loop's pair modes, ``PAIR_STATUS``, the
+held and skip bits and ``CNT_HOLD``. Both banks of every actuator are
+invalid, every structure is zero (own source on every branch), and no bank
+is pending, so no pair swap can be waiting. A pair capture or pair visit in
+progress is abandoned with no response and no swap, as a single-band one
+is. After reset pair mode returns only through a commit, and the first
+pair visit after it starts with an identity load of both paths.
+
 Registers of the feature
 ------------------------
 
