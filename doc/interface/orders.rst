@@ -88,7 +88,7 @@ the table says so.
      - Adaptation engine, dr_align
    * - Software commit on one path of a pair while the loop holds the pair
      - While ``dpd_lock`` of the path is high, from the cycle after a pair
-       load starts to the cycle after its pulse, the commit is refused with
+       load starts up to the cycle of its pulse, the commit is refused with
        ``SLVERR`` and ``DPD_REFUSED`` bit 2, and nothing changes. Earlier
        in the visit a valid commit is accepted and its bank is pending until
        the partner also has a pending bank and a strobe comes, even when it
