@@ -15,6 +15,7 @@ package dr_tb_pkg;
   `include "dr_watchdog.svh"
   `include "dr_reset_checker.svh"
   `include "dr_pa_model.svh"
+  `include "dr_dual_pa_model.svh"
   `include "dr_obs_model.svh"
   `include "dr_coverage.svh"
   `include "dr_env.svh"

@@ -47,7 +47,8 @@ TESTS += $(DR_REGS_TESTS) regs_access_p8 tb_models
 $(foreach name,$(DR_REGS_TESTS),$(eval $(call dr_tb_test,$(name),$(name),top_p2)))
 $(eval $(call dr_tb_test,regs_access_p8,regs_access,top_p8))
 
-# Amplifier and receiver models against NumPy
+# Amplifier and receiver models against NumPy, the single-band ones and the
+# dual-band amplifier, whose check must also reject its own altered records
 .PHONY: test-tb_models
 test-tb_models:
 	@mkdir -p $(BUILD)/tb_models $(BUILD)/tb
@@ -55,6 +56,10 @@ test-tb_models:
 	cd $(BUILD)/tb_models && $(abspath $(BUILD))/tb/top_p2/Vtb_top +TEST=tb_models +MODEL_DIR=. \
 	  $(VL_RUN_FLAGS)
 	$(PYTHON) dv/py/models.py $(BUILD)/tb_models
+	cd $(BUILD)/tb_models && $(abspath $(BUILD))/tb/top_p2/Vtb_top +TEST=tb_models_dual \
+	  +MODEL_DIR=. $(VL_RUN_FLAGS) | tee dual_sim.log; \
+	  grep -qx PASS dual_sim.log || { echo "tb_models_dual did not pass"; echo FAIL; exit 1; }
+	$(PYTHON) dv/py/dual.py models $(BUILD)/tb_models
 
 # PAPR, EVM and ACLR of path 0 with CFR on. cfr-metrics fails only when a
 # figure cannot be computed and prints each figure against its target, and
