@@ -1484,7 +1484,19 @@ Measurements and model checks
      - What it checks
    * - ``tb_models``
      - The amplifier and receiver models against their NumPy
-       recomputation, compression at full drive and overrange reached
+       recomputation, compression at full drive and overrange reached. Then
+       ``tb_models_dual``: the dual-band amplifier against its NumPy twin
+       (taps within ``1e-12``, outputs within ``1e-9``), band A compressed
+       by band B and by its own drive, band A at least 80 dB down in
+       receiver 1, and seven altered records that the twin check must reject
+   * - ``dual_numpy``
+     - NumPy only. The band filter's ripple and stopband, band isolation
+       between the receivers, the NMSE and ACLR measurements on known
+       signals, a four-iteration closed loop of both bands on the amplifier
+       twin that must reach an ACLR improvement of 15 dB and NMSE below -35
+       dB per band with own, partner and joint sources and miss them with
+       own sources only, and the pair-capture lstsq check, which must pass
+       on the loop's own record and reject two altered ones
    * - ``cfr_targets``, ``make cfr-metrics``
      - PAPR at 0.01% CCDF (7.5 dB or lower), per-carrier EVM (2.5% rms or
        less) and ACLR from CFR alone (55 dBc or better) of path 0 on four

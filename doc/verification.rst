@@ -405,6 +405,198 @@ compression through one ``dr_pa_model`` and a ``dr_obs_model`` receiver, and
 ``scipy.signal.lfilter``. The amplifier must agree within ``1e-9`` and the
 receiver codes and overrange flags exactly.
 
+Dual-band amplifier
+-------------------
+
+A pair of paths drives one amplifier, so the testbench has a second
+amplifier class, ``dr_dual_pa_model``. It takes one sample of band A and one
+of band B per call, at the band rate of 737.28 MS/s with full scale at 1.0,
+and returns one sample for each observation receiver. Inside, each band is
+interpolated by 4 to a composite at 2,949.12 MS/s, band A is mixed to
+-552.96 MHz and band B to +552.96 MHz, and the sum goes through one
+Wiener-Hammerstein amplifier. Receiver 0 mixes band A back to zero, filters
+and keeps every fourth sample, and receiver 1 does the same for band B. The
+cross-band terms therefore come from the amplifier and never from the
+actuator's structure. The class stops at the receiver's band filter, so a
+top-level test passes each output through its own ``dr_obs_model``
+``receive()`` for the delay, gain, noise, 16-bit codes and overrange, as
+``tb_models`` does for one band.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Setting
+   * - Band offset
+     - 552.96 MHz, 3/16 of the composite rate, so the mixers use a
+       16-entry table
+   * - Interpolators and receiver filters
+     - One 72-tap Kaiser low-pass (beta 8, cutoff at half the band rate),
+       computed in the class. Ripple 0.0009 dB up to 258 MHz (0.35 of the
+       band rate), at least 80.8 dB down from 479 MHz (0.65)
+   * - Memory filters
+     - Three complex taps each side of the nonlinearity, one band sample
+       (four composite samples) apart, the values of ``dr_pa_model`` for
+       path 0
+   * - Nonlinearity
+     - Saleh AM/AM (1.0, 0.6) and AM/PM (0.35, 0.6), written as a complex
+       gain of ``|v|^2`` so that no arctangent is needed
+
+The constructor takes a pair number and spreads the taps and Saleh
+parameters by 0.02 per pair, as ``dr_pa_model`` does per path. Each call
+costs 144 real-by-complex products for the two polyphase interpolators (18
+taps per phase), four amplifier samples with six complex products, a cosine
+and a sine each, eight mixer products and 144 products for the two
+receivers, which compute only the sample they keep.
+
+We chose the offset from where the amplifier's products fall. A complex
+baseband amplifier puts band products only at odd multiples of the offset,
+and on the composite they fold back modulo 2,949.12 MHz. Each band spans
+plus or minus 40 MHz, a product of order k about 40k MHz, and ACLR reads
+plus or minus 59.2 MHz around a band centre (the outer carriers and the
+channel beyond each).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Order
+     - Folded position
+     - Distance from the nearest band centre
+   * - 3
+     - -+1,290.24 MHz
+     - 737.28 MHz, in the receivers' stopband
+   * - 5
+     - -+184.32 MHz
+     - 368.64 MHz, so the product reaches 168.6 MHz from the centre
+   * - 7
+     - +-921.6 MHz
+     - 368.64 MHz, reaching 88.6 MHz from the centre
+   * - 9
+     - -+921.6 MHz
+     - 368.64 MHz, reaching 8.6 MHz from the centre
+
+Every product up to the seventh order therefore stays out of the other
+band's measured span, and the first that lands on a band centre is of order
+15. With the offset at a quarter of the composite rate the third-order
+product would land on the other band, and at an eighth the seventh-order
+one would, with the two bands' spans touching. Note that the folded fifth-
+and seventh-order products are an artefact of the composite rate. They fall
+inside each receiver's passband beyond 88.6 MHz, where the dual-band basis
+cannot fit them, so they count in the NMSE but not in the ACLR.
+
+The test ``tb_models_dual`` runs in the ``top_p2`` binary after ``tb_models``
+(same make target). It drives band A with two tones, alone and small, small
+beside a strong tone in band B, and alone at two higher levels. Band B must
+lower band A's gain by at least 3 %, band A must compress by 20 % at full
+drive, and receiver 1 must see band A at least 80 dB down while band B is
+off. ``dv/py/dual.py models`` reads the written parameters and samples and
+recomputes the run in NumPy. The taps must agree within ``1e-12`` and both
+receivers' outputs within ``1e-9``. The check then alters its own record
+seven ways (one output off by ``1e-6``, receivers swapped, receiver 1 one
+sample late, one input code off by one, one filter tap off by ``1e-9``, the
+AM/PM 1 % stronger, the record cut below 1,000 samples) and fails unless
+every altered copy is rejected.
+
+Dual-band references
+--------------------
+
+``dv/py/dual.py`` also holds the NumPy references for a pair capture. For
+band X with partner P, it aligns observation X to reference X over plus or
+minus 64 samples and to 1/64 sample, forms the error ``e = u - G g/|g| y``
+with the record's reference gain ``G`` as ``adapt.py`` does, and solves
+``numpy.linalg.lstsq`` on the basis ``u(n - m_k) s_k(n - l_k)^p``. The bin
+centre ``s_k`` comes from branch k's source: the own bin of ``|u_X|^2``, the
+partner bin of ``|u_P|^2`` or the joint bin of ``(|u_A|^2 + |u_B|^2)/2``
+(sum of the squared codes, shifted right by one), all through the squared
+bin edges of the actuator. Source code 3 indexes by the own bin. ACLR is
+taken per band by Welch PSD on 4,096-sample segments, and NMSE per band
+after the same alignment.
+
+A pair capture is written as ``pair.txt``, one item per line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Line
+     - Meaning
+   * - ``structure X EN MD LD ORD SRC``
+     - Band X (``a`` or ``b``): enable bits, sample delays, bin delays and
+       orders 4 bits per branch, sources 2 bits per branch
+   * - ``reference_gain X G``
+     - Reference gain magnitude of band X
+   * - ``step X MU``
+     - Update step of band X, needed with ``lut`` lines
+   * - ``lut X K B BI BQ AI AQ``
+     - Entry B of branch K of band X before and after the update, LUT codes
+       with 1.0 at 16,384 (all 1,024 entries, or none)
+   * - ``sample RA_I RA_Q RB_I RB_Q OA_I OA_Q OB_I OB_Q``
+     - One sample of the references and observations of both bands, 16-bit
+       codes, at least 1,024 lines
+
+``dual.py lstsq FOLDER`` judges every band that has ``lut`` lines: the
+hardware's update must leave at most 0.5 dB more error than lstsq. A band
+without them (a held band) is only reported, and a record with no judged
+band fails.
+
+``dual.py selfcheck`` is the test ``dual_numpy`` and takes about 12
+seconds. It checks the prototype's ripple and stopband, that one band alone
+puts less than -70 dB of itself into the other receiver's measured span, and
+that the NMSE and ACLR measurements read a known error and see compression.
+It then runs both bands through the amplifier twin in a closed loop. Each
+band is 16,384 samples of the four-carrier composite of the CFR measurement
+(band B from a later, mirrored stretch) at 0.16 rms, the actuator is the
+NumPy LUT model with eight branches and 30 coefficients per band (own
+orders 6, 4, 3 and 2 at delays 0 to 3, partner orders 4 and 3 and joint
+orders 5 and 3 at delays 0 and 1), the LUTs are regenerated at the bin
+centres and rounded to LUT codes, and the observation is rounded to 16-bit
+codes. Each iteration makes one direct-learning update of both bands with
+step 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Figure (``make test-dual_numpy``)
+     - Band A
+     - Band B
+     - Target
+     - Result
+   * - Observation ACLR without predistortion
+     - 32.71 dBc
+     - 33.88 dBc
+     -
+     -
+   * - Observation ACLR after four iterations
+     - 61.53 dBc
+     - 62.79 dBc
+     -
+     -
+   * - ACLR improvement
+     - 28.81 dB
+     - 28.91 dB
+     - at least 15 dB
+     - met
+   * - NMSE after four iterations
+     - -54.98 dB
+     - -55.92 dB
+     - below -35 dB
+     - met
+
+The same loop with every branch indexed by the own magnitude improves the
+ACLR by only 1.41 and 1.59 dB and stops at -29.40 and -31.11 dB NMSE, and
+the self-check fails unless it misses the targets, which shows that the
+amplifier's cross-band terms are what the partner and joint sources fit.
+Finally the script writes the first capture of the loop as ``pair.txt``,
+with the loop's own update as the LUTs, and ``lstsq`` must pass on it
+(-55.67 against -55.68 dB for band A). It must reject two altered records
+(band B's LUTs with half the update, band A's sources recorded as own) and
+refuse one without band B's reference gain. This is a check of the amplifier
+model and the basis, not of the RTL. No top-level test writes a pair
+capture yet.
+
 Unit testbenches
 ================
 

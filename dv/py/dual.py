@@ -285,7 +285,7 @@ def aclr_db(x, segment=WELCH_SEGMENT):
 # Closed loop in NumPy
 
 LOOP_SAMPLES = 16384
-LOOP_DRIVE_RMS = 0.12
+LOOP_DRIVE_RMS = 0.16
 LOOP_STEP = 1.0
 OBSERVATION_GAIN = 2.0
 BAND_B_START = 300000
@@ -322,18 +322,23 @@ def closed_loop(codes, branches, setup=None, iterations=ITERATIONS, step=LOOP_ST
     bands' current sets, observes each band through its receiver, and updates
     each band by least squares on the dual-band basis with the error against
     a reference gain fixed at the first capture. Returns one row per set:
-    ACLR of both DAC streams, ACLR of both observations and NMSE of both."""
+    ACLR of both DAC streams, ACLR of both observations and NMSE of both,
+    and the first capture with the update made from it."""
     references = [from_codes(c) for c in codes]
     bins = [source_bins(codes[0], codes[1]), source_bins(codes[1], codes[0])]
     coefficients = [identity(branches), identity(branches)]
     reference_gain = [None, None]
     n = np.arange(EDGE, len(references[0]) - EDGE)
-    rows = []
+    rows, first = [], None
     for iteration in range(iterations + 1):
         dac = [actuate(references[x], bins[x], regenerate(coefficients[x], branches), branches)
                for x in range(2)]
-        observed = dual_amplifier(from_codes(dac[0]), from_codes(dac[1]), setup)
-        observed = [from_codes(to_codes(OBSERVATION_GAIN * y)) for y in observed]
+        observed_codes = [to_codes(OBSERVATION_GAIN * y)
+                          for y in dual_amplifier(from_codes(dac[0]), from_codes(dac[1]), setup)]
+        observed = [from_codes(c) for c in observed_codes]
+        if first is None:
+            first = {"observation_codes": observed_codes, "before": list(coefficients),
+                     "update": [None, None], "reference_gain": reference_gain}
         row = {"dac_aclr": [], "obs_aclr": [], "nmse": []}
         for x in range(2):
             shifted, gain, _ = align(references[x], observed[x])
@@ -346,13 +351,15 @@ def closed_loop(codes, branches, setup=None, iterations=ITERATIONS, step=LOOP_ST
             if iteration < iterations:
                 phi = basis(references[x], bins[x], branches, n)
                 update = np.linalg.lstsq(phi, error[n], rcond=None)[0]
+                if iteration == 0:
+                    first["update"][x] = update
                 coefficients[x] = coefficients[x] + step * update
         rows.append(row)
         if not quiet:
             name = "no DPD" if iteration == 0 else f"iteration {iteration}"
             print(f"  {name:<12}" + "".join(f"{row[key][x]:>9.2f}" for x in range(2)
                                           for key in ("dac_aclr", "obs_aclr", "nmse")), flush=True)
-    return rows
+    return rows, first
 
 
 # Twin check of the testbench class
@@ -618,13 +625,161 @@ def lstsq_check(path, quiet=False):
     return met
 
 
+# Self-check
+
+PASSBAND_EDGE = 0.35
+STOPBAND_EDGE = 0.65
+PASSBAND_RIPPLE_DB = 0.01
+STOPBAND_DB = -80.0
+ISOLATION_DB = -70.0
+
+
+def measured_region():
+    """Half width of the span that a band's ACLR reads: the outer carriers
+    and the adjacent channel beyond each."""
+    return max(abs(f) for f in cfr.CARRIER_FREQUENCIES) + cfr.CHANNEL_BANDWIDTH + \
+        cfr.MEASURE_BANDWIDTH / 2
+
+
+def region_power(x):
+    frequencies, density = signal.welch(x, BAND_RATE, window="blackmanharris", nperseg=WELCH_SEGMENT,
+                                        return_onesided=False, scaling="density")
+    return density[np.abs(frequencies) <= measured_region()].sum()
+
+
+def check_band_plan(codes):
+    """The prototype's passband and stopband, and the power that one band
+    alone puts into the other receiver's measured span."""
+    passband = filter_response_db(np.linspace(0, PASSBAND_EDGE, 200))
+    stopband = filter_response_db(np.linspace(STOPBAND_EDGE, RATIO / 2, 2000))
+    ripple, rejection = np.max(np.abs(passband)), np.max(stopband)
+    print(f"band plan: bands at -+{OFFSET / 1e6:.2f} MHz on a {RATIO * BAND_RATE / 1e6:.2f} MS/s "
+          f"composite, each read over +-{measured_region() / 1e6:.1f} MHz")
+    print(f"  prototype of {FILTER_TAPS} taps: passband ripple {ripple:.4f} dB to "
+          f"{PASSBAND_EDGE} of the band rate, stopband {rejection:.1f} dB from {STOPBAND_EDGE}")
+    good = ripple <= PASSBAND_RIPPLE_DB and rejection <= STOPBAND_DB
+    silent = np.zeros_like(from_codes(codes[0]))
+    for x in range(2):
+        drive = [from_codes(codes[0]), silent] if x == 0 else [silent, from_codes(codes[1])]
+        observed = dual_amplifier(*drive)
+        isolation = 10 * np.log10(region_power(observed[1 - x]) / region_power(observed[x]))
+        good &= isolation <= ISOLATION_DB
+        print(f"  band {BANDS[x].upper()} alone: receiver {1 - x} reads {isolation:.1f} dB of it "
+              f"(at most {ISOLATION_DB} dB)")
+    return good
+
+
+def check_measurement(codes):
+    """NMSE must read back a known error and ACLR must see compression."""
+    rng = np.random.default_rng(5)
+    clean = from_codes(codes[0])
+    noise = (rng.standard_normal(len(clean)) + 1j * rng.standard_normal(len(clean))) / np.sqrt(2)
+    rms = np.sqrt(np.mean(np.abs(clean) ** 2))
+    observed = 0.7 * np.exp(0.3j) * (delayed(clean, 17.3) + rms * 10 ** (-40 / 20) * noise)
+    measured = nmse_db(clean, observed)
+    compressed = clean * (1 - 2.0 * np.abs(clean) ** 2)
+    clean_aclr, compressed_aclr = aclr_db(clean), aclr_db(compressed)
+    good = abs(measured + 40) < 1.0 and clean_aclr > 60 and compressed_aclr < 50
+    print(f"measurement: NMSE {measured:.2f} dB for -40 dB, ACLR {clean_aclr:.1f} dBc clean and "
+          f"{compressed_aclr:.1f} dBc compressed")
+    return good
+
+
+def loop_verdict(rows):
+    """Per band: ACLR gain of the observation and the final NMSE."""
+    gains = [rows[-1]["obs_aclr"][x] - rows[0]["obs_aclr"][x] for x in range(2)]
+    nmse = [rows[-1]["nmse"][x] for x in range(2)]
+    met = all(g >= TARGET_ACLR_GAIN_DB for g in gains) and all(v <= TARGET_NMSE_DB for v in nmse)
+    for x in range(2):
+        print(f"  band {BANDS[x].upper()}: ACLR gain {gains[x]:.2f} dB (at least "
+              f"{TARGET_ACLR_GAIN_DB}), NMSE {nmse[x]:.2f} dB (at most {TARGET_NMSE_DB})")
+    return met
+
+
+def print_loop_header(title):
+    print(title)
+    print(f"  {'set':<12}" + "".join(f"{name + ' ' + x.upper():>9}" for x in BANDS
+                                     for name in ("DAC", "obs", "NMSE")))
+
+
+def pair_record(codes, first, branches, step, half_update_b=False, own_sources_a=False):
+    """The first capture of a closed loop as a pair record, with the update
+    that the loop made from it as the hardware's LUTs."""
+    bands = {}
+    for x, name in enumerate(BANDS):
+        scale = 0.5 if half_update_b and x == 1 else 1.0
+        recorded = [(k, m, l, order, SOURCE_OWN if own_sources_a and x == 0 else source)
+                    for k, m, l, order, source in branches]
+        bands[name] = {
+            "branches": recorded, "reference_gain": first["reference_gain"][x], "step": step,
+            "before": regenerate(first["before"][x], branches),
+            "after": regenerate(first["before"][x] + scale * step * first["update"][x], branches),
+            "reference_codes": codes[x], "observation_codes": first["observation_codes"][x],
+        }
+    return bands
+
+
+def check_pair_record(codes, first, branches, folder):
+    """The reader and lstsq check on a record of the NumPy loop, which must
+    pass, and on altered records, which must fail."""
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / "pair.txt"
+    write_pair(path, pair_record(codes, first, branches, LOOP_STEP))
+    print(f"pair record {path}")
+    good = lstsq_check(path)
+    for name, change in (("band B's LUTs with half the update", {"half_update_b": True}),
+                         ("band A's sources recorded as own", {"own_sources_a": True})):
+        altered = folder / "pair_altered.txt"
+        write_pair(altered, pair_record(codes, first, branches, LOOP_STEP, **change))
+        rejected = not lstsq_check(altered, quiet=True)
+        good &= rejected
+        print(f"  altered record, {name:<36} {'rejected' if rejected else 'ACCEPTED'}")
+    text = path.read_text().splitlines()
+    broken = folder / "pair_broken.txt"
+    broken.write_text("\n".join(line for line in text if not line.startswith("reference_gain b"))
+                      + "\n")
+    try:
+        read_pair(broken)
+        print("  a record without band B's reference gain was read")
+        good = False
+    except ValueError as error:
+        print(f"  a record without band B's reference gain is refused: {error}")
+    return good
+
+
+def self_check(folder):
+    codes = loop_stimulus(LOOP_DRIVE_RMS)
+    good = check_band_plan(codes)
+    good &= check_measurement(codes)
+    coefficients = sum(b[3] for b in LOOP_BRANCHES)
+    print_loop_header(f"closed loop, drive {LOOP_DRIVE_RMS} rms per band, {len(LOOP_BRANCHES)} "
+                      f"branches, {coefficients} coefficients per band, own, partner and joint")
+    rows, first = closed_loop(codes, LOOP_BRANCHES)
+    met = loop_verdict(rows)
+    print(f"  targets {'met' if met else 'MISSED'}")
+    good &= met
+
+    # Without the partner and joint sources the same loop must miss, which
+    # shows that the cross-band terms come from the amplifier
+    own = [(k, m, l, order, SOURCE_OWN) for k, m, l, order, _ in LOOP_BRANCHES]
+    print_loop_header("closed loop, the same branches all indexed by the own magnitude")
+    missed = not loop_verdict(closed_loop(codes, own)[0])
+    print(f"  targets {'missed, as they must be' if missed else 'MET, so the check cannot tell'}")
+    good &= missed
+
+    good &= check_pair_record(codes, first, LOOP_BRANCHES, folder)
+    return good
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("mode", choices=["models", "lstsq", "selfcheck"])
-    parser.add_argument("folder", type=Path, nargs="?", default=Path("build/tb_models"))
+    parser.add_argument("folder", type=Path, nargs="?", default=Path("build/dual_numpy"),
+                        help="record folder, or where selfcheck writes its pair records")
     args = parser.parse_args()
     checks = {"models": lambda: twin_check(args.folder),
-              "lstsq": lambda: lstsq_check(args.folder / "pair.txt")}
+              "lstsq": lambda: lstsq_check(args.folder / "pair.txt"),
+              "selfcheck": lambda: self_check(args.folder)}
     try:
         good = checks[args.mode]()
     except (OSError, ValueError, KeyError, IndexError) as error:
