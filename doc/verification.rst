@@ -449,6 +449,9 @@ costs 144 real-by-complex products for the two polyphase interpolators (18
 taps per phase), four amplifier samples with six complex products, a cosine
 and a sine each, eight mixer products and 144 products for the two
 receivers, which compute only the sample they keep.
+In ``tb_models_dual`` (``make test-tb_models``) the 4,096 calls took 0.03
+to 0.04 seconds, under 10 us each, so a pair at two samples per cycle adds
+about 20 seconds per million cycles.
 
 We chose the offset from where the amplifier's products fall. A complex
 baseband amplifier puts band products only at odd multiples of the offset,

@@ -229,10 +229,6 @@ def identity(branches):
 
 # Measurements
 
-def delayed(x, delay):
-    return adapt.delayed(x, delay)
-
-
 def align(reference, observation):
     """Integer lag by correlation over plus or minus 64 samples, then the
     fractional delay on the 1/64 grid with the smallest least-squares error,
@@ -248,7 +244,7 @@ def align(reference, observation):
 
     def error_at(step):
         if step not in results:
-            shifted = delayed(observation, -(lag + step / FRACTIONS))
+            shifted = adapt.delayed(observation, -(lag + step / FRACTIONS))
             gain = np.vdot(shifted[inner], reference[inner]) / np.vdot(shifted[inner], shifted[inner])
             error = np.sum(np.abs(reference[inner] - gain * shifted[inner]) ** 2)
             results[step] = (error, shifted, gain)
@@ -675,7 +671,7 @@ def check_measurement(codes):
     clean = from_codes(codes[0])
     noise = (rng.standard_normal(len(clean)) + 1j * rng.standard_normal(len(clean))) / np.sqrt(2)
     rms = np.sqrt(np.mean(np.abs(clean) ** 2))
-    observed = 0.7 * np.exp(0.3j) * (delayed(clean, 17.3) + rms * 10 ** (-40 / 20) * noise)
+    observed = 0.7 * np.exp(0.3j) * (adapt.delayed(clean, 17.3) + rms * 10 ** (-40 / 20) * noise)
     measured = nmse_db(clean, observed)
     compressed = clean * (1 - 2.0 * np.abs(clean) ** 2)
     clean_aclr, compressed_aclr = aclr_db(clean), aclr_db(compressed)

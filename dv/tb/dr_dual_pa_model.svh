@@ -12,21 +12,23 @@ class dr_dual_pa_model;
   localparam int unsigned MEMORY_SPAN = RATIO * (MEMORY_TAPS - 1) + 1;
   localparam real PI = 3.14159265358979323846;
 
-  real               filter_taps          [FILTER_TAPS];
+  real               filter_taps          [  FILTER_TAPS];
   dr_complex_t       rotation             [OFFSET_PERIOD];
-  dr_complex_t       input_taps           [MEMORY_TAPS];
-  dr_complex_t       output_taps          [MEMORY_TAPS];
-  real               am_am_alpha = 1.0;
-  real               am_am_beta = 0.6;
-  real               am_pm_alpha = 0.35;
-  real               am_pm_beta = 0.6;
+  dr_complex_t       input_taps           [  MEMORY_TAPS];
+  dr_complex_t       output_taps          [  MEMORY_TAPS];
+
+  // Saleh nonlinearity
+  real               am_am_alpha                                           = 1.0;
+  real               am_am_beta                                            = 0.6;
+  real               am_pm_alpha                                           = 0.35;
+  real               am_pm_beta                                            = 0.6;
 
   // Delay lines are written twice, at i and i + length, so that every read
   // window is one contiguous run without a wrap
-  local dr_complex_t band_line            [2][2*PHASE_TAPS];
+  local dr_complex_t band_line            [            2] [ 2*PHASE_TAPS];
   local dr_complex_t amplifier_input_line [2*MEMORY_SPAN];
   local dr_complex_t amplifier_output_line[2*MEMORY_SPAN];
-  local dr_complex_t receiver_line        [2][2*FILTER_TAPS];
+  local dr_complex_t receiver_line        [            2] [2*FILTER_TAPS];
   local int unsigned band_position;
   local int unsigned memory_position;
   local int unsigned receiver_position;
@@ -34,7 +36,7 @@ class dr_dual_pa_model;
 
   function new(int pair = 0);
     real spread = 0.02 * pair;
-    input_taps = '{dr_complex(0.93), dr_complex(0.10 + spread, -0.05), dr_complex(-0.04, 0.02)};
+    input_taps  = '{dr_complex(0.93), dr_complex(0.10 + spread, -0.05), dr_complex(-0.04, 0.02)};
     output_taps = '{dr_complex(0.96), dr_complex(-0.07, 0.04), dr_complex(0.02 - spread, -0.01)};
     am_am_beta += spread;
     am_pm_alpha -= spread;
@@ -138,7 +140,8 @@ class dr_dual_pa_model;
         for (int q = 0; q < PHASE_TAPS; q++)
         interpolated[b] = dr_cadd(
             interpolated[b],
-            dr_cscale(band_line[b][band_position+q], RATIO * filter_taps[RATIO*q+phase])
+            dr_cscale(
+                band_line[b][band_position+q], RATIO * filter_taps[RATIO*q+phase])
         );
       end
       composite_step(interpolated[0], interpolated[1]);
@@ -148,10 +151,10 @@ class dr_dual_pa_model;
     observed_a = dr_complex(0.0);
     observed_b = dr_complex(0.0);
     for (int k = 0; k < FILTER_TAPS; k++) begin
-      observed_a = dr_cadd(observed_a,
-                           dr_cscale(receiver_line[0][receiver_position+k], filter_taps[k]));
-      observed_b = dr_cadd(observed_b,
-                           dr_cscale(receiver_line[1][receiver_position+k], filter_taps[k]));
+      observed_a =
+          dr_cadd(observed_a, dr_cscale(receiver_line[0][receiver_position+k], filter_taps[k]));
+      observed_b =
+          dr_cadd(observed_b, dr_cscale(receiver_line[1][receiver_position+k], filter_taps[k]));
     end
   endfunction
 

@@ -28,6 +28,7 @@ class tb_models_dual_test extends dr_test_base;
     real input_power[4];
     real output_power[4];
     real leakage_power = 0.0;
+    real alone_power;
     real gain[4];
 
     void'($value$plusargs("MODEL_DIR=%s", folder));
@@ -47,8 +48,9 @@ class tb_models_dual_test extends dr_test_base;
       int stage = n / STAGE;
       real level_a = stage < 2 ? 0.05 : (stage == 2 ? 0.25 : 0.6);
       real level_b = stage == 1 ? 0.45 : 0.0;
-      dr_complex_t tone_a = dr_cadd(dr_polar(level_a, 2.0 * PI * 0.013 * n),
-                                    dr_polar(level_a, 2.0 * PI * -0.027 * n + 0.4));
+      dr_complex_t tone_a = dr_cadd(
+          dr_polar(level_a, 2.0 * PI * 0.013 * n), dr_polar(level_a, 2.0 * PI * -0.027 * n + 0.4)
+      );
       dr_complex_t tone_b = dr_polar(level_b, 2.0 * PI * 0.021 * n + 1.1);
       dr_complex_t band_a;
       dr_complex_t band_b;
@@ -62,7 +64,7 @@ class tb_models_dual_test extends dr_test_base;
       $fdisplay(data_file, "%0d %0d %0d %0d %.17g %.17g %.17g %.17g", codes[0], codes[1], codes[2],
                 codes[3], observed_a.re, observed_a.im, observed_b.re, observed_b.im);
       if (n % STAGE >= SETTLE) begin
-        input_power[stage]  += power(band_a);
+        input_power[stage] += power(band_a);
         output_power[stage] += power(observed_a);
         if (stage != 1) leakage_power += power(observed_b);
       end
@@ -70,16 +72,25 @@ class tb_models_dual_test extends dr_test_base;
     $fclose(data_file);
 
     foreach (gain[s]) gain[s] = $sqrt(output_power[s] / input_power[s]);
-    info($sformatf("band A gain %.4f alone, %.4f beside band B, %.4f and %.4f at higher drive",
-                   gain[0], gain[1], gain[2], gain[3]));
-    info($sformatf("receiver 1 sees %.1f dB of band A while band B is off",
-                   10.0 * $log10(leakage_power / (output_power[0] + output_power[2] + output_power[3]) + 1e-30)));
+    info($sformatf(
+         "band A gain %.4f alone, %.4f beside band B, %.4f and %.4f at higher drive",
+         gain[0],
+         gain[1],
+         gain[2],
+         gain[3]
+         ));
+    alone_power = output_power[0] + output_power[2] + output_power[3];
+    info($sformatf(
+         "receiver 1 sees %.1f dB of band A while band B is off",
+         10.0 * $log10(
+             leakage_power / alone_power + 1e-30
+         )
+         ));
 
     // Band B must compress band A through the shared amplifier, band A must
     // compress on its own, and receiver 1 must not see band A
     check(gain[1] < 0.97 * gain[0], "band B does not compress band A");
     check(gain[3] < 0.8 * gain[0], "band A does not compress at full drive");
-    check(leakage_power < 1e-8 * (output_power[0] + output_power[2] + output_power[3]),
-          "receiver 1 sees band A");
+    check(leakage_power < 1e-8 * alone_power, "receiver 1 sees band A");
   endtask
 endclass

@@ -403,6 +403,8 @@ open.
 
 | Issue | Reason |
 |---|---|
+| The dual-band amplifier model folds the fifth- and seventh-order products of a pair to 368.64 MHz from a band centre, inside each receiver's passband from 88.6 MHz out. The dual-band basis cannot fit them, so they count in a pair's NMSE but not in its ACLR | An artefact of the composite at four times the band rate, on which products fold modulo 2,949.12 MHz. The band offset of 552.96 MHz keeps every product up to the seventh order out of the measured spans (verification description, section "Dual-band amplifier") |
+| `dual_numpy` checks the dual-band amplifier model and basis in NumPy only. No top-level test writes a pair capture yet, so the pair `lstsq` check has run only on records of the NumPy loop, and its receiver isolation check (about -174 dB against a limit of -70 dB) sees only linear leakage, not folded products | The dual-band RTL is not yet in the top level |
 | `dr_txout` and `dr_rx_agc` pass their layouts only with a hold margin of 50 ps, which doubles the hold buffers of `dr_txout` to 8,806. With the 20 ps that `syn/config.mk` gives the other units, fast-corner hold was missed by 20.2 ps (`dr_txout`) and 12.2 ps (`dr_rx_agc`). `syn/config.mk` now sets 50 ps for these two. The passing run of `dr_rx_agc` took it from the file, and the one of `dr_txout` from the command line. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
 | `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
