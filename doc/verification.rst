@@ -494,7 +494,7 @@ The test ``tb_models_dual`` runs in the ``top_p2`` binary after ``tb_models``
 beside a strong tone in band B, and alone at two higher levels. Band B must
 lower band A's gain by at least 3 %, band A must compress by 20 % at full
 drive, and receiver 1 must see band A at least 80 dB down while band B is
-off. ``dv/py/dual.py models`` reads the written parameters and samples and
+off. A copy of the test with band B left off failed on the first of these. ``dv/py/dual.py models`` reads the written parameters and samples and
 recomputes the run in NumPy. The taps must agree within ``1e-12`` and both
 receivers' outputs within ``1e-9``. The check then alters its own record
 seven ways (one output off by ``1e-6``, receivers swapped, receiver 1 one
@@ -544,7 +544,7 @@ hardware's update must leave at most 0.5 dB more error than lstsq. A band
 without them (a held band) is only reported, and a record with no judged
 band fails.
 
-``dual.py selfcheck`` is the test ``dual_numpy`` and takes about 12
+``dual.py selfcheck`` is the test ``dual_numpy`` and takes 7 to 12
 seconds. It checks the prototype's ripple and stopband, that one band alone
 puts less than -70 dB of itself into the other receiver's measured span, and
 that the NMSE and ACLR measurements read a known error and see compression.

@@ -517,9 +517,9 @@ def read_pair(path):
         if "branches" not in band or "reference_gain" not in band:
             raise ValueError(f"{path}: band {x} has no structure or reference_gain line")
         luts = band.pop("luts")
-        if luts and (len(luts) != BRANCHES * BINS or "step" not in band):
+        if luts and (len(luts) != BRANCHES * BINS or not band.get("step")):
             raise ValueError(f"{path}: band {x} has {len(luts)} LUT lines, needs "
-                             f"{BRANCHES * BINS} and a step line")
+                             f"{BRANCHES * BINS} and a nonzero step")
         if luts:
             before, after = np.zeros((BRANCHES, BINS), complex), np.zeros((BRANCHES, BINS), complex)
             for (k, b), (bi, bq, ai, aq) in luts.items():
