@@ -124,12 +124,23 @@ package dr_pkg;
     logic [DR_SAMPLE_W-1:0]                clip_threshold;
   } dr_cfr_cfg_t;
 
+  // Magnitude index of an actuator branch, value 3 is reserved and acts as own
+  typedef enum logic [1:0] {
+    DR_SOURCE_OWN     = 2'd0,
+    DR_SOURCE_PARTNER = 2'd1,
+    DR_SOURCE_JOINT   = 2'd2
+  } dr_index_source_e;
+
   // Actuator branch structure, stored per bank
   typedef struct packed {
     logic [DR_MAX_BRANCHES-1:0]                 enable;
     logic [DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] sample_delay;
     logic [DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] bin_delay;
+    dr_index_source_e [DR_MAX_BRANCHES-1:0]     source;
   } dr_dpd_struct_t;
+
+  // |x|^2 of both lanes, sent to the partner path of a pair
+  typedef logic [DR_LANES-1:0][DR_POWER_W-1:0] dr_dpd_power_t;
 
   typedef enum logic [1:0] {
     DR_DPD_OP_LUT    = 2'd0,
@@ -153,6 +164,7 @@ package dr_pkg;
     logic       active_bank;
     logic [1:0] bank_valid;
     logic [1:0] bank_pending;
+    logic       pair_wait;
   } dr_dpd_status_t;
 
   // Output stage
@@ -170,6 +182,7 @@ package dr_pkg;
     dr_duc_cfg_t   duc;
     dr_cfr_cfg_t   cfr;
     dr_txout_cfg_t txout;
+    logic          pair;
   } dr_path_cfg_t;
 
   // TDD window table, times in cycles of DAC time
