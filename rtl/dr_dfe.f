@@ -43,6 +43,7 @@ rtl/cfr/dr_clip_seed.sv
 rtl/cfr/dr_clip_rsqrt.sv
 rtl/cfr/dr_clip.sv
 rtl/cfr/dr_cfr.sv
+rtl/dpd/dr_dpd_bin_edges.sv
 rtl/dpd/dr_dpd_bin.sv
 rtl/dpd/dr_dpd_bank.sv
 rtl/dpd/dr_dpd_branch.sv

@@ -22,3 +22,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/duc/dr_duc_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/duc/dr_duc_tables_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/rx/dr_ddc_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/rx/dr_rx_tables_pkg.sv"
+
+// The pair bit of the path configuration is not yet set or shown by dr_regs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/dr_regs.sv" -match "*read_shadow*"

@@ -17,6 +17,7 @@ jobs=(
   "formal/cfr/cfr_bank.sby bank"
   "formal/dpd/dr_dpd.sby bank"
   "formal/dpd/dr_dpd.sby act"
+  "formal/dpd/dr_dpd.sby pair"
   "formal/loop/dr_loop.sby bank"
   "formal/duc/duc_nco.sby phase"
   "formal/cfr/cfr_clip.sby rsqrt"

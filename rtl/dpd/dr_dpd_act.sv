@@ -1,8 +1,9 @@
-// Look-up-table predistorter of one path. The magnitude bin is computed once
-// per sample and kept with the gated samples in a short history, from which
-// every branch picks its own sample and bin taps. The bank, the structure
-// and the choice between LUT path and bypass are fixed for both lanes of a
-// pair in one cycle, and travel with the pair to the output.
+// Look-up-table predistorter of one path. Three magnitude bins are computed
+// per sample (own, partner and joint power of a dual-band pair) and kept
+// with the gated samples in a short history, from which every branch picks
+// its own sample tap and a bin tap of its index source. The bank, the
+// structure and the choice between LUT path and bypass are fixed for both
+// lanes of a pair in one cycle, and travel with the pair to the output.
 module dr_dpd_act
   import dr_pkg::*;
 #(
@@ -14,6 +15,12 @@ module dr_dpd_act
     input  logic           rst_n,
     input  logic           bypass,
     input  logic           frame_strobe,
+    input  logic           pair,
+    input  logic           pair_swap,
+    input  logic           partner_pending,
+    output logic           pair_pending,
+    input  dr_dpd_power_t  partner_power_in,
+    output dr_dpd_power_t  partner_power,
     input  dr_pair_t       in,
     output dr_pair_t       out,
     input  logic           req_valid,
@@ -28,10 +35,12 @@ module dr_dpd_act
   localparam int unsigned BRANCHES = CFG.branches;
   localparam int unsigned HISTORY = 2 ** DR_DELAY_W + 1;
   localparam int unsigned PAST_PAIRS = (HISTORY - 1) / DR_LANES;
-  localparam int unsigned BIN_STAGE = 5;
+  localparam int unsigned TAP_STAGE = 6;
+  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
   // Latency of dr_cmul3
   localparam int unsigned CMUL_LATENCY = 3;
-  localparam int unsigned PRODUCT_STAGE = 8 + CMUL_LATENCY;
+  localparam int unsigned PRODUCT_STAGE = TAP_STAGE + 3 + CMUL_LATENCY;
   localparam int unsigned RESULT_STAGE = PRODUCT_STAGE + 3;
   localparam int unsigned OUT_STAGE = DR_LAT_DPD;
   localparam int unsigned PRODUCT_W = 2 * DR_SAMPLE_W + 1;
@@ -43,6 +52,7 @@ module dr_dpd_act
   logic           [            1:0] bank_valid;
   logic           [            1:0] bank_pending;
   dr_dpd_struct_t [            1:0] bank_struct;
+  logic                             pair_wait;
   logic                             lut_write;
   logic                             lut_write_bank;
   logic           [DR_BRANCH_W-1:0] lut_write_branch;
@@ -57,6 +67,11 @@ module dr_dpd_act
       .clk             (clk),
       .rst_n           (rst_n),
       .frame_strobe    (frame_strobe),
+      .pair            (pair),
+      .pair_swap       (pair_swap),
+      .partner_pending (partner_pending),
+      .pair_pending    (pair_pending),
+      .pair_wait       (pair_wait),
       .req_valid       (req_valid),
       .req_ready       (req_ready),
       .req             (req),
@@ -76,6 +91,7 @@ module dr_dpd_act
   assign status.active_bank  = active_bank;
   assign status.bank_valid   = bank_valid;
   assign status.bank_pending = bank_pending;
+  assign status.pair_wait    = pair_wait;
 
   // Sideband, reset so that the output gate is closed after reset
   dr_side_t [OUT_STAGE:1] side_stage;
@@ -103,23 +119,69 @@ module dr_dpd_act
     end
   end
 
-  // Magnitude bins
-  logic [DR_LANES-1:0][DR_BIN_W-1:0] bin;
+  // Own power and bin
+  logic [DR_LANES-1:0][DR_POWER_W-1:0] own_power;
+  logic [DR_LANES-1:0][  DR_BIN_W-1:0] own_bin;
 
   for (genvar lane = 0; lane < DR_LANES; lane++) begin : g_bin
     dr_dpd_bin u_bin (
         .clk   (clk),
         .sample(sample_stage[1][lane]),
-        .bin   (bin[lane])
+        .power (own_power[lane]),
+        .bin   (own_bin[lane])
     );
   end
 
-  // History of pairs behind the current one
-  dr_iq_t [PAST_PAIRS:1][DR_LANES-1:0]               past_sample;
-  logic   [PAST_PAIRS:1][DR_LANES-1:0][DR_BIN_W-1:0] past_bin;
+  assign partner_power = own_power;
+
+  // Partner power, registered on arrival, and our own copy to match
+  dr_dpd_power_t arrived_power;
+  dr_dpd_power_t own_power_late;
 
   always_ff @(posedge clk) begin
-    past_sample[1] <= sample_stage[BIN_STAGE];
+    arrived_power  <= pair ? partner_power_in : '0;
+    own_power_late <= own_power;
+  end
+
+  // Partner and joint bins, one stage behind the own bin
+  logic [DR_LANES-1:0][DR_POWER_W-1:0] joint_power;
+  logic [DR_LANES-1:0][  DR_BIN_W-1:0] partner_bin;
+  logic [DR_LANES-1:0][  DR_BIN_W-1:0] joint_bin;
+  logic [DR_LANES-1:0][  DR_BIN_W-1:0] own_bin_late;
+
+  for (genvar lane = 0; lane < DR_LANES; lane++) begin : g_pair_bin
+    // Sum halved with the floor, (a + b) / 2 = a / 2 + b / 2 + (a & b & 1)
+    assign joint_power[lane] = (own_power_late[lane] >> 1) + (arrived_power[lane] >> 1) +
+        DR_POWER_W'(own_power_late[lane][0] & arrived_power[lane][0]);
+
+    dr_dpd_bin_edges u_partner_edges (
+        .clk  (clk),
+        .power(arrived_power[lane]),
+        .bin  (partner_bin[lane])
+    );
+
+    dr_dpd_bin_edges u_joint_edges (
+        .clk  (clk),
+        .power(joint_power[lane]),
+        .bin  (joint_bin[lane])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    own_bin_late <= own_bin;
+  end
+
+  // Bins of the three sources at the tap stage, own first
+  logic [SOURCES-1:0][DR_LANES-1:0][DR_BIN_W-1:0] bin;
+
+  assign bin = {joint_bin, partner_bin, own_bin_late};
+
+  // History of pairs behind the current one
+  dr_iq_t [PAST_PAIRS:1][DR_LANES-1:0]                             past_sample;
+  logic   [PAST_PAIRS:1][ SOURCES-1:0][DR_LANES-1:0][DR_BIN_W-1:0] past_bin;
+
+  always_ff @(posedge clk) begin
+    past_sample[1] <= sample_stage[TAP_STAGE];
     past_bin[1]    <= bin;
     for (int c = 2; c <= PAST_PAIRS; c++) begin
       past_sample[c] <= past_sample[c-1];
@@ -135,9 +197,9 @@ module dr_dpd_act
   logic [AGE_W-1:0] previous_age;
   logic [AGE_W-1:0] window_age;
 
-  assign current_window = side_stage[BIN_STAGE].window;
-  assign window_start = current_window && (!side_stage[BIN_STAGE+1].window ||
-      (side_stage[BIN_STAGE].window_seq != side_stage[BIN_STAGE+1].window_seq));
+  assign current_window = side_stage[TAP_STAGE].window;
+  assign window_start = current_window && (!side_stage[TAP_STAGE+1].window ||
+      (side_stage[TAP_STAGE].window_seq != side_stage[TAP_STAGE+1].window_seq));
 
   always_comb begin
     if (window_start) begin
@@ -158,9 +220,9 @@ module dr_dpd_act
   end
 
   // Entry e is sample n + 1 - e for lane 1 at n, so the two lanes share it
-  dr_iq_t [HISTORY-1:0]               history_sample;
-  logic   [HISTORY-1:0][DR_BIN_W-1:0] history_bin;
-  logic   [HISTORY-1:0]               history_usable;
+  dr_iq_t [HISTORY-1:0]                            history_sample;
+  logic   [SOURCES-1:0][HISTORY-1:0][DR_BIN_W-1:0] history_bin;
+  logic   [HISTORY-1:0]                            history_usable;
 
   always_comb begin
     for (int e = 0; e < HISTORY; e++) begin
@@ -169,22 +231,61 @@ module dr_dpd_act
       back = e / DR_LANES;
       lane = DR_LANES - 1 - (e % DR_LANES);
       if (back == 0) begin
-        history_sample[e] = sample_stage[BIN_STAGE][lane];
-        history_bin[e]    = bin[lane];
+        history_sample[e] = sample_stage[TAP_STAGE][lane];
+        for (int source = 0; source < SOURCES; source++) begin
+          history_bin[source][e] = bin[source][lane];
+        end
       end else begin
         history_sample[e] = past_sample[back][lane];
-        history_bin[e]    = past_bin[back][lane];
+        for (int source = 0; source < SOURCES; source++) begin
+          history_bin[source][e] = past_bin[back][source][lane];
+        end
       end
       history_usable[e] = current_window && (e <= 2 * 32'(window_age) + 1);
     end
   end
 
-  // Bank choice for the pair at the bin stage
-  dr_dpd_struct_t select_struct;
-  logic           select_lut;
+  // Bank choice for the pair at the bin stage, registered into the tap stage
+  // because the partner and joint bins arrive one cycle after the own bin
+  dr_dpd_struct_t                              select_struct;
+  logic           [BRANCHES-1:0][SOURCE_W-1:0] select_source;
 
-  assign select_struct = bank_struct[active_bank];
-  assign select_lut    = !bypass && bank_valid[active_bank];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_struct <= '0;
+    end else begin
+      select_struct <= bank_struct[active_bank];
+    end
+  end
+
+  // The reserved source code reads the own bin
+  always_comb begin
+    for (int k = 0; k < BRANCHES; k++) begin
+      unique case (select_struct.source[k])
+        DR_SOURCE_PARTNER: select_source[k] = SOURCE_W'(1);
+        DR_SOURCE_JOINT: select_source[k] = SOURCE_W'(2);
+        default: select_source[k] = SOURCE_W'(0);
+      endcase
+    end
+  end
+
+  // Choice and bank tag travel with the pair
+  logic [RESULT_STAGE:TAP_STAGE] use_lut_stage;
+  logic [RESULT_STAGE:TAP_STAGE] bank_stage;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_lut_stage <= '0;
+      bank_stage    <= '0;
+    end else begin
+      use_lut_stage[TAP_STAGE] <= !bypass && bank_valid[active_bank];
+      bank_stage[TAP_STAGE]    <= active_bank;
+      for (int s = TAP_STAGE + 1; s <= RESULT_STAGE; s++) begin
+        use_lut_stage[s] <= use_lut_stage[s-1];
+        bank_stage[s]    <= bank_stage[s-1];
+      end
+    end
+  end
 
   // Branches
   logic signed [BRANCHES-1:0][DR_LANES-1:0][PRODUCT_W-1:0] product_re;
@@ -195,15 +296,17 @@ module dr_dpd_act
     dr_dpd_branch #(
         .INDEX       (k),
         .HISTORY     (HISTORY),
+        .SOURCES     (SOURCES),
         .PRODUCT_W   (PRODUCT_W),
         .CMUL_LATENCY(CMUL_LATENCY)
     ) u_branch (
         .clk                (clk),
         .rst_n              (rst_n),
-        .select_bank        (active_bank),
+        .select_bank        (bank_stage[TAP_STAGE]),
         .select_enable      (select_struct.enable[k]),
         .select_sample_delay(select_struct.sample_delay[k]),
         .select_bin_delay   (select_struct.bin_delay[k]),
+        .select_source      (select_source[k]),
         .history_sample     (history_sample),
         .history_bin        (history_bin),
         .history_usable     (history_usable),
@@ -216,24 +319,6 @@ module dr_dpd_act
         .product_im         (product_im[k]),
         .product_bank       (product_bank[k])
     );
-  end
-
-  // Choice and bank tag travel with the pair
-  logic [RESULT_STAGE:BIN_STAGE+1] use_lut_stage;
-  logic [RESULT_STAGE:BIN_STAGE+1] bank_stage;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      use_lut_stage <= '0;
-      bank_stage    <= '0;
-    end else begin
-      use_lut_stage[BIN_STAGE+1] <= select_lut;
-      bank_stage[BIN_STAGE+1]    <= active_bank;
-      for (int s = BIN_STAGE + 2; s <= RESULT_STAGE; s++) begin
-        use_lut_stage[s] <= use_lut_stage[s-1];
-        bank_stage[s]    <= bank_stage[s-1];
-      end
-    end
   end
 
   // Sum of the branches, two adder levels per stage
@@ -356,10 +441,15 @@ module dr_dpd_act
   assert property (@(posedge clk) disable iff (!rst_n)
     product_bank == {BRANCHES{bank_stage[PRODUCT_STAGE]}});
 
-  // The bank read by the tap stage is never the one being written
+  // The write lands at the edge that reads the pair now in the choice
+  // register, so that pair must not use the bank being written
   a_read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lut_write |-> lut_write_bank != bank_stage[BIN_STAGE+1]);
+    lut_write |-> lut_write_bank != bank_stage[TAP_STAGE]);
+
+  // The partner bins come from zero power out of pair mode
+  a_partner_zero_unpaired :
+  assert property (@(posedge clk) disable iff (!rst_n) !pair |=> arrived_power == '0);
 
   a_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -380,7 +470,7 @@ module dr_dpd_act
   f_write_idle :
   assert property (@(posedge clk)
     !rst_n || !lut_write || ((lut_write_bank != active_bank) && !bank_pending[lut_write_bank]
-    && (lut_write_bank != bank_stage[BIN_STAGE+1])));
+    && (lut_write_bank != bank_stage[TAP_STAGE])));
 `endif
 
 endmodule

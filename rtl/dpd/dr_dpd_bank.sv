@@ -1,7 +1,9 @@
 // Actuator bank control. Each request is decided against the active, valid
 // and pending flags at the start of its cycle and answered one cycle later,
-// and a pending commit is applied at the frame strobe. An accepted LUT write
-// leaves registered, and each branch registers it once more before its RAMs.
+// and a pending commit is applied at the frame strobe. In pair mode every
+// commit is held pending, and the pending bank swaps only together with the
+// partner's, at a strobe or pair pulse. An accepted LUT write leaves
+// registered, and each branch registers it once more before its RAMs.
 module dr_dpd_bank
   import dr_pkg::*;
 #(
@@ -12,6 +14,11 @@ module dr_dpd_bank
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             frame_strobe,
+    input  logic                             pair,
+    input  logic                             pair_swap,
+    input  logic                             partner_pending,
+    output logic                             pair_pending,
+    output logic                             pair_wait,
     input  logic                             req_valid,
     output logic                             req_ready,
     input  req_t                             req,
@@ -34,6 +41,8 @@ module dr_dpd_bank
   logic idle_target;
   logic refused;
   logic apply_strobe;
+  logic apply_pair;
+  logic apply;
 
   assign accept = req_valid && req_ready;
 
@@ -51,7 +60,13 @@ module dr_dpd_bank
   end
 
   // Only one bank can be pending, and never the active one
-  assign apply_strobe = frame_strobe && (|bank_pending);
+  assign apply_strobe = !pair && frame_strobe && (|bank_pending);
+
+  // Both sides of a pair judge the flags of the cycle before, so that they
+  // see the same two flags and swap in the same cycle. Our own pending
+  // state of this cycle is never used, because the partner cannot see it.
+  assign apply_pair = pair && pair_pending && partner_pending && (frame_strobe || pair_swap);
+  assign apply = apply_strobe || apply_pair;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,7 +84,7 @@ module dr_dpd_bank
       bank_pending <= '0;
       bank_struct  <= '0;
     end else begin
-      if (apply_strobe) begin
+      if (apply) begin
         active_bank  <= bank_pending[1];
         bank_pending <= '0;
       end
@@ -82,7 +97,7 @@ module dr_dpd_bank
             bank_valid[req.bank]  <= 1'b1;
           end
           DR_DPD_OP_COMMIT: begin
-            if (req.at_strobe) begin
+            if (req.at_strobe || pair) begin
               bank_pending[req.bank] <= 1'b1;
             end else begin
               active_bank <= req.bank;
@@ -91,6 +106,17 @@ module dr_dpd_bank
           default: ;
         endcase
       end
+    end
+  end
+
+  // Pair flags, the pending one goes to the partner
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_pending <= 1'b0;
+      pair_wait    <= 1'b0;
+    end else begin
+      pair_pending <= pair && (|bank_pending) && !apply;
+      pair_wait    <= pair && (|bank_pending) && !apply && !partner_pending;
     end
   end
 
@@ -148,8 +174,26 @@ module dr_dpd_bank
 
   a_active_valid_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept && !refused && (req.op == DR_DPD_OP_COMMIT) && !req.at_strobe
+    accept && !refused && (req.op == DR_DPD_OP_COMMIT) && !req.at_strobe && !pair
     |=> bank_valid[active_bank]);
+
+  a_pair_commit_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && !refused && (req.op == DR_DPD_OP_COMMIT) && pair |=> bank_pending[$past(
+      req.bank
+  )]);
+
+  a_pair_flag_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_pending |-> |bank_pending);
+
+  a_pair_swap_needs_partner :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      pair
+  ) && $changed(
+      active_bank
+  ) |-> $past(
+      pair_pending && partner_pending
+  ));
 `endif
 
 `ifdef FORMAL
@@ -162,6 +206,9 @@ module dr_dpd_bank
 
   f_pending_idle :
   assert property (@(posedge clk) !rst_n || !bank_pending[active_bank]);
+
+  f_pair_flag_pending :
+  assert property (@(posedge clk) !rst_n || !pair_pending || (|bank_pending));
 `endif
 
 endmodule

@@ -1,6 +1,6 @@
-// One actuator branch: picks its sample and bin taps from the shared history,
-// reads its LUT entry from the bank chosen for the pair, and forms the exact
-// complex product for both lanes. Both banks are read every cycle and the
+// One actuator branch: picks its sample tap and, from the history of its
+// index source, its bin tap, reads its LUT entry from the bank chosen for the
+// pair, and forms the exact complex product for both lanes. Both banks are read every cycle and the
 // bank tag travels with the pair, so the bank mux after the RAM always
 // matches the structure that chose the taps.
 module dr_dpd_branch
@@ -8,26 +8,28 @@ module dr_dpd_branch
 #(
     parameter int unsigned INDEX        = 0,
     parameter int unsigned HISTORY      = 17,
+    parameter int unsigned SOURCES      = 3,
     parameter int unsigned PRODUCT_W    = 33,
     parameter int unsigned CMUL_LATENCY = 3
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         select_bank,
-    input  logic                                         select_enable,
-    input  logic        [ DR_DELAY_W-1:0]                select_sample_delay,
-    input  logic        [ DR_DELAY_W-1:0]                select_bin_delay,
-    input  dr_iq_t      [    HISTORY-1:0]                history_sample,
-    input  logic        [    HISTORY-1:0][ DR_BIN_W-1:0] history_bin,
-    input  logic        [    HISTORY-1:0]                history_usable,
-    input  logic                                         lut_write,
-    input  logic                                         lut_write_bank,
-    input  logic        [DR_BRANCH_W-1:0]                lut_write_branch,
-    input  logic        [   DR_BIN_W-1:0]                lut_write_bin,
-    input  dr_iq_t                                       lut_write_value,
-    output logic signed [   DR_LANES-1:0][PRODUCT_W-1:0] product_re,
-    output logic signed [   DR_LANES-1:0][PRODUCT_W-1:0] product_im,
-    output logic                                         product_bank
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic                                                           select_bank,
+    input  logic                                                           select_enable,
+    input  logic        [     DR_DELAY_W-1:0]                              select_sample_delay,
+    input  logic        [     DR_DELAY_W-1:0]                              select_bin_delay,
+    input  logic        [$clog2(SOURCES)-1:0]                              select_source,
+    input  dr_iq_t      [        HISTORY-1:0]                              history_sample,
+    input  logic        [        SOURCES-1:0][  HISTORY-1:0][DR_BIN_W-1:0] history_bin,
+    input  logic        [        HISTORY-1:0]                              history_usable,
+    input  logic                                                           lut_write,
+    input  logic                                                           lut_write_bank,
+    input  logic        [    DR_BRANCH_W-1:0]                              lut_write_branch,
+    input  logic        [       DR_BIN_W-1:0]                              lut_write_bin,
+    input  dr_iq_t                                                         lut_write_value,
+    output logic signed [       DR_LANES-1:0][PRODUCT_W-1:0]               product_re,
+    output logic signed [       DR_LANES-1:0][PRODUCT_W-1:0]               product_im,
+    output logic                                                           product_bank
 );
 
   localparam int unsigned BANKS = 2;
@@ -58,7 +60,7 @@ module dr_dpd_branch
       tap_on[lane] <= select_enable && history_usable[sample_index];
       tap_sample[lane] <= (select_enable && history_usable[sample_index]) ?
           history_sample[sample_index] : '0;
-      read_address[lane] <= history_usable[bin_index] ? history_bin[bin_index] : '0;
+      read_address[lane] <= history_usable[bin_index] ? history_bin[select_source][bin_index] : '0;
     end
   end
 

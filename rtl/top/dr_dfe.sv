@@ -260,6 +260,27 @@ module dr_dfe
   logic [CFG.paths-1:0] loop_rsp_valid;
   dr_dpd_rsp_t [CFG.paths-1:0] loop_rsp;
 
+  // Dual-band partners, path p with path p xor 1
+  dr_dpd_power_t [CFG.paths-1:0] partner_power;
+  dr_dpd_power_t [CFG.paths-1:0] partner_power_in;
+  logic [CFG.paths-1:0] pair_pending;
+  logic [CFG.paths-1:0] partner_pending;
+  logic [CFG.paths-1:0] pair_swap;
+
+  for (genvar p = 0; p < CFG.paths; p++) begin : g_partner
+    if ((p ^ 1) < CFG.paths) begin : g_paired
+      assign partner_power_in[p] = partner_power[p^1];
+      assign partner_pending[p]  = pair_pending[p^1];
+    end else begin : g_unpaired
+      assign partner_power_in[p] = '0;
+      assign partner_pending[p]  = 1'b0;
+    end
+  end
+
+  // The engine's pair pulse is not built yet, so pair swaps happen only at the
+  // frame strobe
+  assign pair_swap = '0;
+
   for (genvar p = 0; p < CFG.paths; p++) begin : g_path
     dr_path #(
         .CFG  (CFG),
@@ -283,6 +304,11 @@ module dr_dfe
         .dac_data        (dac_data[p]),
         .dac_valid       (dac_valid[p]),
         .capture_tap     (capture_tap[p]),
+        .partner_power   (partner_power[p]),
+        .partner_power_in(partner_power_in[p]),
+        .pair_pending    (pair_pending[p]),
+        .partner_pending (partner_pending[p]),
+        .pair_swap       (pair_swap[p]),
         .sw_req_valid    (sw_req_valid[p]),
         .sw_req_ready    (sw_req_ready[p]),
         .sw_req          (sw_req),
@@ -474,6 +500,32 @@ module dr_dfe
 
   a_strobe_registered :
   assert property (@(posedge clk) disable iff (!rst_sync_n) frame_strobe |=> frame_strobe_q);
+
+  // Pair mode as the actuators see it, since each path takes its own copy of
+  // the configuration one cycle after dr_regs
+  logic [CFG.paths-1:0] actuator_pair;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      actuator_pair <= '0;
+    end else begin
+      for (int p = 0; p < CFG.paths; p++) begin
+        actuator_pair[p] <= path_cfg[p].pair;
+      end
+    end
+  end
+
+  // Both actuators of a pair make every bank swap in the same cycle
+  for (genvar k = 0; 2 * k + 1 < CFG.paths; k++) begin : g_pair_check
+    a_pair_common_swap :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+      actuator_pair[2*k] && actuator_pair[2*k+1] |=>
+      $changed(
+        dpd_status[2*k].active_bank
+    ) == $changed(
+        dpd_status[2*k+1].active_bank
+    ));
+  end
 `endif
 
 endmodule

@@ -41,6 +41,13 @@ module dr_path
     // Actuator input, the capture reference tap
     output dr_pair_t capture_tap,
 
+    // Dual-band partner, the outputs leave flops of the actuator
+    output dr_dpd_power_t partner_power,
+    input  dr_dpd_power_t partner_power_in,
+    output logic          pair_pending,
+    input  logic          partner_pending,
+    input  logic          pair_swap,
+
     // Actuator requests from dr_regs
     input  logic sw_req_valid,
     output logic sw_req_ready,
@@ -190,19 +197,25 @@ module dr_path
       .req_t(req_t),
       .rsp_t(rsp_t)
   ) u_dpd (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .bypass      (!cfg_q.dpd_enable),
-      .frame_strobe(frame_strobe),
-      .in          (cfr_out),
-      .out         (dpd_out),
-      .req_valid   (act_req_valid),
-      .req_ready   (act_req_ready),
-      .req         (act_req),
-      .rsp_valid   (act_rsp_valid),
-      .rsp         (act_rsp),
-      .status      (dpd_status),
-      .saturation  (dpd_saturation)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bypass          (!cfg_q.dpd_enable),
+      .frame_strobe    (frame_strobe),
+      .pair            (cfg_q.pair),
+      .pair_swap       (pair_swap),
+      .partner_pending (partner_pending),
+      .pair_pending    (pair_pending),
+      .partner_power_in(partner_power_in),
+      .partner_power   (partner_power),
+      .in              (cfr_out),
+      .out             (dpd_out),
+      .req_valid       (act_req_valid),
+      .req_ready       (act_req_ready),
+      .req             (act_req),
+      .rsp_valid       (act_rsp_valid),
+      .rsp             (act_rsp),
+      .status          (dpd_status),
+      .saturation      (dpd_saturation)
   );
 
   // Output stage
