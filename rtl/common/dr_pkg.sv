@@ -250,7 +250,7 @@ package dr_pkg;
 
   // Receive window timing of one path, in cycles
   typedef struct packed {
-    logic continuous;
+    logic                             continuous;
     logic [DR_RX_GUARD_W-1:0]         guard_tx_rx;
     logic [DR_RX_GUARD_W-1:0]         guard_rx_tx;
     logic signed [DR_RX_OFFSET_W-1:0] offset;
