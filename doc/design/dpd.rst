@@ -3,10 +3,10 @@ Actuator design
 
 The actuator ``dr_dpd_act`` is a fixed 24-cycle pipeline with a small
 control block beside it. The pipeline works on the pair of samples of one
-cycle. It gates the pair by the TX window, computes the magnitude bin of
-each sample, keeps the last eight pairs with their bins in a history, and
-lets each of the eight branches pick its own sample tap and bin tap from
-that history. The control block (``dr_dpd_bank``) owns the bank state and
+cycle. It gates the pair by the TX window, computes three magnitude bins of
+each sample (own, partner and joint), keeps the last eight pairs with their
+bins in a history, and lets each of the eight branches pick its own sample
+tap and a bin tap of its index source from that history. The control block (``dr_dpd_bank``) owns the bank state and
 decides every request. The arithmetic and the request rules are specified
 in the interface document, section "Actuator".
 
@@ -23,14 +23,17 @@ Blocks
      - Window gate, sideband pipeline, history, bank choice, adder tree,
        rounding, bypass mux and output gate
    * - ``dr_dpd_bin``
-     - ``I^2 + Q^2`` with two multipliers, 127 comparisons with the squared
-       bin edges, thermometer to binary
+     - ``I^2 + Q^2`` with two multipliers, then ``dr_dpd_bin_edges``
+   * - ``dr_dpd_bin_edges``
+     - 127 comparisons of a power with the squared bin edges, thermometer
+       to binary. Six per path (own, partner and joint for each lane)
    * - ``dr_dpd_bank``
-     - Request decisions, active, valid and pending flags, the structure of
-       both banks, the registered LUT write port
+     - Request decisions, active, valid and pending flags, the pair swap and
+       its flags, the structure of both banks, the registered LUT write
+       port
    * - ``dr_dpd_branch``
-     - Tap muxes, two 128 x 64 ``dr_ram_1r1w_mask`` (one per lane, both
-       banks in each word), bank mux, two ``dr_cmul3``
+     - Source mux, tap muxes, two 128 x 64 ``dr_ram_1r1w_mask`` (one per
+       lane, both banks in each word), bank mux, two ``dr_cmul3``
 
 Pipeline
 --------
@@ -45,36 +48,53 @@ Stage ``s`` holds the pair that was on ``in`` ``s`` cycles earlier.
      - Work
    * - 1
      - Input registered, samples outside the window set to zero
-   * - 2 to 5
-     - Squares, power, edge comparisons, bin
+   * - 2
+     - Squares
+   * - 3
+     - Own power, which also leaves as ``partner_power``
+   * - 4
+     - Own edge comparisons. The partner power arrives in its register and
+       our own power is delayed to meet it
    * - 5
-     - The bank, its structure and the LUT-or-bypass choice are taken from
-       the control state (combinational into stage 6)
+     - Own bin. Joint sum, partner and joint edge comparisons. The bank,
+       its structure and the LUT-or-bypass choice are taken from the
+       control state
    * - 6
-     - Tap muxes per branch and lane, LUT read address
+     - Own bin delayed, partner and joint bins, the choice registered
    * - 7
-     - LUT read data of both banks
+     - Source mux, tap muxes per branch and lane, LUT read address
    * - 8
+     - LUT read data of both banks
+   * - 9
      - Bank mux, idle terms forced to zero
-   * - 9 to 11
+   * - 10 to 12
      - ``dr_cmul3`` (pre-add, multiply, post-add)
-   * - 12
-     - Two adder levels (eight products to two)
    * - 13
-     - Last adder level with the rounding half added
+     - Two adder levels (eight products to two)
    * - 14
-     - Shift, saturation and the saturation flag
+     - Last adder level with the rounding half added
    * - 15
+     - Shift, saturation and the saturation flag
+   * - 16
      - LUT result or gated input
-   * - 16 to 23
+   * - 17 to 23
      - Delay to the fixed latency
    * - 24
      - Output register, zero outside the window
 
 The bank is chosen once, at stage 5, for both lanes. The bank bit then
 travels down the pipeline with the pair (one copy per branch), and the bank
-mux at stage 8 uses that copy, so a commit can never split a pair between
-banks. Both banks are read every cycle, which keeps the bank decision in one
+mux at stage 9 uses that copy, so a commit can never split a pair between
+banks.
+
+The partner and joint bins need one stage more than the own bin, because
+the partner's power leaves a flop of the partner and enters a flop of ours
+before we can use it. We found the room at the end of the pipeline, where
+eight stages only delayed the result, so the taps moved from stage 6 to 7
+and the delay lost one stage. The bank choice stays at stage 5 and is
+registered into stage 6 with the structure, so the choice is made in the
+same cycle as before and the output of a path whose branches all use the
+own source is unchanged, latency included. Both banks are read every cycle, which keeps the bank decision in one
 place, after the RAM.
 
 LUT storage
@@ -98,7 +118,7 @@ address in every cycle. Putting the bank into the address would need a
 256-word two-port macro, which the platform does not have.
 
 The history is flat. Entry ``e`` is the sample ``2t + 1 - e`` when the pair
-of cycle ``t`` is at stage 5, so lane 1 uses entry ``m`` for delay ``m`` and
+of cycle ``t`` is at stage 6, so lane 1 uses entry ``m`` for delay ``m`` and
 lane 0 uses entry ``m + 1``. Seventeen entries cover delays 0 to 15 for
 both lanes. A small counter holds the number of pairs since the current
 window opened (saturating at 8), and entry ``e`` is usable when ``e`` is at
@@ -115,15 +135,15 @@ state, so there is never a stall and ``req_ready`` is high in every cycle
 after reset. A LUT write is registered in ``dr_dpd_bank`` and again in each
 branch, so it reaches the RAMs two cycles after the request. The first
 register keeps the last read of a just-released bank and a new write to it
-in different cycles. That read happens at stage 6 in the cycle after the
-swap, and the earliest write to the released bank lands two cycles later.
+in different cycles. That read happens at stage 7 two cycles after the
+commit, and the earliest write to the released bank lands one cycle later.
 The second register is there for timing. The write bank bit used to drive
 the mask pins of all 16 register files of the path (1,024 pins) from one
 flop, and now each branch has two flops per lane, one for each half of the
 mask, each driving 32 pins with no gate in between. The
 later write cannot reach a pair that reads the new bank, because a bank
 needs a structure write and then a commit after its last LUT write, so the
-first pair that uses it reads the RAM at least two cycles after the write
+first pair that uses it reads the RAM at least three cycles after the write
 has landed. ``a_write_idle_bank`` in ``dr_dpd_branch`` checks that the
 pair read in the cycle of a write never uses the bank being written.
 
@@ -135,6 +155,38 @@ The valid flag is cleared by every LUT write and set by the structure
 write, so a bank that was partly rewritten can not be committed. A bank
 that was active before and has not been touched stays valid, so software
 can switch back to it with a single commit.
+
+Dual-band pairs
+---------------
+
+The partner's power comes from the flop at stage 3 of its ``dr_dpd_bin``,
+crosses ``dr_path`` and ``dr_dfe`` as a plain wire and lands in our arrival
+register at stage 4, which is zero when ``pair`` is low. The joint power is
+``p/2 + P/2 + (p & P & 1)``, the floor of the mean without a 33rd bit, and
+the same adder also feeds the comparisons, which is one add and one compare
+in the stage. The three bins go into the history side by side, so a
+branch's bin delay works the same for every source, and each branch picks
+its source with a three-way mux before its bin tap mux. The comparisons are
+against constants, so the new bins cost no multiplier.
+
+The pair swap lives in ``dr_dpd_bank``. Each side registers its pending
+flag once (``pair_pending``) and sends that flop to the partner, and both
+sides swap on ``pair_pending && partner_pending`` with a strobe or pair
+pulse. Neither side ever looks at its own pending state of this cycle,
+because the partner cannot see it, and using it would let one side swap a
+cycle early. The flag is cleared in the swap cycle itself, so a second
+event right after a swap cannot swap again on stale flags. A commit in pair
+mode always sets the pending flag, so an immediate commit from software or
+the loop waits like one made at the strobe. The refusal rules are
+untouched, which keeps the write port away from the active and the pending
+bank in both modes.
+
+Out of pair mode the strobe rule is gated by ``!pair``, and ``pair_swap``
+is not looked at, so a path that is not in a pair behaves as before. In
+``dr_dfe`` the power and pending wires of paths ``2k`` and ``2k + 1`` are
+crossed, an odd last path gets zeros, and ``pair_swap`` is tied low until
+the engine's pair pulse is built, so pair swaps happen at the frame strobe
+only for now.
 
 Reset
 -----
@@ -152,8 +204,10 @@ Multipliers
 
 Each branch has two ``dr_cmul3`` instances (one per lane) with three
 multipliers each, so eight branches use 48. The bin needs one square per
-component and lane, four in all. The total per path is 52 against the
-specification's limit of 56. The Yosys count is given under Results.
+component and lane, four in all. The partner power comes from the partner
+and the partner and joint bins use only comparisons, so the total per path
+stays 52 against the specification's limit of 56. The Yosys count is given
+under Results.
 
 Assertions and formal proof
 ---------------------------
@@ -167,12 +221,21 @@ saturation flag inside the window.
 Two invariants are also written as single-expression assertions under
 ``FORMAL`` for SymbiYosys: every output pair comes from one bank
 (``f_one_bank``), and LUT writes hit only the idle, non-pending bank that is
-not being read (``f_write_idle``). ``formal/dpd/dr_dpd.sby`` has two tasks.
-The ``bank`` task proves the bank control alone by k-induction at depth 8.
-The ``act`` task proves the whole actuator at the product size (eight
-branches) by k-induction at depth 16, in about 20 seconds. Both start from
-reset with every input free. Run them from ``formal/dpd`` with ``sby -f
-dr_dpd.sby bank`` and ``sby -f dr_dpd.sby act``.
+not being read (``f_write_idle``). ``formal/dpd/dr_dpd.sby`` has three
+tasks. The ``bank`` task proves the bank control alone by k-induction at
+depth 8. The ``act`` task proves the whole actuator at the product size
+(eight branches) by k-induction at depth 16. The ``pair`` task wires two
+one-branch actuators as a pair in ``dr_dpd_pair_formal`` and proves by
+k-induction at depth 16 that a swap decided in pair mode happens on both or
+on neither (``f_pair_common_swap``), and that each exchanged flag is high
+only while its bank is pending. With ``f_one_bank`` of each side, every
+output sample of both bands comes from banks made active by one swap. All
+three start from reset with every input free, ``pair`` included. Run them
+from ``formal/dpd`` with ``sby -f dr_dpd.sby`` and the task name.
+
+The same invariant is checked in every top-level simulation by
+``a_pair_common_swap`` in ``dr_dfe``, one per pair, on the active bank of
+both paths.
 
 Verification
 ------------

@@ -6,13 +6,20 @@ sample ``n`` it forms
 
 .. code-block:: text
 
-   y(n) = sum over enabled branches k of  x(n - m_k) * LUT_k[ b(n - l_k) ]
+   y(n) = sum over enabled branches k of  x(n - m_k) * LUT_k[ b_k(n - l_k) ]
 
 with up to eight branches (``CFG.branches``), sample delays ``m_k`` and bin
-delays ``l_k`` from 0 to 15, and a magnitude bin ``b`` shared by all
-branches. Each branch has two banks of coefficients and structure. The
-actuator reads from the active bank while the other bank is loaded, and a
-commit swaps them between two output samples.
+delays ``l_k`` from 0 to 15. The bin ``b_k`` is one of three magnitude
+indices, chosen per branch by its index source: the own bin of the path,
+the partner bin from the power of the other path of a dual-band pair, or
+the joint bin from the mean power of both. Each branch has two banks of
+coefficients and structure. The actuator reads from the active bank while
+the other bank is loaded, and a commit swaps them between two output
+samples.
+
+Paths ``2k`` and ``2k + 1`` form pair ``k``. In pair mode (``pair`` high)
+the two actuators exchange their powers and their pending flags, and every
+bank swap is made by both in the same cycle.
 
 Sample ``n`` counts composite samples, two per cycle: lane 0 of the pair on
 ``in`` in cycle ``t`` is sample ``2t`` and lane 1 is sample ``2t + 1``.
@@ -40,7 +47,32 @@ Ports
      - in
      - 1
      - Frame strobe as registered at the port of ``dr_dfe``, applies a
-       commit made with ``at_strobe`` set
+       commit made with ``at_strobe`` set, or a pair swap
+   * - ``pair``
+     - in
+     - 1
+     - Pair mode of the path (``dr_path_cfg_t.pair``)
+   * - ``pair_swap``
+     - in
+     - 1
+     - Pair pulse of the loop, makes a pair swap in pair mode and is
+       ignored otherwise
+   * - ``pair_pending``
+     - out
+     - 1
+     - Pending flag to the partner, from a flop
+   * - ``partner_pending``
+     - in
+     - 1
+     - The partner's ``pair_pending``, wired straight across
+   * - ``partner_power``
+     - out
+     - ``dr_dpd_power_t``
+     - Power of both gated lanes to the partner, from a flop
+   * - ``partner_power_in``
+     - in
+     - ``dr_dpd_power_t``
+     - The partner's ``partner_power``, wired straight across
    * - ``in``
      - in
      - ``dr_pair_t``
@@ -60,7 +92,7 @@ Ports
    * - ``status``
      - out
      - ``dr_dpd_status_t``
-     - Active bank, valid and pending flags per bank
+     - Active bank, valid and pending flags per bank, pair wait
    * - ``saturation``
      - out
      - 1
@@ -79,7 +111,8 @@ was low in the cycle before, or ``side.window_seq`` differs from the cycle
 before. Let ``s(n)`` be the first sample of the window that holds sample
 ``n``. A tap ``x(n - d)`` or ``b(n - d)`` is used only when sample ``n`` is
 inside a window and ``n - d >= s(n)``. Any other sample tap reads zero, and
-any other bin tap reads bin 0.
+any other bin tap reads bin 0, whatever its index source. The window is
+always the path's own.
 
 At an on-edge every memory tap therefore reads zero, however short the gap
 or the window before it was. Bin 0 is also the bin of a zero sample, and a
@@ -88,19 +121,20 @@ zero sample tap makes the branch product zero. For example, with
 every window are zero. Before the first cycle after reset, ``side.window``
 counts as low.
 
-Magnitude bin
--------------
+Magnitude bins
+--------------
 
 The power of the gated sample is ``p(n) = I^2 + Q^2`` (unsigned, at most
-``2^31``). The bin is the largest ``k`` from 0 to 127 with
-``k^2 * 2^16 <= p(n)``. This equals ``floor(128 * |x|)`` clipped to 127
-exactly, with no rounding. Some edges as examples:
+``2^31``). The bin of a 32-bit unsigned power ``v`` is the largest ``k``
+from 0 to 127 with ``k^2 * 2^16 <= v``. For ``p(n)`` this equals
+``floor(128 * |x|)`` clipped to 127 exactly, with no rounding. Some edges as
+examples:
 
 .. list-table::
    :header-rows: 1
 
    * - Bin
-     - Lowest ``p(n)``
+     - Lowest power
      - Lowest ``|x|`` (full scale 1)
    * - 0
      - 0
@@ -115,13 +149,48 @@ exactly, with no rounding. Some edges as examples:
      - ``0x3F01_0000``
      - 127/128
 
+The three indices of sample ``n`` all use this one bin function:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Index
+     - Source
+     - Bin of
+   * - Own ``b_O(n)``
+     - 0 or 3
+     - ``p(n)``
+   * - Partner ``b_P(n)``
+     - 1
+     - ``P(n)``, the partner's power of sample ``n`` (32 bits)
+   * - Joint ``b_J(n)``
+     - 2
+     - ``floor((p(n) + P(n)) / 2)``, with the sum exact in 33 bits
+
+Here is an example. With ``p(n) = 0x1000_0000`` (bin 64) and ``P(n) =
+0x0400_0001`` (bin 32), the joint power is ``0x0A00_0000`` and the joint
+bin is 50, because ``50^2 * 2^16 = 0x09C4_0000`` and ``51^2 * 2^16 =
+0x0A29_0000``.
+
+Lane ``l`` of ``partner_power`` in cycle ``t + 3`` is ``p`` of lane ``l``
+of the pair that was on ``in`` in cycle ``t``. ``partner_power_in`` is
+registered on arrival, so ``P(n)`` of lane ``l`` of the pair on ``in`` in
+cycle ``t`` is lane ``l`` of ``partner_power_in`` in cycle ``t + 3`` when
+``pair`` is high in that cycle, and zero when it is low. With the two
+actuators of a pair wired straight across and both ``in`` ports carrying the
+same sample time in the same cycle, ``P(n)`` is the partner's own ``p(n)``.
+An unpaired path, or one whose partner is in another mode, may still name
+the partner and joint sources. It then sees ``P(n) = 0``, so its partner bin
+is 0 and its joint bin is the bin of ``floor(p(n) / 2)``.
+
 Branch arithmetic
 -----------------
 
 A LUT entry is a ``dr_iq_t`` with signed Q2.14 I (bits 15:0) and Q
 (bits 31:16), so ``0x4000`` is 1.0 and the range is -2 to just below 2.
 For an enabled branch ``k`` of the bank in use, with tap sample ``A =
-x(n - m_k)`` and entry ``L = LUT_k[b(n - l_k)]``, the product is exact:
+x(n - m_k)`` and entry ``L = LUT_k[b_k(n - l_k)]``, the product is exact:
 
 .. code-block:: text
 
@@ -138,7 +207,7 @@ contributes zero. The sums ``S_re`` and ``S_im`` over all branches are exact
    y.q = sat16( (S_im + 2^13) >>> 14 )
 
 where ``sat16`` clips to -32768 and 32767. The identity set is branch 0
-enabled with ``m_0 = l_0 = 0`` and every entry ``0x4000``. It returns
+enabled with ``m_0 = l_0 = 0``, own source and every entry ``0x4000``. It returns
 ``x(n)`` unchanged.
 
 A lane saturates when ``y.i`` or ``y.q`` was clipped. ``saturation`` is high
@@ -165,9 +234,12 @@ Banks
 
 Each bank holds, for every branch, a 128-entry LUT (stored as two copies,
 one per lane) and the branch structure ``dr_dpd_struct_t``: the enable bits,
-``sample_delay`` (``m_k``) and ``bin_delay`` (``l_k``). The structure swaps
-together with the LUTs, so a change of enables or delays is as hitless as a
-change of coefficients.
+``sample_delay`` (``m_k``), ``bin_delay`` (``l_k``) and ``source``, a
+``dr_index_source_e`` per branch (own 0, partner 1, joint 2, the reserved
+value 3 reads the own bin). The structure swaps together with the LUTs, so
+a change of enables, delays or sources is as hitless as a change of
+coefficients. After reset both structures are zero, so every branch indexes
+by its own bin.
 
 .. list-table::
    :header-rows: 1
@@ -183,7 +255,8 @@ change of coefficients.
      - Bank ``b`` holds a complete load
    * - ``bank_pending[b]``
      - 0
-     - Bank ``b`` was committed with ``at_strobe`` and waits for the strobe
+     - Bank ``b`` was committed and waits for the strobe, or for the pair
+       swap in pair mode
 
 A bank becomes valid when its structure is written. A LUT write to a bank
 clears its valid flag, so the structure write is the last step of a load:
@@ -225,8 +298,9 @@ one cycle after acceptance. There is no response backpressure.
        ``bank_valid[bank]`` sets
    * - ``DR_DPD_OP_COMMIT``
      - ``bank``, ``at_strobe``
-     - ``at_strobe`` low: ``active_bank`` becomes ``bank`` at once.
-       ``at_strobe`` high: ``bank_pending[bank]`` sets
+     - ``at_strobe`` low and ``pair`` low: ``active_bank`` becomes ``bank``
+       at once. ``at_strobe`` high, or ``pair`` high:
+       ``bank_pending[bank]`` sets
 
 A request is refused, and changes nothing, in these cases:
 
@@ -251,10 +325,83 @@ but have no effect.
 Frame strobe
 ------------
 
-In a cycle with ``frame_strobe`` high, a bank that was pending at the start
-of the cycle becomes the active bank and its pending flag clears, both from
-the next cycle. A commit with ``at_strobe`` accepted in the strobe cycle
-itself becomes pending and waits for the following strobe.
+In a cycle with ``frame_strobe`` high and ``pair`` low, a bank that was
+pending at the start of the cycle becomes the active bank and its pending
+flag clears, both from the next cycle. A commit with ``at_strobe`` accepted
+in the strobe cycle itself becomes pending and waits for the following
+strobe. ``pair_swap`` has no effect while ``pair`` is low.
+
+Pair swap
+---------
+
+In pair mode every swap is a pair swap. A committed bank becomes pending
+whatever ``at_strobe`` says, and it swaps in only together with a pending
+bank of the partner. Both actuators decide from the same two flags, each
+one cycle old, so they swap in the same cycle. With ``pair``, ``pending``
+(any ``bank_pending`` bit) and ``swap`` taken in cycle ``t``:
+
+.. code-block:: text
+
+   pair_pending(t + 1) = pair(t) and pending(t) and not swap(t)
+   swap(t)             = pair(t) and pair_pending(t) and partner_pending(t)
+                         and (frame_strobe(t) or pair_swap(t))
+
+A swap in cycle ``t`` makes the pending bank active and clears the pending
+flag, both from cycle ``t + 1``, exactly as a strobe does out of pair mode.
+The loop commits both paths and then sends its pulse, and software commits
+both paths and waits for the frame strobe. Both events swap a pair whose
+two flags are set, so a strobe that falls between the loop's commits and
+its pulse makes the swap itself, and the pulse then finds nothing pending.
+A pulse or strobe that finds only one flag set changes nothing. For the
+pulse to swap, it must reach the actuators at least two cycles after the
+later of the two commits was accepted.
+
+The pair bit is judged in every cycle. A bank made pending in pair mode that
+is still pending when ``pair`` falls swaps at the next strobe, alone. A bank
+made pending with ``at_strobe`` before ``pair`` rose waits for the partner
+like any other.
+
+Here is an example. Paths 0 and 1 are in pair mode, and software commits
+bank 1 on path 0 in cycle 100 and on path 1 in cycle 110, both with
+``at_strobe`` low. The next frame strobe is in cycle 500.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cycle
+     - Path 0
+     - Path 1
+   * - 100
+     - Commit of bank 1 accepted
+     -
+   * - 101
+     - ``bank_pending[1]`` set, response
+     -
+   * - 102
+     - ``pair_pending`` and ``pair_wait`` high
+     -
+   * - 110
+     -
+     - Commit of bank 1 accepted
+   * - 111
+     -
+     - ``bank_pending[1]`` set, response
+   * - 112
+     - ``partner_pending`` high
+     - ``pair_pending`` high, ``pair_wait`` stays low
+   * - 113
+     - ``pair_wait`` low
+     -
+   * - 500
+     - Strobe, swap
+     - Strobe, swap
+   * - 501
+     - ``active_bank`` 1, nothing pending, ``pair_pending`` low
+     - The same
+   * - 520
+     - First output pair from bank 1
+     - First output pair from bank 1
 
 Orders
 ------
@@ -286,6 +433,17 @@ These cases meet on the bank state. Each has one outcome.
      - Pending until the next strobe
    * - Commit of a bank whose LUTs were written after its structure
      - Refused, the bank is not valid
+   * - Commit in pair mode, on one path of the pair
+     - Pending until the partner also has a pending bank and a strobe or
+       pair pulse follows
+   * - Commit in the cycle of a pair swap
+     - Refused, a bank is pending at the start of the cycle
+   * - Frame strobe and pair pulse in the same cycle
+     - One swap
+   * - Pair pulse or strobe with only one path of the pair pending
+     - No change, the bank stays pending
+   * - ``pair`` falls while a bank is pending
+     - The bank swaps alone at the next strobe
 
 Timing examples
 ---------------
@@ -309,4 +467,10 @@ Status
 
 ``status.active_bank``, ``status.bank_valid`` and ``status.bank_pending``
 show the state registers, so a request's effect is visible in ``status`` in
-the cycle of its response.
+the cycle of its response. ``status.pair_wait`` shows that a bank is pending
+in pair mode and the partner's flag was low. It is a register, so it lags
+by one cycle:
+
+.. code-block:: text
+
+   pair_wait(t + 1) = pair(t) and pending(t) and not swap(t) and not partner_pending(t)
