@@ -52,6 +52,14 @@ The top-level ports are given in the interface specification, section
    * - ``capture_tap``
      - out
      - The actuator input pair, the reference for the capture buffer
+   * - ``partner_power``, ``pair_pending``
+     - out
+     - Actuator power and pending flag for the partner path, straight from
+       flops of ``dr_dpd_act``
+   * - ``partner_power_in``, ``partner_pending``, ``pair_swap``
+     - in
+     - The same from the partner path (zero for an odd last path), and the
+       pair pulse, which ``dr_dfe`` ties low until the engine builds it
    * - ``sw_req_*``, ``sw_rsp_*``
      - in, out
      - Actuator requests of ``dr_regs``, through the path's ``dr_dpd_arb``
