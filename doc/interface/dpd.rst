@@ -149,7 +149,11 @@ examples:
      - ``0x3F01_0000``
      - 127/128
 
-The three indices of sample ``n`` all use this one bin function:
+Index sources
+-------------
+
+Every branch takes its bin from one of three indices, named by its index
+source in the bank's structure. All three use the bin function above:
 
 .. list-table::
    :header-rows: 1
