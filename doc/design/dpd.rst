@@ -270,11 +270,25 @@ Results
      - PASS, k-induction at depth 8
    * - ``sby -f dr_dpd.sby act`` (eight branches)
      - PASS, k-induction at depth 16
+   * - ``sby -f dr_dpd.sby pair`` (two one-branch actuators)
+     - PASS, k-induction at depth 16
    * - Real multipliers per path, Yosys ``$mul`` cells
      - 52
    * - Verilator ``-Wall`` lint of ``dr_dpd_act``
      - Only ``SYNCASYNCNET`` on ``rst_n``, from the ``disable iff`` of the
        assertions
+
+After the index sources and the pair swap were added, ``make lint``,
+``make elab``, ``make mults`` (52) and ``make formal`` passed, and so did
+``tx_random``, every ``tx_dpd_*`` test, ``tx_lut``, ``tx_branch``,
+``tx_bin_edges``, ``tx_corner_swaps``, ``adapt_port_loads``,
+``adapt_pending`` and ``dpd_arb``, unchanged. These tests keep every branch
+on its own source and every pair off, so they show that the output and the
+latency did not move. ``tx_dpd_random`` compared 4,530 actuator responses
+with the model. Partner and joint sources and pair swaps have not been run
+in simulation yet. They are covered by the ``pair`` proof and by
+``a_pair_common_swap``, which no current test exercises, because no test
+sets pair mode and the pair pulse is tied low in ``dr_dfe``.
 
 An earlier timing check on a one-branch build with the LUTs in flops found
 the worst path from a LUT read address register through its buffer tree
