@@ -167,6 +167,7 @@ package dr_pkg;
     logic       active_bank;
     logic [1:0] bank_valid;
     logic [1:0] bank_pending;
+    logic       pair_wait;
   } dr_dpd_status_t;
 
   // Output stage
