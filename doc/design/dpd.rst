@@ -161,7 +161,8 @@ Dual-band pairs
 
 The partner's power comes from the flop at stage 3 of its ``dr_dpd_bin``,
 crosses ``dr_path`` and ``dr_dfe`` as a plain wire and lands in our arrival
-register at stage 4, which is zero when ``pair`` is low. The joint power is
+register at stage 4 in every mode, so an unpaired path that names the
+partner source sees its neighbour. The joint power is
 ``p/2 + P/2 + (p & P & 1)``, the floor of the mean without a 33rd bit, and
 the same adder also feeds the comparisons, which is one add and one compare
 in the stage. The three bins go into the history side by side, so a

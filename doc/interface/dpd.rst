@@ -180,13 +180,14 @@ bin is 50, because ``50^2 * 2^16 = 0x09C4_0000`` and ``51^2 * 2^16 =
 Lane ``l`` of ``partner_power`` in cycle ``t + 3`` is ``p`` of lane ``l``
 of the pair that was on ``in`` in cycle ``t``. ``partner_power_in`` is
 registered on arrival, so ``P(n)`` of lane ``l`` of the pair on ``in`` in
-cycle ``t`` is lane ``l`` of ``partner_power_in`` in cycle ``t + 3`` when
-``pair`` is high in that cycle, and zero when it is low. With the two
+cycle ``t`` is lane ``l`` of ``partner_power_in`` in cycle ``t + 3``, in pair mode or not. With the two
 actuators of a pair wired straight across and both ``in`` ports carrying the
 same sample time in the same cycle, ``P(n)`` is the partner's own ``p(n)``.
-An unpaired path, or one whose partner is in another mode, may still name
-the partner and joint sources. It then sees ``P(n) = 0``, so its partner bin
-is 0 and its joint bin is the bin of ``floor(p(n) / 2)``.
+An unpaired path may still name the partner and joint sources, and then
+simply sees its neighbour's signal, because the partner wires carry it in
+every mode. Only the last path of a build with an odd path count has no
+neighbour. It sees ``P(n) = 0``, so its partner bin is 0 and its joint bin
+is the bin of ``floor(p(n) / 2)``.
 
 Branch arithmetic
 -----------------

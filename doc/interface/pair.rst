@@ -83,11 +83,13 @@ A branch indexed by the partner models the cross terms
 ``x_A * |x_B|^j``, and with joint branches the third- and fifth-order
 cross terms are exactly representable. The source swaps with the LUTs like
 the rest of the structure. After reset the structure is all zero, so every
-branch indexes by its own magnitude. Out of pair mode, and on the last path
-of an odd build, the partner power is zero, so a partner branch reads bin 0
-and a joint branch the bin of half the own power. Software may load such a
-structure on an unpaired path, but the loop does not adapt an unpaired path
-whose adaptation basis names these sources (see below).
+branch indexes by its own magnitude. The partner power crosses between
+paths 2k and 2k+1 in every mode, so out of pair mode a partner branch simply
+sees the neighbour's signal. Only the last path of an odd build has no
+neighbour, and there the partner power is zero, so a partner branch reads
+bin 0 and a joint branch the bin of half the own power. Software may load
+such a structure on an unpaired path, but the loop does not adapt an
+unpaired path whose adaptation basis names these sources (see below).
 
 In pair mode every swap is a pair swap. A bank committed on one path, by
 the loop or by software, immediately or at the strobe, stays pending until

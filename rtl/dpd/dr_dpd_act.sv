@@ -139,7 +139,7 @@ module dr_dpd_act
   dr_dpd_power_t own_power_late;
 
   always_ff @(posedge clk) begin
-    arrived_power  <= pair ? partner_power_in : '0;
+    arrived_power  <= partner_power_in;
     own_power_late <= own_power;
   end
 
@@ -446,10 +446,6 @@ module dr_dpd_act
   a_read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     lut_write |-> lut_write_bank != bank_stage[TAP_STAGE]);
-
-  // The partner bins come from zero power out of pair mode
-  a_partner_zero_unpaired :
-  assert property (@(posedge clk) disable iff (!rst_n) !pair |=> arrived_power == '0);
 
   a_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
