@@ -96,7 +96,10 @@ the loop or by software, immediately or at the strobe, stays pending until
 the partner also has a pending bank. Both then swap in one cycle: at the
 pair swap pulse of ``dr_adapt`` for the loop's commits and at the frame
 strobe for software commits. A software commit that asked for an immediate
-swap also waits for the strobe. The actuator latency is unchanged.
+swap also waits for the strobe. The actuator cannot tell the two kinds of
+commit apart, so a frame strobe that falls between the loop's second commit
+and its pulse swaps the pair itself, and the pulse then finds nothing
+pending. The actuator latency is unchanged.
 
 The index sources, the partner magnitude and the pair swap are specified to
 the cycle in the actuator section, subsections "Index sources" and "Pair
