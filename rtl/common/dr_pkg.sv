@@ -46,6 +46,9 @@ package dr_pkg;
   localparam int unsigned DR_POWER_W = 32;
   localparam int unsigned DR_GAIN_W = 16;
 
+  // Protection window sum of eight output pairs
+  localparam int unsigned DR_PROTECT_SUM_W = DR_POWER_W + 4;
+
   typedef logic signed [DR_SAMPLE_W-1:0] dr_real_t;
 
   // Clamp to the 16-bit sample range
@@ -170,6 +173,7 @@ package dr_pkg;
     dr_duc_cfg_t   duc;
     dr_cfr_cfg_t   cfr;
     dr_txout_cfg_t txout;
+    logic          pair;
   } dr_path_cfg_t;
 
   // TDD window table, times in cycles of DAC time

@@ -260,6 +260,29 @@ module dr_dfe
   logic [CFG.paths-1:0] loop_rsp_valid;
   dr_dpd_rsp_t [CFG.paths-1:0] loop_rsp;
 
+  // Pair protection. Both paths of a pair compare with the even path's
+  // threshold, and a clear on either path of a pair clears both.
+  logic [CFG.paths-1:0][DR_POWER_W-1:0] pair_threshold;
+  logic [CFG.paths-1:0][DR_PROTECT_SUM_W-1:0] protect_sum;
+  logic [CFG.paths-1:0][DR_PROTECT_SUM_W-1:0] partner_sum;
+  logic [CFG.paths-1:0] pair_protect_clear;
+
+  for (genvar p = 0; p < CFG.paths; p++) begin : g_pair_protect
+    localparam int unsigned EVEN = p & ~1;
+    localparam int unsigned PARTNER = p ^ 1;
+
+    assign pair_threshold[p] = path_cfg[EVEN].txout.protect_threshold;
+
+    if (PARTNER < CFG.paths) begin : g_partner
+      assign partner_sum[p] = protect_sum[PARTNER];
+      assign pair_protect_clear[p] = protect_clear[p] ||
+          (path_cfg[p].pair && protect_clear[PARTNER]);
+    end else begin : g_alone
+      assign partner_sum[p] = '0;
+      assign pair_protect_clear[p] = protect_clear[p];
+    end
+  end
+
   for (genvar p = 0; p < CFG.paths; p++) begin : g_path
     dr_path #(
         .CFG  (CFG),
@@ -305,8 +328,11 @@ module dr_dfe
         .protect_event   (protect_event[p]),
         .meter_avg       (meter_avg[p]),
         .meter_peak      (meter_peak[p]),
-        .protect_clear   (protect_clear[p]),
-        .meter_peak_clear(meter_peak_clear[p])
+        .protect_clear   (pair_protect_clear[p]),
+        .meter_peak_clear(meter_peak_clear[p]),
+        .pair_threshold  (pair_threshold[p]),
+        .protect_sum     (protect_sum[p]),
+        .partner_sum     (partner_sum[p])
     );
   end
 
@@ -474,6 +500,38 @@ module dr_dfe
 
   a_strobe_registered :
   assert property (@(posedge clk) disable iff (!rst_sync_n) frame_strobe |=> frame_strobe_q);
+
+  // A pair trip or clear reaches both paths of the pair in the same cycle.
+  // The pair bit is delayed twice to the cycle of the compare, once for the
+  // path copy of the configuration and once for the protection latch.
+  for (genvar k = 0; k < CFG.paths / 2; k++) begin : g_pair_check
+    logic [1:0] pair_mode_q;
+
+    always_ff @(posedge clk or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        pair_mode_q <= '0;
+      end else begin
+        pair_mode_q <= {pair_mode_q[0], path_cfg[2*k].pair && path_cfg[2*k+1].pair};
+      end
+    end
+
+    a_pair_trip_even :
+    assert property (@(posedge clk) disable iff (!rst_sync_n) pair_mode_q[1] && $rose(
+        protect[2*k]
+    ) |-> protect[2*k+1]);
+
+    a_pair_trip_odd :
+    assert property (@(posedge clk) disable iff (!rst_sync_n) pair_mode_q[1] && $rose(
+        protect[2*k+1]
+    ) |-> protect[2*k]);
+
+    a_pair_clear :
+    assert property (@(posedge clk) disable iff (!rst_sync_n) pair_mode_q[1] && ($fell(
+        protect[2*k]
+    ) || $fell(
+        protect[2*k+1]
+    )) |-> !protect[2*k] && !protect[2*k+1]);
+  end
 `endif
 
 endmodule

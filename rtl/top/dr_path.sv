@@ -69,7 +69,12 @@ module dr_path
     output logic           [   DR_POWER_W-1:0] meter_avg,
     output logic           [   DR_POWER_W-1:0] meter_peak,
     input  logic                               protect_clear,
-    input  logic                               meter_peak_clear
+    input  logic                               meter_peak_clear,
+
+    // Pair protection, window sums to and from the partner path
+    input  logic [      DR_POWER_W-1:0] pair_threshold,
+    output logic [DR_PROTECT_SUM_W-1:0] protect_sum,
+    input  logic [DR_PROTECT_SUM_W-1:0] partner_sum
 );
 
   // Local configuration copy
@@ -205,6 +210,17 @@ module dr_path
       .saturation  (dpd_saturation)
   );
 
+  // Pair threshold, taken with the rest of the configuration
+  logic [DR_POWER_W-1:0] pair_threshold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_threshold_q <= '0;
+    end else begin
+      pair_threshold_q <= pair_threshold;
+    end
+  end
+
   // Output stage
   logic tx_saturation;
   logic protect_trip;
@@ -216,6 +232,10 @@ module dr_path
       .rst_n           (rst_n),
       .cfg             (cfg_q.txout),
       .protect_clear   (protect_clear_q),
+      .pair_mode       (cfg_q.pair),
+      .pair_threshold  (pair_threshold_q),
+      .pair_power      (protect_sum),
+      .partner_power   (partner_sum),
       .in              (dpd_out),
       .dac_data        (dac_data),
       .dac_valid       (dac_valid),

@@ -1,7 +1,8 @@
 // Output stage of one path: gain, raised-cosine ramps and the window gate on
 // the way to the DAC, with PA protection and power meters watching the final
 // samples. The power of each output pair is taken three cycles before the
-// DAC register, so protection acts on exactly what the DAC will see.
+// DAC register, so protection acts on exactly what the DAC will see. In pair
+// mode protection trips on the window sums of both paths of the pair.
 module dr_txout
   import dr_pkg::*;
 #(
@@ -10,19 +11,23 @@ module dr_txout
     parameter dr_cfg_t CFG = DR_CFG_DEFAULT
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  dr_txout_cfg_t                      cfg,
-    input  logic                               protect_clear,
-    input  dr_pair_t                           in,
-    output logic          [DR_LANES-1:0][31:0] dac_data,
-    output logic                               dac_valid,
-    output logic                               protect,
-    output logic                               protect_event,
-    output logic                               saturation,
-    output logic          [        31:0]       meter_avg,
-    output logic          [        31:0]       meter_peak,
-    input  logic                               meter_peak_clear
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  dr_txout_cfg_t                              cfg,
+    input  logic                                       protect_clear,
+    input  logic                                       pair_mode,
+    input  logic          [      DR_POWER_W-1:0]       pair_threshold,
+    output logic          [DR_PROTECT_SUM_W-1:0]       pair_power,
+    input  logic          [DR_PROTECT_SUM_W-1:0]       partner_power,
+    input  dr_pair_t                                   in,
+    output logic          [        DR_LANES-1:0][31:0] dac_data,
+    output logic                                       dac_valid,
+    output logic                                       protect,
+    output logic                                       protect_event,
+    output logic                                       saturation,
+    output logic          [                31:0]       meter_avg,
+    output logic          [                31:0]       meter_peak,
+    input  logic                                       meter_peak_clear
 );
 
   localparam int unsigned GAIN_SHIFT = 14;
@@ -231,7 +236,7 @@ module dr_txout
   // Output power, aligned with the DAC register
   logic   [  DR_LANES-1:0][           1:0][SQUARE_W-1:0] square;
   logic   [  DR_LANES-1:0][DR_POWER_W-1:0]               sample_power;
-  logic   [  DR_POWER_W:0]                               pair_power;
+  logic   [  DR_POWER_W:0]                               cycle_power;
   logic   [DR_POWER_W-1:0]                               peak_power;
   dr_iq_t [  DR_LANES-1:0]                               metered;
 
@@ -241,7 +246,7 @@ module dr_txout
     if (!rst_n) begin
       square       <= '0;
       sample_power <= '0;
-      pair_power   <= '0;
+      cycle_power  <= '0;
       peak_power   <= '0;
     end else begin
       for (int lane = 0; lane < DR_LANES; lane++) begin
@@ -249,26 +254,30 @@ module dr_txout
         square[lane][1] <= metered[lane].q * metered[lane].q;
         sample_power[lane] <= DR_POWER_W'(square[lane][0]) + DR_POWER_W'(square[lane][1]);
       end
-      pair_power <= (DR_POWER_W + 1)'(sample_power[0]) + (DR_POWER_W + 1)'(sample_power[1]);
-      peak_power <= (sample_power[0] > sample_power[1]) ? sample_power[0] : sample_power[1];
+      cycle_power <= (DR_POWER_W + 1)'(sample_power[0]) + (DR_POWER_W + 1)'(sample_power[1]);
+      peak_power  <= (sample_power[0] > sample_power[1]) ? sample_power[0] : sample_power[1];
     end
   end
 
   dr_txout_protect u_protect (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pair_power   (pair_power),
-      .threshold    (cfg.protect_threshold),
-      .protect_clear(protect_clear),
-      .protect      (protect),
-      .protect_event(protect_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pair_power    (cycle_power),
+      .threshold     (cfg.protect_threshold),
+      .pair_mode     (pair_mode),
+      .pair_threshold(pair_threshold),
+      .window_sum    (pair_power),
+      .partner_sum   (partner_power),
+      .protect_clear (protect_clear),
+      .protect       (protect),
+      .protect_event (protect_event)
   );
 
   dr_txout_meter u_meter (
       .clk             (clk),
       .rst_n           (rst_n),
       .sample_valid    (dac_valid),
-      .pair_power      (pair_power),
+      .pair_power      (cycle_power),
       .peak_power      (peak_power),
       .meter_log2      (cfg.meter_log2),
       .meter_avg       (meter_avg),
@@ -277,27 +286,36 @@ module dr_txout
   );
 
 `ifndef SYNTHESIS
-  // Cycles since a trip in which the DAC has not yet seen the backoff gain
+  // Cycles since the window that tripped, until the DAC shows the backoff
+  // gain. The event comes two cycles after that window, or four in pair mode.
+  localparam logic [4:0] OWN_EVENT_DELAY = 5'd2;
+  localparam logic [4:0] PAIR_EVENT_DELAY = 5'd4;
+  localparam logic [4:0] BACKOFF_LIMIT = 5'd16;
+
   logic       dac_backoff;
+  logic       pair_mode_q;
   logic [4:0] backoff_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dac_backoff  <= 1'b0;
+      pair_mode_q  <= 1'b0;
       backoff_wait <= '0;
     end else begin
       dac_backoff <= backoff_stage[LAST];
+      pair_mode_q <= pair_mode;
       if (!protect || dac_backoff) begin
         backoff_wait <= '0;
-      end else if (protect_event || (backoff_wait != '0)) begin
+      end else if (protect_event) begin
+        backoff_wait <= (pair_mode_q ? PAIR_EVENT_DELAY : OWN_EVENT_DELAY) + 1'b1;
+      end else if (backoff_wait != '0) begin
         backoff_wait <= backoff_wait + 1'b1;
       end
     end
   end
 
-  // The trip window completed two cycles before the event
   a_backoff_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) backoff_wait <= 5'd14);
+  assert property (@(posedge clk) disable iff (!rst_n) backoff_wait <= BACKOFF_LIMIT);
 
   a_gate :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
