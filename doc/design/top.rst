@@ -65,6 +65,11 @@ The top-level ports are given in the interface specification, section
    * - ``dpd_status``, ``protect``, ``pulse_valid``, ``meter_*``
      - out
      - Unit status, not delayed
+   * - ``pair_threshold``, ``protect_sum``, ``partner_sum``
+     - in, out, in
+     - Pair protection. The committed threshold of the even path of the
+       pair, the own window sum straight from the output stage register,
+       and the partner's window sum, which the output stage registers
 
 .. list-table:: ``dr_tdd`` ports
    :header-rows: 1

@@ -6,7 +6,7 @@ module dr_txout_gls_tb;
   // Packed widths of dr_txout_cfg_t and dr_pair_t, as the netlist ports see them
   localparam int CFG_W = 68;
   localparam int PAIR_W = 80;
-  localparam int OUT_W = 132;
+  localparam int OUT_W = 168;
   localparam int RESET_CYCLES = 4;
   localparam int CYCLES = 4000;
 
@@ -14,6 +14,10 @@ module dr_txout_gls_tb;
   reg               rst_n = 1'b0;
   reg  [ CFG_W-1:0] cfg;
   reg               protect_clear;
+  reg               pair_mode;
+  reg  [      31:0] pair_threshold;
+  reg  [      35:0] partner_power;
+  wire [      35:0] pair_power;
   reg  [PAIR_W-1:0] in;
   reg               meter_peak_clear;
   wire [      63:0] dac_data;
@@ -30,6 +34,10 @@ module dr_txout_gls_tb;
       .rst_n           (rst_n),
       .cfg             (cfg),
       .protect_clear   (protect_clear),
+      .pair_mode       (pair_mode),
+      .pair_threshold  (pair_threshold),
+      .pair_power      (pair_power),
+      .partner_power   (partner_power),
       .in              (in),
       .dac_data        (dac_data),
       .dac_valid       (dac_valid),
@@ -41,7 +49,9 @@ module dr_txout_gls_tb;
       .meter_peak_clear(meter_peak_clear)
   );
 
-  assign outputs = {dac_data, dac_valid, protect, protect_event, saturation, meter_avg, meter_peak};
+  assign outputs = {
+    dac_data, dac_valid, protect, protect_event, saturation, meter_avg, meter_peak, pair_power
+  };
 
   always #1 clk = ~clk;
 
@@ -88,6 +98,10 @@ module dr_txout_gls_tb;
     side = {window, state[0], state[1], state[3:2], state[7:4], state[14:8]};
     in = {side, samples};
     protect_clear = (cycle % 256) == 200;
+    // Pair mode in the middle half, with a partner sum from the generator
+    pair_mode = (cycle >= CYCLES / 4) && (cycle < 3 * CYCLES / 4);
+    state = next(state);
+    partner_power = {4'b0000, state};
     meter_peak_clear = (cycle % 300) == 150;
     if (cycle == CYCLES / 2) begin
       cfg = {16'h3000, 16'h1000, 32'h4000_0000, 4'd6};
@@ -113,6 +127,7 @@ module dr_txout_gls_tb;
     run = 0;
     window = 1'b0;
     cfg = {16'h5a00, 16'h2000, 32'h2000_0000, 4'd4};
+    pair_threshold = 32'h2800_0000;
     if (!$value$plusargs("expected=%s", file_name)) begin
       $display("FAIL no +expected= file");
       $finish;
