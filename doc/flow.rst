@@ -385,7 +385,8 @@ at X. The testbench ``dv/gls/dr_txout_gls_tb.sv`` holds reset for four
 cycles and then drives 4,000 cycles of samples and sideband from a xorshift
 generator, with gating windows, ramps, saturation, protection trips and
 clears, peak-meter clears and a change of gain, threshold and meter length
-halfway. The same testbench is built from the RTL in Verilator with random
+halfway. Pair mode is on in the middle half, with the partner's window sum
+taken from the generator. The same testbench is built from the RTL in Verilator with random
 initial values and writes every output after the reset release to
 ``expected.hex``. The Icarus run compares against that file cycle by
 cycle, and it fails on any unknown output bit or any difference.
@@ -500,13 +501,13 @@ and the engine units on the RTL of ``86bcc27``.
      - 15
      - ``17d83b0``
    * - ``dr_txout``
-     - 29,157
-     - 3,723
-     - +463
-     - 0 of 2,235
-     - 256
-     - 5
-     - ``df5de7f``
+     - 29,675
+     - 3,814
+     - +375
+     - 0 of 2,380
+     - 158
+     - 4
+     - ``41c0076``
    * - ``dr_regs``
      - 54,391
      - 7,494
@@ -685,8 +686,12 @@ run came before ``dr_rx_path`` staged the downconverter's settings for its
 commit (about 210 flops) and before two clip functions of ``dr_ddc`` were
 rewritten for coverage, and was not repeated.
 
-The ``dr_txout``, ``dr_loop``, ``dr_corr`` and ``dr_path`` rows were run
-on commit ``df5de7f``. Since then ``dr_corr`` was split into ``dr_corr`` and
+The ``dr_loop``, ``dr_corr`` and ``dr_path`` rows were run on commit
+``df5de7f``. The ``dr_txout`` row is the run after pair protection was
+added, which took 29,157 cells, 3,723 um2 and +463 ps before. The worst
+path of both runs goes from the gain field of ``cfg`` through the gain
+multiplexer into the gain multiply, which pair protection did not change,
+and the pair logic itself (``u_protect``) meets with +1,341 ps. Since then ``dr_corr`` was split into ``dr_corr`` and
 ``dr_corr_mac`` by moving its lines unchanged, and that split was not run
 through the flow again. ``dr_corr`` spent 60 of its 64 minutes in Yosys
 and ``abc``. It ran into the hour's limit of ``make synth-units`` just after

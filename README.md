@@ -186,7 +186,7 @@ These targets run outside CI:
 | `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `d6b5223` for `dr_path`, `8229938` for `dr_regs`, `dr_tdd` and `dr_regs_rx`, `68b2213` and `23ab4f6` for `dr_rx_path`, `b977676` for `dr_loop` and `dr_corr`, earlier commits for the other units: every unit run met (see Area and timing) |
 | `make joint-timing` | The listed paths of the boundary table, timed from flop to flop on the netlists of `make synth` of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked under a top generated from `dr_dfe` | `5d0c055`, on the `8229938` netlists: all 11 paths met, worst +1,678 ps (see Area and timing) |
 | `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_dpd_branch` on `d7f4b24`, `dr_cap` on `68b2213` and `dr_txout` on `77ee4a1` (with `HOLD_SLACK_MARGIN=50`): passed (see Layout and gate level) |
-| `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL, or with `GLS_NETLIST=routed` the netlist of its layout | `df5de7f`: passed on the synthesized netlist. Passed on the routed netlists of the fourth (`ce417d4`) and fifth (`77ee4a1`) `dr_txout` layouts, 3,996 cycles compared each, no mismatch, no unknown output |
+| `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL, or with `GLS_NETLIST=routed` the netlist of its layout | `df5de7f` and, with pair protection, `41c0076`: passed on the synthesized netlist. Passed on the routed netlists of the fourth (`ce417d4`) and fifth (`77ee4a1`) `dr_txout` layouts, 3,996 cycles compared each, no mismatch, no unknown output |
 | `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only | Earlier commits, estimates only |
 
 ## Measured results
@@ -256,7 +256,7 @@ commit and the latest output arrival of each unit.
 | `dr_cfr_pulse` (one per path) | 18,987 | 2,255 | +662 | 0 of 1,004 |
 | `dr_clip` (one per path) | 28,920 | 4,247 | +422 | 0 of 3,931 |
 | `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 144,163 | 23,094 | +1,263 | 0 of 12,273 |
-| `dr_txout` (one per path) | 29,157 | 3,723 | +463 | 0 of 2,235 |
+| `dr_txout` (one per path) | 29,675 | 3,814 | +375 | 0 of 2,380 |
 | `dr_regs` | 55,953 | 7,609 | +1,211 | 0 of 14,256 |
 | `dr_tdd`, with the receive window of every path | 35,557 | 5,701 | +1,363 | 0 of 8,004 |
 | `dr_regs_rx`, the receive pages of every path | 45,331 | 6,886 | +986 | 0 of 11,969 |
