@@ -87,15 +87,26 @@ receive registers read zero.
    * - ``obs_select``, ``obs_select_valid``
      - out
      - 3, 1
-     - Observation switch position and its valid level
+     - Observation switch position and its valid level. For a pair capture
+       it names the even path of the pair
    * - ``obs_data``
      - in
      - ``[1:0][31:0]``
-     - Observation receiver, two samples per cycle, I in bits 15:0
+     - Observation receiver 0, two samples per cycle, I in bits 15:0. It
+       returns band A in a pair capture
    * - ``obs_valid``, ``obs_overrange``
      - in
      - 1, 1
      - Sample valid, and overrange covering both samples of the cycle
+   * - ``obs1_data``
+     - in
+     - ``[1:0][31:0]``
+     - Observation receiver 1, same format as ``obs_data``. It returns band
+       B in a pair capture and is not used otherwise
+   * - ``obs1_valid``, ``obs1_overrange``
+     - in
+     - 1, 1
+     - As ``obs_valid`` and ``obs_overrange``, for receiver 1
    * - ``adc_data``
      - in
      - ``[P-1:0][1:0][31:0]``
@@ -272,5 +283,6 @@ Unit sections
 .. include:: interface/dpd.rst
 .. include:: interface/txout.rst
 .. include:: interface/adapt.rst
+.. include:: interface/pair.rst
 .. include:: interface/rx.rst
 .. include:: interface/orders.rst

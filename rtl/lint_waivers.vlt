@@ -22,3 +22,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/duc/dr_duc_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/duc/dr_duc_tables_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/rx/dr_ddc_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/rx/dr_rx_tables_pkg.sv"
+
+// The pair bit of the path configuration and the index source of each branch
+// wait for the dual-band units, which are the only readers. Remove these two
+// with the first unit that reads them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/dr_regs.sv" -match "*'read_shadow'[0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dpd/dr_dpd_act.sv" -match "*'select_struct'[15:0]*"

@@ -18,7 +18,8 @@ Flow of one iteration
 
 #. ``dr_loop`` picks the next enabled path in round robin. It skips a path
    that is disabled, has DPD off, has PA protection latched or has a bank
-   swap pending.
+   swap pending. A pair is visited as one unit in the slot of its even path
+   (see `Pair visits`_).
 #. It sets ``obs_select`` to the path, raises ``obs_select_valid`` and
    waits ``SWITCH_SETTLE`` cycles.
 #. It arms ``dr_cap``, which records both streams inside the TX window. A
@@ -308,10 +309,16 @@ the engine's register block ``dr_adapt_regs``. Its parameters are ``CFG``,
      - out
      - ``[P]``
      - The loop is loading the idle bank of the path
-   * - ``obs_*``
+   * - ``obs_*``, ``obs1_*``
      - 
      - 
-     - The observation ports of ``dr_dfe``
+     - The ports of both observation receivers of ``dr_dfe``
+   * - ``pair_swap``
+     - out
+     - ``[P]``
+     - Pair swap pulse of a pair load, high for one cycle on both paths of
+       the pair in the same cycle and from a flop. Each path registers it
+       the same number of times on its way to the actuator
    * - ``event_pulse``
      - out
      - ``dr_adapt_event_t``
@@ -462,7 +469,16 @@ It has the parameters ``CFG``, ``req_t`` (``dr_cap_req_t``), ``rsp_t``
    * - ``obs_data``, ``obs_valid``, ``obs_overrange``
      - in
      - ``[2][32]``, 1, 1
-     - Observation receiver, lane 0 is the earlier sample
+     - Observation receiver 0, lane 0 is the earlier sample
+   * - ``obs1_data``, ``obs1_valid``, ``obs1_overrange``
+     - in
+     - ``[2][32]``, 1, 1
+     - Observation receiver 1, used by pair captures only
+   * - ``pair``
+     - in
+     - ``[P]``
+     - Committed pair bit of every path, through a register of
+       ``dr_adapt``
    * - ``rd_valid``, ``rd_req``, ``rd_rsp``
      - in, in, out
      - ``rd_req_t``, ``rd_rsp_t``
@@ -591,11 +607,16 @@ Each cause is checked in every cycle of its range.
      - after ``C``
      - No other cause was found and the mean reference power of one of the
        four quarters of the capture is below ``power_floor``
+   * - ``DR_CAP_PAIR_CHANGE``
+     - ``h + 1`` to ``C``
+     - ``pair[path]`` differs from its value in cycle ``h`` (see `Pair
+       captures`_)
 
 The capture is rejected in the first cycle ``c`` in which any cause holds.
 When several hold in that cycle, the lowest status code wins, which is the
-order of the table. The low-power rule is judged only when the capture has
-run to ``C`` without another cause. Full scale counts only for samples that
+order of the table with ``DR_CAP_LOW_POWER`` (5) judged last, after ``C``.
+The low-power rule is judged only when the capture has run to ``C`` without
+another cause. Full scale counts only for samples that
 belong to the capture. With an odd ``D``, lane 0 of cycle
 ``S + floor(D / 2)`` and lane 1 of cycle ``C`` are not looked at, while
 ``obs_valid`` and ``obs_overrange`` still count in both cycles.
@@ -1136,6 +1157,9 @@ visit ended. The loop picks the next such path in round robin, starting from
 the path after the one it visited last. With no such path the loop stays
 idle.
 
+Pairs in the loop's pair mode are visited as one unit, as `Pair visits`_
+describes, and the rules below hold for them with the changes given there.
+
 Every visit that has started counts as the last visit once it has ended,
 whichever step ended it. The rollbacks and rescales of the idle point are not
 visits. Reset makes path ``P - 1`` the one visited last, so the first visit
@@ -1493,7 +1517,8 @@ also counts in its ``CNT_EVENT`` counter.
      - ``ADAPT_STATUS``
      - RO
      - 0 busy, 3:1 current path, 6:4 phase (0 idle, 1 settle, 2 capture,
-       3 align, 4 correlate, 5 solve, 6 update), 15:8 converged per path
+       3 align, 4 correlate, 5 solve, 6 update), 7 pair visit (the current
+       path is the even path of the pair), 15:8 converged per path
    * - ``0x09008``
      - ``ADAPT_STEP``
      - RW
@@ -1519,7 +1544,7 @@ also counts in its ``CNT_EVENT`` counter.
    * - ``0x0901C``
      - ``CAP_LOOP_DELAY``
      - RW
-     - 9:0 coarse loop delay, in samples
+     - 9:0 coarse loop delay of receiver 0, in samples
    * - ``0x09020``
      - ``CAP_POWER_FLOOR``
      - RW
@@ -1564,7 +1589,17 @@ also counts in its ``CNT_EVENT`` counter.
    * - ``0x09048``
      - ``ADAPT_LAST_REJECT``
      - RO
-     - 2:0 status of the last rejected capture, 6:4 its path
+     - 3:0 status of the last rejected capture, 6:4 the path on which its
+       cause was found, 8 the capture was a pair capture
+   * - ``0x0904C``
+     - ``CAP_LOOP_DELAY1``
+     - RW
+     - 9:0 coarse loop delay of receiver 1, in samples
+   * - ``0x09050``
+     - ``PAIR_STATUS``
+     - RO
+     - 3:0 pair mode of pair ``k`` as the loop holds it (see `Pair
+       visits`_)
    * - ``0x09080 + 4 * e``
      - ``CNT_EVENT[e]``
      - RC
@@ -1598,7 +1633,9 @@ also counts in its ``CNT_EVENT`` counter.
    * - ``0x09118 + 0x40 * p``
      - ``PATH_ADAPT_STATUS[p]``
      - RO
-     - 0 converged, 1 last good set valid, 2 active set newer than last good
+     - 0 converged, 1 last good set valid, 2 active set newer than last
+       good, 3 band held at the last pair visit, 4 skipped for a partner or
+       joint source while unpaired
    * - ``0x0911C + 0x40 * p``
      - ``CNT_ITER[p]``
      - RC
@@ -1615,6 +1652,15 @@ also counts in its ``CNT_EVENT`` counter.
      - ``CNT_SOLVE_FAIL[p]``
      - RC
      - Solves that hit the pivot floor
+   * - ``0x0912C + 0x40 * p``
+     - ``ADAPT_SOURCE[p]``
+     - RW
+     - ``2k+1:2k`` index source of branch ``k`` in the loop's basis (0 own,
+       1 partner, 2 joint, 3 reserved and taken as own)
+   * - ``0x09130 + 0x40 * p``
+     - ``CNT_HOLD[p]``
+     - RC
+     - Pair visits in which the band of the path was held
    * - ``0x09400``
      - ``COEFF_ADDR``
      - RW
@@ -1740,3 +1786,382 @@ starts soon after a commit while the loop runs. To read one capture whole,
 clear the loop enable while the update of that visit is running (``ADAPT_STATUS``
 phase 6 after phase 5) and wait for ``busy`` to clear. The update is then
 committed and the buffers hold the capture that it was solved from.
+
+Pair captures
+-------------
+
+A pair capture records four streams of pair ``k`` at once: the references
+``u_A`` and ``u_B``, which are the actuator inputs of paths ``2k`` and
+``2k + 1``, and the observations ``y_A`` from receiver 0 (``obs_*``) and
+``y_B`` from receiver 1 (``obs1_*``). The loop arms one at every pair visit
+(see `Pair visits`_), with ``obs_select`` on path ``2k``. The reference of
+band B comes through a second tap mux, whose four inputs are the odd
+paths, beside the eight-way mux of the first reference. The request carries
+the pair, both coarse loop delays and the other fields of a single-band
+request.
+
+Each buffer bank is two macros by address half. Band A takes the lower half
+and band B the upper half of every bank, so four macros are written in every
+cycle of the capture, and ``dr_align`` reads the reference of a band and
+the reference of its partner at the same sample index in one cycle. With
+``L`` the clamped ``CAP_LENGTH`` code, every stream holds
+``N = 2^min(L, 12)`` samples, 1,024 to 4,096. A ``CAP_LENGTH`` of 13 gives
+4,096 samples per stream in a pair capture and 8,192 in a single-band one.
+
+Samples
+~~~~~~~
+
+The trigger is that of a single-band capture, on the sideband of the even
+path: ``W``, ``E`` and ``S`` come from ``capture_tap[2k].side``.
+
+* Reference sample ``n`` of band A is lane ``n mod 2`` of
+  ``capture_tap[2k]`` in cycle ``S + floor(n / 2)``, stored at buffer sample
+  ``n``.
+* Reference sample ``n`` of band B is the same lane of
+  ``capture_tap[2k + 1]`` in the same cycle, stored at buffer sample
+  ``4,096 + n``.
+* Observation sample ``n`` of band A is stream sample ``2S + D_0 + n`` of
+  ``obs_data``, stored at buffer sample ``n``.
+* Observation sample ``n`` of band B is stream sample ``2S + D_1 + n`` of
+  ``obs1_data``, stored at buffer sample ``4,096 + n``.
+
+``D_0`` is ``CAP_LOOP_DELAY`` and ``D_1`` is ``CAP_LOOP_DELAY1``. The last
+sample of receiver ``r`` is in cycle ``C_r = S + ceil(D_r / 2) + N / 2 - 1``,
+and the capture ends in ``C = max(C_0, C_1)``. Both references share one
+sample grid, which is the grid on which the two actuators see each other's
+power, so the partner reference of sample ``n`` is simply buffer sample
+``n`` of the other half.
+
+Reject causes
+~~~~~~~~~~~~~
+
+A pair capture is rejected on every single-band cause found on either
+receiver or either path, each checked in every cycle of its range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Status
+     - Cycles checked
+     - Cause
+   * - ``DR_CAP_OVERRANGE``
+     - ``S + floor(D_r / 2)`` to ``C_r`` for receiver ``r``
+     - As for a single-band capture, on ``obs_*`` for receiver 0 and on
+       ``obs1_*`` for receiver 1
+   * - ``DR_CAP_OBS_INVALID``
+     - ``S + floor(D_r / 2)`` to ``C_r`` for receiver ``r``
+     - ``obs_valid`` or ``obs1_valid`` is 0
+   * - ``DR_CAP_WINDOW_END``
+     - ``W`` to ``S + N / 2 - 1``
+     - On the sideband of either path, ``window`` is 0, ``window_seq``
+       differs from its value on that path in ``W``, or ``ramp`` is
+       ``DR_RAMP_DOWN``. Also the time-out
+   * - ``DR_CAP_PROTECT``
+     - ``S`` to ``C``
+     - ``protect`` of either path is 1
+   * - ``DR_CAP_GAIN_CHANGE``
+     - ``S`` to ``C``
+     - ``gain_change`` of either path is 1
+   * - ``DR_CAP_BANK_CHANGE``
+     - ``S + 1`` to ``C``
+     - The active bank of either path differs from its value in ``S``
+   * - ``DR_CAP_LOW_POWER``
+     - after ``C``
+     - No other cause was found and both bands are below the floor
+   * - ``DR_CAP_PAIR_CHANGE``
+     - ``h + 1`` to ``C``
+     - The pair bit of path ``2k`` differs from its value in cycle ``h``
+
+As for a single-band capture, the first cycle with a cause decides, the
+lowest code wins within a cycle, and a reject stops all four streams at
+once. ``ADAPT_LAST_REJECT`` gives the path on which the cause was found:
+path ``2k`` for receiver 0, path ``2k + 1`` for receiver 1, and the even
+path when the cause holds on both, for ``DR_CAP_LOW_POWER`` and for
+``DR_CAP_PAIR_CHANGE``. Its bit 8 is set for a pair capture.
+
+``DR_CAP_PAIR_CHANGE`` (code 8) is also a cause of a single-band capture of
+path ``p``, over the same cycles, on the pair bit of path ``p``. The pair bit
+is the one on ``path_cfg`` as ``dr_cap`` sees it, a fixed number of
+registers after the apply cycle of the commit. The status field of
+``dr_cap_status_e`` and of ``ADAPT_LAST_REJECT`` is four bits wide to hold
+it. The loop does not retry a capture rejected for a pair change. It ends
+the visit with no judgement and no update, because the capture was armed
+under the old mode, and takes the new mode at the next idle point.
+
+Power floor and held bands
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The quarter rule of the single-band capture is applied to each band's
+reference on its own, with the ``N`` of the pair capture. A band is below the
+floor when the mean of any of its four quarters is below ``power_floor``.
+When both bands are below the floor the capture is rejected with
+``DR_CAP_LOW_POWER``. When one band is below it, the capture is accepted and
+that band is *held* for the visit (see `Pair visits`_). For example, with
+band B's carriers all off, every quarter of ``u_B`` has a mean of zero, so
+band B is held at every visit and band A adapts alone.
+
+The response gives the status, the bank tag of each path (its active bank
+in ``S``), the mean reference power of each band over its ``N`` samples and
+the held flag of each band. ``rsp_valid`` rises as for a single-band
+capture, in ``c + 2`` after a reject in cycle ``c`` and in ``C + 6`` after a
+capture that ran to ``C``.
+
+Reading a pair capture
+~~~~~~~~~~~~~~~~~~~~~~
+
+Software reads the four streams through the same windows, with the same
+hold rules and latency as a single-band capture:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stream
+     - Address of sample ``n``, ``n`` below ``N``
+   * - Reference of band A
+     - ``0x10000 + 4n``
+   * - Reference of band B
+     - ``0x14000 + 4n``
+   * - Observation of band A
+     - ``0x18000 + 4n``
+   * - Observation of band B
+     - ``0x1C000 + 4n``
+
+Buffer samples from ``N`` to 4,095 of each half are not written by a pair
+capture and hold what an earlier capture left there. For example, after a
+pair capture with ``N = 2,048``, observation sample 2,047 of band B is at
+``0x1DFFC`` and ``0x1E000`` still holds an older sample.
+
+Alignment and correlation of a band
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pair visit runs ``dr_align`` and ``dr_corr`` once for each band, band A
+first. For band ``X`` the reference ``u`` is ``u_X``, the observation ``y``
+is ``y_X``, and the partner reference ``u_P`` is the reference of the other
+band. ``dr_align`` works exactly as in `dr_align`_ with the pair capture's
+``N``: it aligns ``y_X`` to ``u_X``, over the middle half for the lag and
+over ``n = 80`` to ``N - 81`` for the gain, with the ``G_ref`` of path
+``X``. Because only the observation is interpolated, the references keep
+their common grid. Every pair that it streams carries ``u_P(n)`` beside
+``u_X(n)`` and the normalized observation, at the same index ``n``.
+
+``dr_corr`` forms three bins for every pair ``n``, each the largest
+``b <= 127`` with ``b^2 * 2^16 <= q``:
+
+* the own bin, with ``q = |u(n)|^2``,
+* the partner bin, with ``q = |u_P(n)|^2``,
+* the joint bin, with ``q = floor((|u(n)|^2 + |u_P(n)|^2) / 2)``,
+
+where ``|v|^2 = I^2 + Q^2`` is exact. These are the actuator's bins for the
+same samples. Branch ``k`` with index source ``s_k`` (from
+``ADAPT_SOURCE``, code 3 taken as own) uses the bin of its source, so the
+basis is
+
+``phi(k,p)(n) = u(n - m_k) * s_k(n - l_k)^p``
+
+with ``s_k(n)`` the bin centre of the source's bin. In the arithmetic of
+`dr_corr`_ the powers ``w_p(n - l_k)`` are those of the source's bin, and
+everything else, the error ``e(n) = u(n) - y(n)`` of the band included, is
+unchanged. A single-band correlation takes ``u_P`` as zero, which is what
+an unpaired actuator sees.
+
+Pair visits
+-----------
+
+The loop holds a pair mode for every pair, which ``PAIR_STATUS`` shows. It
+takes the pair bits of ``path_cfg`` at every idle point, before it chooses
+the next visit, and in every cycle in which it is idle, so a change of mode
+never reaches a visit in progress. With the loop idle, ``PAIR_STATUS``
+follows the apply cycle of a commit within 16 cycles. When the mode of a
+pair changes, both of its paths are marked for an identity load (step 1a of
+the visit), whichever way the mode went.
+
+Pair ``k`` in the loop's pair mode can be visited when both of its paths are
+adapting, the loop enable is set, neither path has PA protection latched
+and no bank of either path is pending. A converged pair is visited only when
+``TRACK_INTERVAL`` cycles have passed since its last visit ended. The round
+robin considers the pair in the slot of its even path and passes over the
+slot of the odd path. For example, on an eight-path build with pair 1 and
+paths 0, 4 and 5 single and adapting, the visits after reset go 0, pair 1
+(in the slot of path 2), 4, 5, 0.
+
+An unpaired path whose basis names a partner or joint source is not visited.
+That is a path not in the loop's pair mode with an enabled branch below
+``CFG.branches`` whose ``ADAPT_SOURCE`` code is 1 or 2. Its
+``PATH_ADAPT_STATUS`` bit 4 is set and the other paths keep adapting.
+Software loads may still use those sources on the path. Bit 4 is evaluated
+for every path at every idle point, like ``PAIR_STATUS``, and is clear for
+a path in the loop's pair mode.
+
+A pair visit runs the steps of a single-band visit with these changes.
+
+#. **Housekeeping.** Each item of step 1 is checked on both paths. An
+   identity load for either path (a path of the pair became adapting since
+   its last identity load, which includes enabling DPD on it, or the pair
+   mode changed) loads the identity set into both paths and resets the
+   state of both as in step 1a. Any other item on either path takes its
+   effect on that path, and the load is a pair load of both active sets.
+#. **Settle.** ``obs_select`` becomes ``2k``. The settings, both loop delays
+   included, are taken here.
+#. **Capture.** A pair capture is armed (see `Pair captures`_). Retries,
+   ``cap_rejected`` and ``retries_exhausted`` are as for a single-band
+   visit, once per pair capture.
+#. **Bank tag.** If the tag of either path differs from its committed
+   bank, that path's active set is marked for reloading and the visit ends
+   with no judgement.
+#. **Band A, then band B.** For each band that is not held: alignment,
+   correlation, the NMSE ``m`` of the band, and its solve when ``K`` of
+   the band is above zero. A failed alignment ends the visit with no
+   update on either path. ``G_ref`` of a band is measured from its first
+   alignment, as on a single path, and a held band's is left alone.
+#. **Judgement.** Each band taking part is judged against its own last
+   good set and good NMSE with the table of `NMSE and judgement`_, and the
+   pair outcome follows from the table below.
+#. **Update.** If the pair is accepted, no solve failed and both paths can
+   still be visited at the last beat of the visit's last solve, the loop forms ``c + mu * dc``
+   for each band taking part and makes a pair load with these sets and the
+   held band's active set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Band outcomes
+     - Pair outcome
+   * - Either band rolls back
+     - Both bands taking part roll back together, because their sets were
+       fitted against one capture. Each loads its last good set, and
+       ``newer``, the run and ``converged`` clear on both paths.
+       ``diverged`` and ``rolled_back`` are raised once. No update.
+   * - No rollback, a band reloads identity
+     - That band reloads identity as in step 1a, with good NMSE ``m``, and
+       ``identity_reload`` is raised. The other band keeps its active set
+       and its last good set is not replaced. No update.
+   * - Every band taking part accepts
+     - Each band's active set becomes its last good set with good NMSE
+       ``m``, and ``newer`` clears. The update goes ahead.
+
+Both bands of a pair share one run and one ``converged`` flag. An accepted
+pair grows the run when ``m`` of every band taking part is below
+``NMSE_TARGET``, and otherwise the run and ``converged`` clear. The
+converged bits of both paths in ``ADAPT_STATUS`` set in the same cycle.
+
+A solve failure in either band raises ``solve_failed`` and makes no update
+on either path. The judgement of the visit still takes effect, as it does on
+a single path. The held band takes no part in the judgement, the run or the
+solve-failure rule, and none of its state changes. Its active set is
+rewritten into its idle bank by every pair load, so the pair swap stays
+common. With band B held, band A therefore keeps converging and band B's
+output does not change while its carriers are off.
+
+Pair loads
+~~~~~~~~~~
+
+A pair load writes a set into the idle bank of each path, band A first, and
+swaps both with one pulse. ``dpd_lock`` of both paths rises in the cycle
+after the pair load starts. The loop then checks both paths for a pending
+bank, and abandons the pair load before any request if either has one. It
+loads band A as in `Loads`_, with its commit made pending by the actuator in
+pair mode, then band B in the same way, and after the response to band B's
+commit it raises the pair swap pulse ``pair_swap`` of both paths in the same
+cycle. ``dpd_lock`` of both paths falls in the cycle after the pulse. The
+two actuators swap in one cycle, so the first output pairs from the new
+banks reach ``dac_data`` of both paths in the same cycle. No request of a
+pair load can be refused, because the locks are up before the pending check
+and software cannot reach either actuator until the pulse has gone, and an
+assertion in ``dr_loop`` checks this.
+
+A pair visit raises ``iter_done`` and latches ``ITER_CYCLES`` once, after the
+pair swap. ``ITER_CYCLES`` of a pair visit counts from the cycle after the
+capture response was taken to the end of the pair load, which is five cycles
+after the pulse.
+
+Events, counters and status of a pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An event of a pair visit is raised once. It sets its ``IRQ_STATUS`` bit once
+and counts once in ``CNT_EVENT[e]``. The per-path counters count as follows,
+all at the clock edge of the event:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Counts for a pair
+   * - ``CNT_ITER[p]``
+     - On both paths, at each pair swap of an update
+   * - ``CNT_DIVERGE[p]``
+     - On both paths, at each pair rollback
+   * - ``CNT_CAP_REJECT[p]``
+     - On both paths, at each rejected pair capture
+   * - ``CNT_SOLVE_FAIL[p]``
+     - On the path of each band whose solve failed
+   * - ``CNT_HOLD[p]``
+     - On the path of the held band, at the judgement of the visit
+
+``PATH_NMSE`` of each band taking part is written at the judgement, and the
+held band's keeps its value. ``PATH_ADAPT_STATUS`` bit 3 of both paths is
+written at the same clock edge, 1 for a held band and 0 otherwise, and holds
+until the next pair visit of the pair reaches its judgement.
+``ADAPT_STATUS`` bit 7 is set with the path field at the settle step of a
+pair visit and shows the even path until the visit ends.
+
+Protection, gain and commands on a pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A pair is skipped while either path has protection latched, and a pair
+  capture is rejected with ``DR_CAP_PROTECT`` when either path trips.
+* The rollback of `Protection during adaptation`_ is made per pair. A rising
+  ``protect`` on either path while either band's set is newer rolls both
+  bands back at the next idle point with one pair load, raising
+  ``diverged`` and ``rolled_back`` once.
+* The update step checks, at the last beat of the visit's last solve, that
+  both paths can still be visited. A trip after that does not stop the pair load
+  or its pulse. It is handled at the next idle point as above.
+* A ``G_ref`` rescale pending on either path ends the pair visit at the
+  settle step or at the capture response, as `Gain changes`_ says for a
+  single path.
+* ``COEFF_LOAD`` apply and a change of the basis registers of either path
+  are taken at the housekeeping step of the next pair visit, with one pair
+  load.
+
+Timing example
+~~~~~~~~~~~~~~
+
+Take pair 0 with 4,096 samples and 32 coefficients per band. A pair visit
+shows ``ADAPT_STATUS`` phase 1 with bit 7 set and path 0, then phase 2 for
+the capture, then phases 3, 4, 6 and 5 for band A and again for band B,
+then phase 6 for the pair load. The cycles from the end of the capture to
+the pair swap are budgeted as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Phase
+     - Each band
+     - Pair
+   * - Integer lag, middle half
+     - 37,000
+     - 74,000
+   * - Fractional lag and gain
+     - 12,500
+     - 25,000
+   * - Gram matrix and vector
+     - 144,000
+     - 288,000
+   * - Solve
+     - 60,000
+     - 120,000
+   * - Update, LUT regeneration and commit
+     - 30,000
+     - 60,000
+   * - End of capture to pair swap
+     -
+     - 567,000 budgeted, 600,000 required
+
+With the solve and update at their measured cost rather than their budgets
+the pair needs about 424,000 cycles. The pair iteration is measured over
+five seeds of ``dual_closed_loop`` (see the test plan).

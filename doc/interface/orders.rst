@@ -86,3 +86,31 @@ the table says so.
      - The request goes first. ``pass_ready`` stays low while ``req_valid``
        is high, and the pass waits for the new response.
      - Adaptation engine, dr_align
+   * - Software commit on one path of a pair while the loop holds the pair
+     - While ``dpd_lock`` of the path is high, from the cycle after a pair
+       load starts to the cycle after its pulse, the commit is refused with
+       ``SLVERR`` and ``DPD_REFUSED`` bit 2, and nothing changes. Earlier
+       in the visit a valid commit is accepted and its bank is pending until
+       the partner also has a pending bank and a strobe comes, even when it
+       asked for an immediate swap. The pair load then finds the pending
+       bank and is abandoned before any request, so the visit ends with no
+       update on either path, and the pair is skipped until both paths
+       have swapped.
+     - Dual-band pairs, Actuator in pair mode. Adaptation engine, Pair loads
+   * - Overpower on one band in the cycle the pair swaps
+     - The swap goes ahead on both paths in that cycle, because protection
+       does not touch the banks. The trip of the pair sum latches
+       protection on both paths, and both reach their backoff gain within
+       32 samples. At its next idle point the loop sees protection rise
+       while the new sets are newer and rolls both bands back with one pair
+       load. The pair is then skipped until protection is cleared on both
+       paths.
+     - Output stage, Pair protection. Adaptation engine, Protection, gain
+       and commands on a pair
+   * - Pair-mode change while a pair capture is armed
+     - The capture is rejected with ``DR_CAP_PAIR_CHANGE`` and is not
+       retried, and the visit ends with no judgement and no update. At the
+       next idle point the loop takes the new mode and marks both paths
+       for an identity load, which the next visit of the pair, or of each
+       path when the pair was dissolved, makes first.
+     - Adaptation engine, Pair captures and Pair visits

@@ -17,7 +17,8 @@ read back the shadow value and reach the logic only through a commit. Every
 register resets to zero except ``ID`` and ``BUILD``. Bits not named in the
 tables read zero and ignore writes. A per-path bit of a path that the build
 does not have (in ``PATH_ENABLE`` and in ``ADAPT_CTRL`` bits 15:8) reads
-zero and ignores writes.
+zero and ignores writes, and so does a ``PAIR_CTRL`` bit of a pair whose odd
+path the build does not have.
 
 Transfer timing
 ---------------
@@ -161,6 +162,11 @@ Global registers
      - ``PATH_ENABLE``
      - RW, S
      - 7:0 path enable
+   * - ``0x020``
+     - ``PAIR_CTRL``
+     - RW, S
+     - 3:0 pair mode of pair ``k``, which is paths ``2k`` and ``2k + 1``
+       (see the pair section)
 
 TDD window table
 ----------------
@@ -252,7 +258,8 @@ Offsets are from the path base ``0x1000 + 0x1000 * p``.
      - ``PATH_STATUS``
      - RO
      - 0 active bank, 2:1 bank valid, 4:3 bank pending, 5 protection
-       latched, 7:6 pulse bank valid of the active pulse per stage
+       latched, 7:6 pulse bank valid of the active pulse per stage, 8 pair
+       mode as applied to the path (``dr_path_cfg_t.pair``)
    * - ``0x084``
      - ``PATH_CMD``
      - W1P
@@ -278,7 +285,7 @@ Offsets are from the path base ``0x1000 + 0x1000 * p``.
      - ``STRUCT_WRITE``
      - W1P
      - 7:0 branch enables, 8 bank. A write sends the structure with the two
-       delay registers to the actuator
+       delay registers and ``STRUCT_SOURCE`` to the actuator
    * - ``0x0A4``
      - ``DPD_COMMIT``
      - W1P
@@ -287,6 +294,11 @@ Offsets are from the path base ``0x1000 + 0x1000 * p``.
      - ``DPD_REFUSED``
      - W1C
      - 0 LUT write refused, 1 structure write refused, 2 commit refused
+   * - ``0x0AC``
+     - ``STRUCT_SOURCE``
+     - RW
+     - ``2k+1:2k`` index source of branch ``k`` (0 own, 1 partner, 2 joint,
+       3 reserved and taken as own)
    * - ``0x100 + 4c``
      - ``CNT_UNDERFLOW[c]``
      - RC
@@ -332,6 +344,72 @@ count and clears it. An increment in the cycle of the clearing read is kept,
 so the counter reads one on the next read. A counter counts the cycles in
 which its event is high. An event flag raised by a unit in cycle ``t`` is
 counted at the end of cycle ``t + 1``, because the path registers it once.
+
+Dual-band registers
+-------------------
+
+These registers and fields serve the pairs of the dual-band section. The
+first three rows are in the global and path blocks above, and the rest in
+the adaptation engine range, whose section gives their rules. Every one
+resets to zero. Only ``PAIR_CTRL`` is shadowed. The engine settings are
+taken by the loop like the other engine settings: ``CAP_LOOP_DELAY1`` at
+the settle step of a visit, and ``ADAPT_SOURCE`` with the other basis
+registers, between iterations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 10 44
+
+   * - Register or field
+     - Address
+     - Type
+     - Use
+   * - ``PAIR_CTRL``
+     - ``0x00020``
+     - RW, S
+     - 3:0 pair mode of pair ``k``
+   * - ``PATH_STATUS`` bit 8
+     - path ``0x080``
+     - RO
+     - Pair mode as applied to the path
+   * - ``STRUCT_SOURCE``
+     - path ``0x0AC``
+     - RW
+     - Index sources sent with ``STRUCT_WRITE``, 2 bits per branch
+   * - ``ADAPT_STATUS`` bit 7
+     - ``0x09004``
+     - RO
+     - The current visit is a pair visit
+   * - ``ADAPT_LAST_REJECT`` bits 3, 8
+     - ``0x09048``
+     - RO
+     - Bit 3 of the status, for code 8 ``DR_CAP_PAIR_CHANGE``, and the
+       pair-capture bit
+   * - ``CAP_LOOP_DELAY1``
+     - ``0x0904C``
+     - RW
+     - 9:0 coarse loop delay of receiver 1
+   * - ``PAIR_STATUS``
+     - ``0x09050``
+     - RO
+     - 3:0 pair mode as the loop holds it
+   * - ``PATH_ADAPT_STATUS[p]`` bits 3, 4
+     - ``0x09118 + 0x40 * p``
+     - RO
+     - Band held at the last pair visit, skipped for a partner or joint
+       source while unpaired
+   * - ``ADAPT_SOURCE[p]``
+     - ``0x0912C + 0x40 * p``
+     - RW
+     - Index sources of the loop's basis, 2 bits per branch
+   * - ``CNT_HOLD[p]``
+     - ``0x09130 + 0x40 * p``
+     - RC
+     - Pair visits in which the band of the path was held
+
+A pair capture uses the capture-buffer windows with band A in samples 0 to
+4,095 and band B from sample 4,096 on (see the adaptation engine section,
+"Reading a pair capture").
 
 Simultaneous events
 -------------------

@@ -32,6 +32,7 @@ package dr_pkg;
   localparam int unsigned DR_MAX_PATHS = 8;
   localparam int unsigned DR_MAX_CARRIERS = 4;
   localparam int unsigned DR_MAX_BRANCHES = 8;
+  localparam int unsigned DR_MAX_PAIRS = DR_MAX_PATHS / 2;
   localparam int unsigned DR_CFR_STAGES = 2;
   localparam int unsigned DR_LANES = 2;
   localparam int unsigned DR_PATH_W = 3;
@@ -127,12 +128,25 @@ package dr_pkg;
     logic [DR_SAMPLE_W-1:0]                clip_threshold;
   } dr_cfr_cfg_t;
 
+  // Magnitude that indexes a branch, code 3 is reserved and acts as own
+  typedef enum logic [1:0] {
+    DR_SOURCE_OWN     = 2'd0,
+    DR_SOURCE_PARTNER = 2'd1,
+    DR_SOURCE_JOINT   = 2'd2
+  } dr_index_source_e;
+
   // Actuator branch structure, stored per bank
   typedef struct packed {
     logic [DR_MAX_BRANCHES-1:0]                 enable;
     logic [DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] sample_delay;
     logic [DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] bin_delay;
+    dr_index_source_e [DR_MAX_BRANCHES-1:0]     source;
   } dr_dpd_struct_t;
+
+  // |x|^2 of both lanes, sent to the partner path of a pair
+  localparam int unsigned DR_DPD_POWER_W = DR_POWER_W;
+
+  typedef logic [DR_LANES-1:0][DR_DPD_POWER_W-1:0] dr_dpd_power_t;
 
   typedef enum logic [1:0] {
     DR_DPD_OP_LUT    = 2'd0,
@@ -167,6 +181,7 @@ package dr_pkg;
   } dr_txout_cfg_t;
 
   // Per-path run-time configuration
+  // pair: the path runs in pair mode with its partner, path p xor 1
   typedef struct packed {
     logic          enable;
     logic          dpd_enable;

@@ -55,6 +55,12 @@
 #define DR_PATH_ENABLE               0x0001Cu
 #define DR_PATH_ENABLE_MASK          0x000000FFu
 
+/* Pair k is paths 2k (band A) and 2k + 1 (band B), shadowed */
+#define DR_PAIR_CTRL                 0x00020u
+#define DR_PAIR_CTRL_MASK            0x0000000Fu
+#define DR_PAIR_CTRL_PAIR(k)         (1u << (k))
+#define DR_PAIRS                     4
+
 /* TDD window table, all shadowed, times in cycles of DAC time */
 #define DR_TDD_FRAME_LENGTH          0x00100u
 #define DR_TDD_PERIOD                0x00104u
@@ -114,6 +120,7 @@
 #define DR_PATH_STATUS_PROTECT       0x00000020u
 #define DR_PATH_STATUS_PULSE_VALID_SHIFT 6
 #define DR_PATH_STATUS_PULSE_VALID_MASK 0x000000C0u
+#define DR_PATH_STATUS_PAIR          0x00000100u
 
 #define DR_PATH_CMD                  0x084u
 #define DR_PATH_CMD_PROTECT_CLEAR    0x00000001u
@@ -145,6 +152,14 @@
 #define DR_DPD_REFUSED_STRUCT        0x00000002u
 #define DR_DPD_REFUSED_COMMIT        0x00000004u
 
+/* Index source of branch k, sent with STRUCT_WRITE */
+#define DR_STRUCT_SOURCE             0x0ACu
+#define DR_STRUCT_SOURCE_SHIFT(k)    (2u * (k))
+#define DR_STRUCT_SOURCE_MASK(k)     (0x3u << (2u * (k)))
+#define DR_SOURCE_OWN                0u
+#define DR_SOURCE_PARTNER            1u
+#define DR_SOURCE_JOINT              2u
+
 /* Counters, read clears */
 #define DR_CNT_UNDERFLOW(c)          (0x100u + 4u * (c))
 #define DR_CNT_COMBINER_SAT          0x110u
@@ -170,6 +185,7 @@
 #define DR_ADAPT_STATUS_PATH_MASK    0x0000000Eu
 #define DR_ADAPT_STATUS_PHASE_SHIFT  4
 #define DR_ADAPT_STATUS_PHASE_MASK   0x00000070u
+#define DR_ADAPT_STATUS_PAIR         0x00000080u
 #define DR_ADAPT_STATUS_CONVERGED_SHIFT 8
 #define DR_ADAPT_STATUS_CONVERGED_MASK 0x0000FF00u
 #define DR_ADAPT_PHASE_IDLE          0u
@@ -187,6 +203,7 @@
 #define DR_CAP_LENGTH_LOG2_MASK      0x0000000Fu
 #define DR_CAP_TRIGGER               0x09018u
 #define DR_CAP_TRIGGER_MASK          0x003FFFFFu
+/* Receiver 0, and receiver 1 in DR_CAP_LOOP_DELAY1 */
 #define DR_CAP_LOOP_DELAY            0x0901Cu
 #define DR_CAP_LOOP_DELAY_MASK       0x000003FFu
 #define DR_CAP_POWER_FLOOR           0x09020u
@@ -204,9 +221,10 @@
 #define DR_ITER_CYCLES               0x09044u
 
 #define DR_ADAPT_LAST_REJECT         0x09048u
-#define DR_ADAPT_LAST_REJECT_STATUS_MASK 0x00000007u
+#define DR_ADAPT_LAST_REJECT_STATUS_MASK 0x0000000Fu
 #define DR_ADAPT_LAST_REJECT_PATH_SHIFT 4
 #define DR_ADAPT_LAST_REJECT_PATH_MASK 0x00000070u
+#define DR_ADAPT_LAST_REJECT_PAIR    0x00000100u
 #define DR_CAP_STATUS_OK             0u
 #define DR_CAP_STATUS_OVERRANGE      1u
 #define DR_CAP_STATUS_OBS_INVALID    2u
@@ -215,6 +233,11 @@
 #define DR_CAP_STATUS_LOW_POWER      5u
 #define DR_CAP_STATUS_GAIN_CHANGE    6u
 #define DR_CAP_STATUS_BANK_CHANGE    7u
+#define DR_CAP_STATUS_PAIR_CHANGE    8u
+
+#define DR_CAP_LOOP_DELAY1           0x0904Cu
+#define DR_PAIR_STATUS               0x09050u
+#define DR_PAIR_STATUS_MODE_MASK     0x0000000Fu
 
 /* Engine event counters, read clears, e is the IRQ_STATUS bit minus 16 */
 #define DR_CNT_EVENT(e)              (0x09080u + 4u * (e))
@@ -242,10 +265,16 @@
 #define DR_PATH_ADAPT_CONVERGED      0x00000001u
 #define DR_PATH_ADAPT_GOOD_VALID     0x00000002u
 #define DR_PATH_ADAPT_NEWER          0x00000004u
+#define DR_PATH_ADAPT_HELD           0x00000008u
+#define DR_PATH_ADAPT_SOURCE_SKIP    0x00000010u
 #define DR_CNT_ITER                  0x1Cu
 #define DR_CNT_DIVERGE               0x20u
 #define DR_CNT_CAP_REJECT            0x24u
 #define DR_CNT_SOLVE_FAIL            0x28u
+#define DR_ADAPT_SOURCE              0x2Cu
+#define DR_ADAPT_SOURCE_SHIFT(k)     (2u * (k))
+#define DR_ADAPT_SOURCE_MASK(k)      (0x3u << (2u * (k)))
+#define DR_CNT_HOLD                  0x30u
 
 /* Software coefficient loads */
 #define DR_COEFF_ADDR                0x09400u
@@ -325,11 +354,17 @@
 #define DR_CNT_RX_SAT(c)             (0x0F0u + 4u * (c))
 
 /* Capture buffers, read only, sample n of 8,192. A read answers SLVERR
-   while ADAPT_STATUS shows phase 2, 3 or 4. */
+   while ADAPT_STATUS shows phase 2, 3 or 4. A pair capture holds band A
+   in samples 0 to 4,095 and band B from sample 4,096 on. */
 #define DR_CAP_REF_BASE              0x10000u
 #define DR_CAP_OBS_BASE              0x18000u
 #define DR_CAP_DEPTH                 8192u
 #define DR_CAP_REF(n)                (DR_CAP_REF_BASE + 4u * (n))
 #define DR_CAP_OBS(n)                (DR_CAP_OBS_BASE + 4u * (n))
+#define DR_CAP_PAIR_DEPTH            4096u
+#define DR_CAP_REF_A(n)              (DR_CAP_REF_BASE + 4u * (n))
+#define DR_CAP_REF_B(n)              (DR_CAP_REF_BASE + 0x4000u + 4u * (n))
+#define DR_CAP_OBS_A(n)              (DR_CAP_OBS_BASE + 4u * (n))
+#define DR_CAP_OBS_B(n)              (DR_CAP_OBS_BASE + 0x4000u + 4u * (n))
 
 #endif
