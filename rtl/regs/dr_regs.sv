@@ -717,7 +717,7 @@ module dr_regs
   );
 
   logic unused;
-  assign unused = read_shadow.enable || read_shadow.pair;
+  assign unused = read_shadow.enable;
 
 `ifndef SYNTHESIS
   // AXI4-Lite handshakes
