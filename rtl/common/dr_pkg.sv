@@ -47,6 +47,9 @@ package dr_pkg;
   localparam int unsigned DR_POWER_W = 32;
   localparam int unsigned DR_GAIN_W = 16;
 
+  // Protection window sum of eight output pairs
+  localparam int unsigned DR_PROTECT_SUM_W = DR_POWER_W + 4;
+
   typedef logic signed [DR_SAMPLE_W-1:0] dr_real_t;
 
   // Clamp to the 16-bit sample range
