@@ -133,8 +133,10 @@ lint:
 	  echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: passed"
 
-# Allowed input-to-output paths of the units of the product
+# Allowed input-to-output paths of the units of the product. The units of
+# the opened ones are checked as well, and chains are followed through them.
 BOUNDARY_TABLE := syn/boundary_paths.tsv
+BOUNDARY_OPENED := dr_path dr_cfr dr_rx_path dr_adapt
 
 elab:
 	@test -f $(PRODUCT_F) || { echo "elab: missing $(PRODUCT_F)"; exit 1; }
@@ -151,7 +153,7 @@ elab:
 	    >$(BUILD)/elab/$$top.txt 2>&1 || engine=1; \
 	done; \
 	bash syn/boundary.sh $(PRODUCT_TOP) $(BUILD)/elab/boundary $(PRODUCT_F) \
-	  $(BOUNDARY_TABLE) >$(BUILD)/elab/boundary.txt 2>&1; boundary=$$?; \
+	  $(BOUNDARY_TABLE) $(BOUNDARY_OPENED) >$(BUILD)/elab/boundary.txt 2>&1; boundary=$$?; \
 	cat $(BUILD)/elab/product.txt $(BUILD)/elab/path.txt $(BUILD)/elab/rx_path.txt \
 	  $(addprefix $(BUILD)/elab/,$(addsuffix .txt,$(ENGINE_TOPS))) $(BUILD)/elab/boundary.txt; \
 	if [ $$first -ne 0 ] || [ $$second -ne 0 ] || [ $$engine -ne 0 ] || \
