@@ -104,15 +104,18 @@ def prepare(args):
 
     # The instances of each listed path, the drivers of its input and the
     # loads of its output. A listed path that starts or ends outside a unit
-    # cannot be timed from the unit netlists.
+    # cannot be timed from the unit netlists. Paths of the units inside the
+    # top's units are left out and named.
     instances = {}
     for name, cell in units.items():
         instances.setdefault(boundary.unit_name(cell["type"]), []).append(name)
+    inner = sorted(key for key in listed if key[0] not in instances)
+    listed = {key: reason for key, reason in listed.items() if key[0] in instances}
+    if not listed:
+        raise JointError(f"{args.table}: no listed path of a unit of the top module")
     chains = []
     joint = set()
     for unit, source, sink in sorted(listed):
-        if unit not in instances:
-            raise JointError(f"{unit}: listed but not instantiated in the top module")
         for name in sorted(instances[unit]):
             joint.add(name)
             for port, role in ((source, "input"), (sink, "output")):
@@ -254,6 +257,9 @@ def prepare(args):
           f"{len(chains)} listed paths, {len(inputs)} inputs, {len(outputs)} outputs")
     for unit, path in netlists.items():
         print(f"joint: {unit} from {path}")
+    if inner:
+        print(f"joint: not timed here, {len(inner)} listed paths of units inside other units "
+              f"({', '.join(sorted({key[0] for key in inner}))})")
 
 
 RESULT = re.compile(
