@@ -41,12 +41,15 @@ Targets
        ``dr_corr`` are checked whole, and the product with the paths as black
        boxes, which keeps the run short. Then ``syn/boundary.sh`` compares
        the input-to-output paths at the ports of every unit of ``dr_dfe``
-       with ``syn/boundary_paths.tsv`` (design description, section
-       "Outputs between units"), in about 70 s
+       and of every unit inside ``dr_path``, ``dr_cfr``, ``dr_rx_path`` and
+       ``dr_adapt`` (the ``BOUNDARY_OPENED`` list of the Makefile) with
+       ``syn/boundary_paths.tsv`` (design description, section "Outputs
+       between units"), two units at a time, in about 50 s
      - A latch cell, a combinational loop, an undriven or multiply driven net,
        or a log without the check summary. A unit path missing from the
        table or a row whose path is gone, two listed paths that meet across
-       a connection of ``dr_dfe``, or a unit or result the boundary check
+       a connection of ``dr_dfe`` or of an opened unit, also through the
+       ports of the opened units, or a unit or result the boundary check
        cannot read
    * - ``formal``
      - The SymbiYosys proofs in ``formal/``, through ``scripts/formal.sh``.
@@ -76,11 +79,12 @@ Targets
        ``syn/synth_units.sh``, with one summary line per module
      - A failed or timed-out run (``UNIT_TIMEOUT``, 3,600 s by default)
    * - ``joint-timing``
-     - The paths of ``syn/boundary_paths.tsv``, timed from flop to flop
-       through the ``make synth`` netlists of their units and of the units
-       that drive and receive them, linked under a top level generated from
-       ``dr_dfe`` (``syn/joint.sh``, ``syn/joint.py`` and
-       ``syn/joint_timing.tcl``)
+     - The paths of ``syn/boundary_paths.tsv`` at the units of ``dr_dfe``,
+       timed from flop to flop through the ``make synth`` netlists of their
+       units and of the units that drive and receive them, linked under a
+       top level generated from ``dr_dfe`` (``syn/joint.sh``,
+       ``syn/joint.py`` and ``syn/joint_timing.tcl``). The rows of the
+       units inside other units are left out and their units named
      - A missing netlist or one older than the RTL, unit ports that differ
        from ``dr_dfe``, a listed path that starts or ends in the top level's
        own logic, a path that is not flop to flop, negative slack, or a
@@ -790,7 +794,12 @@ as the product has them. It reads ``dr_dfe`` at its default configuration
 with the units as empty boxes, as the boundary check does, and takes from
 ``syn/boundary_paths.tsv`` the units of the listed paths together with the
 units that drive their inputs and receive their outputs. For the present
-table these are ``dr_regs``, ``dr_tdd`` and ``dr_regs_rx``. ``syn/joint.py``
+table these are ``dr_regs``, ``dr_tdd`` and ``dr_regs_rx``. Rows of a unit
+that ``dr_dfe`` does not instantiate itself, such as ``dr_dpd_arb`` inside
+the path, are left out, and the run names their units in its log. The
+flow runs of ``dr_path`` and ``dr_rx_path`` time the rows inside them, and
+the two rows inside ``dr_adapt`` are not timed together (design
+description, section "Outputs between units"). ``syn/joint.py``
 writes a top level, ``dr_joint``, into ``$(BUILD)/joint`` with one instance
 of each unit, connected bit by bit as in ``dr_dfe``. A unit port bit that
 comes from or goes to any other unit becomes a port of ``dr_joint``, so

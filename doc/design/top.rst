@@ -363,25 +363,50 @@ timed with. An output that depends combinationally on an input joins the
 two units into one path, and such units must be timed together.
 
 ``make elab`` checks this at the ports of every unit that ``dr_dfe``
-instantiates: ``dr_regs``, ``dr_tdd``, ``dr_path``, ``dr_adapt``,
-``dr_regs_rx``, ``dr_rx_path``, ``dr_nco_sync_select`` and
-``dr_reset_sync``. Yosys reads each unit flattened and, for every output port, lists the input ports in its
-combinational cone, cut at flops, memory macros and the write side of flop
-arrays. A flop array read at a variable index is crossed from the address
-to the data, as its read multiplexer would be. ``syn/boundary_paths.tsv``
-lists every path we allow, with its reason. ``syn/boundary.sh`` fails on a
-path missing from the table, on a row whose path is gone, on a unit it
-cannot read and on a result it cannot parse. It then reads ``dr_dfe`` with
-the units as empty boxes and follows every connection between two units
-through the top level's own logic, stopping at its flops. When a listed path
-of one unit ends in a port that feeds an input with a listed path of
-another unit, the two make a path that neither unit run times, and the
-check fails on that too.
+instantiates and of every unit inside a path, a receive path and the
+engine. The units of ``dr_dfe`` are ``dr_regs``, ``dr_tdd``, ``dr_path``,
+``dr_adapt``, ``dr_regs_rx``, ``dr_rx_path``, ``dr_nco_sync_select`` and
+``dr_reset_sync``. The check opens ``dr_path``, ``dr_rx_path`` and
+``dr_adapt``, and also ``dr_cfr`` inside the path, because the CFR stages,
+the pulse builder and the clipper are units of their own in the flow. That
+adds ``dr_duc``, ``dr_cfr``, ``dr_dpd_arb``, ``dr_dpd_act`` and
+``dr_txout`` from the path, ``dr_cfr_pulse``, ``dr_cfr_stage`` (two
+instances), ``dr_cfr_table``, ``dr_clip`` and the shared ``dr_rsqrt`` from
+``dr_cfr``, ``dr_rx_agc`` and ``dr_ddc`` from the receive path, and
+``dr_adapt_regs``, ``dr_cap``, ``dr_align``, ``dr_corr``, ``dr_solve`` and
+``dr_loop`` from the engine, 26 units in all. An opened unit is still
+checked as a unit of its own parent.
 
-The units are read at full size, because the whole check takes about 70 s
-of one core (``dr_rx_path`` 36 s, ``dr_path`` 20 s, the top level 20 s).
-The top level is read with two paths, which shows every kind of connection
-between the units.
+Yosys reads each unit flattened and, for every output port, lists the input
+ports in its combinational cone, cut at flops, memory macros and the write
+side of flop arrays. A flop array read at a variable index is crossed from
+the address to the data, as its read multiplexer would be.
+``syn/boundary_paths.tsv`` lists every path we allow, with its reason.
+``syn/boundary.sh`` fails on a path missing from the table, on a row whose
+path is gone, on a unit it cannot read and on a result it cannot parse.
+
+It then reads ``dr_dfe`` and each opened unit with their own units as
+empty boxes, and follows every connection through the module's own logic,
+stopping at its flops. A connection that reaches a port of an opened unit
+is followed through that unit's logic to its own units, and one that
+reaches an output port of the module climbs into every module that
+instantiates it. When a listed path of one unit ends in a port that feeds
+an input with a listed path of another unit, the two make a path that
+neither unit run times, and the check fails on that too. For example, a
+listed path of ``dr_loop`` ending in ``dpd_req_valid`` would leave
+``dr_adapt``, cross ``dr_dfe`` and go down through ``dr_path`` into the
+listed path of ``dr_dpd_arb`` from ``loop_req_valid`` to ``act_req``, and
+the check would report that chain although neither ``dr_adapt`` nor
+``dr_path`` has a listed path at its own ports. The rows of an opened unit
+are compared with what the check finds, like any other, but the chain
+search looks through it at its units instead.
+
+The units are read at full size and the opened units at their defaults,
+as their flow runs read them. The top level is read with two paths, which
+shows every kind of connection between the units. The check reads two
+units at a time and takes about 50 s on two cores (``dr_rx_path`` 36 s,
+``dr_ddc`` 24 s, ``dr_path`` and the top level 20 s each, ``dr_duc`` 9 s,
+each of the others a second or two).
 
 .. list-table:: Input-to-output paths allowed at the unit ports
    :header-rows: 1
@@ -403,6 +428,47 @@ between the units.
      - ``req``, ``decision_slot``, ``commit_armed``, ``builds_busy``
      - ``req_ready``
      - Flops of ``dr_regs``
+   * - ``dr_duc``
+     - ``cfg``
+     - ``s_axis_tready``
+     - Product pins
+   * - ``dr_cfr``, ``dr_cfr_pulse``
+     - ``build_start``
+     - ``build_busy``
+     - ``build_busy`` flop of ``dr_path``
+   * - ``dr_cfr_pulse``
+     - ``build_start``
+     - ``bank_done``
+     - Bank flags of both ``dr_cfr_stage``
+   * - ``dr_cfr_pulse``
+     - ``stage_ready``, ``stage_draining``
+     - ``write``, ``write_valid``, ``bank_clear``
+     - Table of ``dr_cfr_table``, bank flags of both ``dr_cfr_stage``
+   * - ``dr_cfr_stage``
+     - ``root_free``
+     - ``root_req_valid``
+     - Input flops of ``dr_rsqrt``
+   * - ``dr_dpd_arb``
+     - ``loop_req``, ``loop_req_valid``, ``lock``
+     - ``act_req``, ``act_req_valid``
+     - Bank logic of ``dr_dpd_act``
+   * - ``dr_dpd_arb``
+     - ``act_req_ready``, ``act_rsp``, ``act_rsp_valid``
+     - ``loop_req_ready``, ``loop_rsp``, ``loop_rsp_valid``, ``sw_rsp``,
+       ``sw_rsp_valid``
+     - Ports of ``dr_path``, then flops of ``dr_adapt`` and ``dr_regs``
+   * - ``dr_ddc``
+     - ``cfg``
+     - ``saturation``, ``fifo_drop``
+     - Event counters of ``dr_regs_rx``
+   * - ``dr_align``
+     - ``req_valid``
+     - ``pass_ready``
+     - ``pass_valid`` flop of ``dr_corr``
+   * - ``dr_loop``
+     - ``solve_cycles``
+     - ``status``
+     - ``status_q`` of ``dr_adapt``
 
 The commit decision is made in the strobe cycle, so ``dr_tdd`` cannot
 register it without moving the commit. Its strobe term comes from the
@@ -410,8 +476,8 @@ timer's own strobe register and its boundary flag, so only the two flops of
 ``dr_regs`` pass through the unit. ``dr_regs_rx`` refuses a shadow write
 from the decision cycle on, as ``dr_regs`` holds its own, and it forms the
 take itself from ``decision_slot`` and the same two flops. Every input of
-these rows therefore leaves a flop of the unit that drives it, and no row
-ends in a port that feeds another row.
+the rows of ``dr_tdd`` and ``dr_regs_rx`` therefore leaves a flop of the
+unit that drives it, and no row ends in a port that feeds another row.
 
 In its unit run, the input of each row arrives at the end of the 800 ps
 input budget, so ``commit_take`` (1,240 ps) and ``req_ready`` (1,445 ps)
@@ -421,6 +487,25 @@ times every row from its launching flop to its capturing flop. All rows
 meet, the worst with +1,678 ps, from ``commit_armed`` through
 ``commit_take`` into the actuator logic of ``dr_regs`` ("Build and flow",
 section "Joint timing of the listed paths").
+
+The rows of the units inside ``dr_path`` and ``dr_rx_path`` start at flops
+of the path or of a neighbouring unit and end in flops of the path or
+leave it at a port. The flow runs of the whole path and receive path
+(``make synth SYNTH_TOP=dr_path`` and ``SYNTH_TOP=dr_rx_path``) time them
+from flop to flop through the units, and time the ports of the path
+against the 800 ps budget. ``make joint-timing`` reads the units of
+``dr_dfe`` only, so it leaves these rows out and names their units.
+
+The two rows inside ``dr_adapt`` are not timed together anywhere, because
+the engine has had no flow run as a whole. ``pass_ready`` of ``dr_align``
+is one gate after ``req_valid``, a flop of ``dr_loop``, and ends in the
+``pass_valid`` flop of ``dr_corr``. ``status`` of ``dr_loop`` is a wire
+from ``solve_cycles``, a flop of ``dr_solve``, into ``status_q`` of
+``dr_adapt``, and arrived at 821 ps in the run of ``dr_loop``, which
+takes the input at 800 ps. Timing them together needs the netlists of
+``dr_loop``, ``dr_align``, ``dr_corr`` and ``dr_solve`` under a joint top
+made from ``dr_adapt``, and a joint top that may end a path in a flop of
+its own (``status_q``), which ``make joint-timing`` does not make yet.
 
 Before the strobe register moved into ``dr_tdd``, the strobe came from a
 flop of ``dr_dfe`` into the timer's input, and ``dr_regs_rx`` held its
@@ -432,8 +517,8 @@ moving any cycle at the ports.
 
 The arrivals below are those of ``make synth-units`` at the slow corner
 before placement (see "Build and flow", section "Synthesis results").
-Before the check above was part of ``make elab``, we checked every output
-of the units inside ``dr_path`` and ``dr_adapt`` by reading the RTL and by
+Before the check above read the units inside ``dr_path`` and
+``dr_adapt``, we checked every output of those units by reading the RTL and by
 a one-off Yosys query on each elaborated, flattened unit, which traced every
 output bit back to a register, a macro or an input port.
 A read of a flop array at a fixed index counts as a register. The

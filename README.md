@@ -184,7 +184,7 @@ These targets run outside CI:
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
 | `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `d6b5223` for `dr_path`, `8229938` for `dr_regs`, `dr_tdd` and `dr_regs_rx`, `68b2213` and `23ab4f6` for `dr_rx_path`, `b977676` for `dr_loop` and `dr_corr`, earlier commits for the other units: every unit run met (see Area and timing) |
-| `make joint-timing` | The listed paths of the boundary table, timed from flop to flop on the netlists of `make synth` of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked under a top generated from `dr_dfe` | `5d0c055`, on the `8229938` netlists: all 11 paths met, worst +1,678 ps (see Area and timing) |
+| `make joint-timing` | The listed paths of the units of `dr_dfe` in the boundary table, timed from flop to flop on the netlists of `make synth` of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked under a top generated from `dr_dfe` | `5d0c055`, on the `8229938` netlists: all 11 paths met, worst +1,678 ps (see Area and timing) |
 | `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_dpd_branch` on `d7f4b24`, `dr_cap` on `68b2213` and `dr_txout` on `77ee4a1` (with `HOLD_SLACK_MARGIN=50`): passed (see Layout and gate level) |
 | `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL, or with `GLS_NETLIST=routed` the netlist of its layout | `df5de7f`: passed on the synthesized netlist. Passed on the routed netlists of the fourth (`ce417d4`) and fifth (`77ee4a1`) `dr_txout` layouts, 3,996 cycles compared each, no mismatch, no unknown output |
 | `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only | Earlier commits, estimates only |
@@ -290,16 +290,24 @@ units instead, and `make joint-timing` times the listed ones across their
 units.
 
 No input reaches an output through two units. `make elab` reads every
-unit of `dr_dfe`, lists the paths from an input port to an output port
-that no flop cuts, compares them with the table `syn/boundary_paths.tsv`,
-and fails on an unlisted path, a listed path that is gone, and two listed
-paths that join across a connection of `dr_dfe` (design description,
-section "Outputs between units"). The software ready of the actuator
-arbiter leaves a flop, and `dr_path`'s latest output is now a status bit
-at 351 ps. Two listed paths arrive after the 800 ps output budget in their
-unit runs, the commit outputs of `dr_tdd` (1,240 ps) and `req_ready` of
-`dr_regs_rx` (1,445 ps), because a unit run takes the whole input budget
-before its own logic. `make joint-timing` times every listed path through
+unit of `dr_dfe` and every unit inside `dr_path` (with `dr_cfr` opened in
+turn), `dr_rx_path` and `dr_adapt`, 26 units in all. It lists the paths
+from an input port to an output port that no flop cuts, compares them with
+the table `syn/boundary_paths.tsv`, and fails on an unlisted path, a listed
+path that is gone, and two listed paths that join across a connection,
+also one that leaves a path or the engine and enters another unit (design
+description, section "Outputs between units"). The table has 35 rows: the
+11 of `dr_tdd` and `dr_regs_rx`, 20 inside the path (nine of the actuator
+arbiter and eight of the pulse builder among them), two of `dr_ddc` and two
+inside the engine. No two of them join. The flow runs of `dr_path` and
+`dr_rx_path` time the rows inside them from flop to flop, and the two
+inside the engine are not timed together (see Known issues). The software
+ready of the actuator arbiter leaves a flop, and `dr_path`'s latest output
+is now a status bit at 351 ps. Two listed paths of the units of `dr_dfe`
+arrive after the 800 ps output budget in their unit runs, the commit
+outputs of `dr_tdd` (1,240 ps) and `req_ready` of `dr_regs_rx` (1,445 ps),
+because a unit run takes the whole input budget before its own logic.
+`make joint-timing` times every listed path of those units through
 the synthesized netlists of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked
 as `dr_dfe` connects them, from the launching flop to the capturing flop.
 All 11 paths meet, with the same constraints and corner as the unit runs.
@@ -404,7 +412,8 @@ open.
 | Issue | Reason |
 |---|---|
 | `dr_txout` and `dr_rx_agc` pass their layouts only with a hold margin of 50 ps, which doubles the hold buffers of `dr_txout` to 8,806. With the 20 ps that `syn/config.mk` gives the other units, fast-corner hold was missed by 20.2 ps (`dr_txout`) and 12.2 ps (`dr_rx_agc`). `syn/config.mk` now sets 50 ps for these two. The passing run of `dr_rx_agc` took it from the file, and the one of `dr_txout` from the command line. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
-| `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
+| `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between the units of `dr_dfe` and between the units inside the paths and the engine, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
+| The two listed paths inside the engine, `dr_align` from `req_valid` to `pass_ready` (into `dr_corr`) and `dr_loop` from `solve_cycles` to `status` (a wire from `dr_solve` into `status_q` of `dr_adapt`), are not timed from flop to flop | `dr_adapt` has had no flow run, and `make joint-timing` reads only the units of `dr_dfe`. Timing them needs the `make synth` netlists of `dr_loop`, `dr_align`, `dr_corr` and `dr_solve` under a joint top made from `dr_adapt`, which may end a path in a flop of its own. In its own run `status` arrives at 821 ps, and `pass_ready` is one gate after its input |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | Of the receive chain only `dr_rx_agc` has been through the layout flow (passed on its second run, with a hold margin of 50 ps). `dr_ddc` and the whole receive path were not laid out | The receive path is 417,537 cells and `dr_ddc` most of it, far above the size that the flow routes here in a session |
 | `rx_agc_full_queue` turns every assertion off during its commit bursts, not only `a_dropped_change_spent` of the compensation, which must fail there | `$assertoff` in Verilator 5.052 ignores its scope. The outputs are still checked against the model in every cycle, and every assertion is on again between the bursts |
