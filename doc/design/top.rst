@@ -501,8 +501,10 @@ the engine has had no flow run as a whole. ``pass_ready`` of ``dr_align``
 is one gate after ``req_valid``, a flop of ``dr_loop``, and ends in the
 ``pass_valid`` flop of ``dr_corr``. ``status`` of ``dr_loop`` is a wire
 from ``solve_cycles``, a flop of ``dr_solve``, into ``status_q`` of
-``dr_adapt``, and arrived at 821 ps in the run of ``dr_loop``, which
-takes the input at 800 ps. Timing them together needs the netlists of
+``dr_adapt``. Both are the latest outputs of their unit runs
+(``make synth`` on ``7cdfa7e``), ``pass_ready`` at 1,166 ps and the
+lowest bit of ``solve_cycles`` in ``status`` at 1,071 ps, past the 800 ps
+budget because the run takes the input at 800 ps. Timing them together needs the netlists of
 ``dr_loop``, ``dr_align``, ``dr_corr`` and ``dr_solve`` under a joint top
 made from ``dr_adapt``, and a joint top that may end a path in a flop of
 its own (``status_q``), which ``make joint-timing`` does not make yet.
