@@ -798,7 +798,7 @@ table these are ``dr_regs``, ``dr_tdd`` and ``dr_regs_rx``. Rows of a unit
 that ``dr_dfe`` does not instantiate itself, such as ``dr_dpd_arb`` inside
 the path, are left out, and the run names their units in its log. The
 flow runs of ``dr_path`` and ``dr_rx_path`` time the rows inside them, and
-the two rows inside ``dr_adapt`` are not timed together (design
+the row inside ``dr_adapt`` is not timed together (design
 description, section "Outputs between units"). ``syn/joint.py``
 writes a top level, ``dr_joint``, into ``$(BUILD)/joint`` with one instance
 of each unit, connected bit by bit as in ``dr_dfe``. A unit port bit that

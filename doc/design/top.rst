@@ -465,10 +465,6 @@ each of the others a second or two).
      - ``req_valid``
      - ``pass_ready``
      - ``pass_valid`` flop of ``dr_corr``
-   * - ``dr_loop``
-     - ``solve_cycles``
-     - ``status``
-     - ``status_q`` of ``dr_adapt``
 
 The commit decision is made in the strobe cycle, so ``dr_tdd`` cannot
 register it without moving the commit. Its strobe term comes from the
@@ -496,18 +492,24 @@ from flop to flop through the units, and time the ports of the path
 against the 800 ps budget. ``make joint-timing`` reads the units of
 ``dr_dfe`` only, so it leaves these rows out and names their units.
 
-The two rows inside ``dr_adapt`` are not timed together anywhere, because
-the engine has had no flow run as a whole. ``pass_ready`` of ``dr_align``
-is one gate after ``req_valid``, a flop of ``dr_loop``, and ends in the
-``pass_valid`` flop of ``dr_corr``. ``status`` of ``dr_loop`` is a wire
-from ``solve_cycles``, a flop of ``dr_solve``, into ``status_q`` of
-``dr_adapt``. Both are the latest outputs of their unit runs
-(``make synth`` on ``7cdfa7e``), ``pass_ready`` at 1,166 ps and the
-lowest bit of ``solve_cycles`` in ``status`` at 1,071 ps, past the 800 ps
-budget because the run takes the input at 800 ps. Timing them together needs the netlists of
-``dr_loop``, ``dr_align``, ``dr_corr`` and ``dr_solve`` under a joint top
-made from ``dr_adapt``, and a joint top that may end a path in a flop of
-its own (``status_q``), which ``make joint-timing`` does not make yet.
+The row inside ``dr_adapt`` is not timed together anywhere, because the
+engine has had no flow run as a whole. ``pass_ready`` of ``dr_align`` is
+one gate after ``req_valid``, a flop of ``dr_loop``, and ends in the
+``pass_valid`` flop of ``dr_corr``. It is the latest output of the
+``dr_align`` run on ``7cdfa7e`` (``make synth SYNTH_TOP=dr_align``), at
+1,166 ps, past the 800 ps budget because the run takes the input at
+800 ps. It cannot leave a flop without changing the handshake with
+``dr_corr``, since a request of the loop goes first in the same cycle.
+Timing it together needs the netlists of ``dr_loop``, ``dr_align`` and
+``dr_corr`` under a joint top made from ``dr_adapt``, which ``make
+joint-timing`` does not make yet.
+
+``dr_loop`` used to pass ``solve_cycles`` of ``dr_solve`` to ``status``
+as a wire, which the check listed as a second row inside the engine. Its
+run on ``7cdfa7e`` gave that bit at 1,071 ps, its latest output. The solve
+time is now registered in ``dr_loop``, so ``SOLVE_CYCLES`` follows the
+solver one cycle later and the row is gone. That register has not been
+through the flow yet.
 
 Before the strobe register moved into ``dr_tdd``, the strobe came from a
 flop of ``dr_dfe`` into the timer's input, and ``dr_regs_rx`` held its
@@ -609,8 +611,9 @@ which covers all outputs of ``dr_dpd_act`` and ``dr_txout``.
      - Acceptable
    * - ``dr_loop``
      - ``status`` (solve cycles)
-     - Wire from ``solve_cycles``, a register of ``dr_solve``
-     - Acceptable
+     - Wire from ``solve_cycles``, a register of ``dr_solve``, now
+       registered in ``dr_loop``
+     - Arrived at 1,071 ps, see above
 
 The build check of a commit runs out to every path and back.
 ``build_start`` leaves a register in ``dr_regs`` and is registered again
@@ -655,8 +658,8 @@ arbiter is placed in ``dr_path`` and the path's run times the two together.
 
 In the reruns of this release ``dr_regs`` gives its latest output, the
 actuator request ``dpd_req``, at 638 ps, and ``dr_rx_path`` its event
-pulses at 453 ps. ``dr_loop`` still passes ``solve_cycles`` of ``dr_solve``
-through to ``status`` as a wire, which its own run times as an input
+pulses at 453 ps. ``dr_loop`` then passed ``solve_cycles`` of ``dr_solve``
+through to ``status`` as a wire, which its own run timed as an input
 (821 ps), and ``dr_corr`` gives its latest output at 272 ps. Inside
 ``dr_path`` the arbiter's software ready used to follow the loop's request
 and lock, which ``dr_adapt`` decodes from its sequencer state, and the

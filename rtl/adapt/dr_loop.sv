@@ -403,6 +403,18 @@ module dr_loop
       .event_path      (event_path)
   );
 
+  // The solve time is registered here, so that no input of ours reaches
+  // status. SOLVE_CYCLES therefore follows dr_solve one cycle later.
+  logic [31:0] solve_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_cycles_q <= '0;
+    end else begin
+      solve_cycles_q <= solve_cycles;
+    end
+  end
+
   // Status
   always_comb begin
     status.busy = busy;
@@ -420,7 +432,7 @@ module dr_loop
       status.nmse[p] = nmse[p];
       status.ref_gain[p] = ref_gain[p];
     end
-    status.solve_cycles = solve_cycles;
+    status.solve_cycles = solve_cycles_q;
     status.iter_cycles = iter_cycles;
     status.last_reject = last_reject;
     status.last_reject_path = last_reject_path;
