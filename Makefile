@@ -213,14 +213,16 @@ synth-units:
 	@BUILD=$(BUILD) bash syn/synth_units.sh $(SYNTH_UNITS)
 
 # The listed paths of the boundary table, timed from flop to flop through the
-# linked netlists of make synth of their units and the units around them
+# linked netlists of make synth of their units and the units around them.
+# JOINT_TOP may also name an opened unit, for the paths of its own units.
+JOINT_TOP ?= $(PRODUCT_TOP)
 JOINT_DIR = $(abspath $(BUILD)/joint)
 
 .PHONY: joint-timing
 
 joint-timing:
 	@test -d $(FLOW_HOME) || { echo "joint-timing: no flow at $(FLOW_HOME)"; exit 1; }
-	@bash syn/joint.sh $(PRODUCT_TOP) $(JOINT_DIR) $(PRODUCT_F) $(BOUNDARY_TABLE) $(BUILD)
+	@bash syn/joint.sh $(JOINT_TOP) $(JOINT_DIR) $(PRODUCT_F) $(BOUNDARY_TABLE) $(BUILD)
 	DR_JOINT_DIR=$(JOINT_DIR) $(ORFS) DR_TOP=dr_joint WORK_HOME=$(JOINT_DIR)/orfs run \
 	  RUN_SCRIPT=$(CURDIR)/syn/joint_timing.tcl RUN_LOG_NAME_STEM=joint_timing
 	@$(PYTHON) syn/joint.py check $(JOINT_DIR)/chains.tsv $(JOINT_DIR)/joint_timing.txt

@@ -84,7 +84,9 @@ Targets
        units and of the units that drive and receive them, linked under a
        top level generated from ``dr_dfe`` (``syn/joint.sh``,
        ``syn/joint.py`` and ``syn/joint_timing.tcl``). The rows of the
-       units inside other units are left out and their units named
+       units inside other units are left out and their units named.
+       ``JOINT_TOP=dr_adapt`` reads the engine instead, for the rows of its
+       units
      - A missing netlist or one older than the RTL, unit ports that differ
        from ``dr_dfe``, a listed path that starts or ends in the top level's
        own logic, a path that is not flop to flop, negative slack, or a
@@ -797,8 +799,10 @@ units that drive their inputs and receive their outputs. For the present
 table these are ``dr_regs``, ``dr_tdd`` and ``dr_regs_rx``. Rows of a unit
 that ``dr_dfe`` does not instantiate itself, such as ``dr_dpd_arb`` inside
 the path, are left out, and the run names their units in its log. The
-flow runs of ``dr_path`` and ``dr_rx_path`` time the rows inside them, and
-the row inside ``dr_adapt`` is not timed together (design
+flow runs of ``dr_path`` and ``dr_rx_path`` time the rows inside them.
+``make joint-timing JOINT_TOP=dr_adapt`` does the same with ``dr_adapt``
+in place of ``dr_dfe``, for the row of ``dr_align`` inside the engine,
+whose joint set is ``dr_loop``, ``dr_align`` and ``dr_corr`` (design
 description, section "Outputs between units"). ``syn/joint.py``
 writes a top level, ``dr_joint``, into ``$(BUILD)/joint`` with one instance
 of each unit, connected bit by bit as in ``dr_dfe``. A unit port bit that

@@ -492,17 +492,18 @@ from flop to flop through the units, and time the ports of the path
 against the 800 ps budget. ``make joint-timing`` reads the units of
 ``dr_dfe`` only, so it leaves these rows out and names their units.
 
-The row inside ``dr_adapt`` is not timed together anywhere, because the
-engine has had no flow run as a whole. ``pass_ready`` of ``dr_align`` is
+The row inside ``dr_adapt`` is not timed by any flow run, because the
+engine has had none as a whole. ``pass_ready`` of ``dr_align`` is
 one gate after ``req_valid``, a flop of ``dr_loop``, and ends in the
 ``pass_valid`` flop of ``dr_corr``. It is the latest output of the
 ``dr_align`` run on ``7cdfa7e`` (``make synth SYNTH_TOP=dr_align``), at
 1,166 ps, past the 800 ps budget because the run takes the input at
 800 ps. It cannot leave a flop without changing the handshake with
 ``dr_corr``, since a request of the loop goes first in the same cycle.
-Timing it together needs the netlists of ``dr_loop``, ``dr_align`` and
-``dr_corr`` under a joint top made from ``dr_adapt``, which ``make
-joint-timing`` does not make yet.
+``make joint-timing JOINT_TOP=dr_adapt`` times it from flop to flop on
+the netlists of ``dr_loop``, ``dr_align`` and ``dr_corr``, linked as
+``dr_adapt`` connects them. It has not been run yet, for want of a
+``dr_corr`` netlist of the present RTL.
 
 ``dr_loop`` used to pass ``solve_cycles`` of ``dr_solve`` to ``status``
 as a wire, which the check listed as a second row inside the engine. Its

@@ -415,7 +415,7 @@ open.
 |---|---|
 | `dr_txout` and `dr_rx_agc` pass their layouts only with a hold margin of 50 ps, which doubles the hold buffers of `dr_txout` to 8,806. With the 20 ps that `syn/config.mk` gives the other units, fast-corner hold was missed by 20.2 ps (`dr_txout`) and 12.2 ps (`dr_rx_agc`). `syn/config.mk` now sets 50 ps for these two. The passing run of `dr_rx_agc` took it from the file, and the one of `dr_txout` from the command line. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
 | `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between the units of `dr_dfe` and between the units inside the paths and the engine, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
-| The listed path inside the engine, `dr_align` from `req_valid` (a flop of `dr_loop`) to `pass_ready` (into the `pass_valid` flop of `dr_corr`), is not timed from flop to flop, and arrives at 1,166 ps in the unit run of `dr_align` (`make synth SYNTH_TOP=dr_align` on `7cdfa7e`), past the 800 ps output budget | `dr_adapt` has had no flow run, and `make joint-timing` reads only the units of `dr_dfe`. Timing it needs the `make synth` netlists of `dr_loop`, `dr_align` and `dr_corr` under a joint top made from `dr_adapt`, and no netlist of `dr_corr` was made for this release. `pass_ready` cannot leave a flop without changing the handshake with `dr_corr`, because a request of the loop goes first in the same cycle. The registered solve time of `dr_loop` has not been through the flow either |
+| The listed path inside the engine, `dr_align` from `req_valid` (a flop of `dr_loop`) to `pass_ready` (into the `pass_valid` flop of `dr_corr`), is not timed from flop to flop, and arrives at 1,166 ps in the unit run of `dr_align` (`make synth SYNTH_TOP=dr_align` on `7cdfa7e`), past the 800 ps output budget | `dr_adapt` has had no flow run. `make joint-timing JOINT_TOP=dr_adapt` times the path on the `make synth` netlists of `dr_loop`, `dr_align` and `dr_corr`, linked as `dr_adapt` connects them, but it has not been run, for want of a `dr_corr` netlist of the present RTL. `pass_ready` cannot leave a flop without changing the handshake with `dr_corr`, because a request of the loop goes first in the same cycle. The registered solve time of `dr_loop` has not been through the flow either |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | Of the receive chain only `dr_rx_agc` has been through the layout flow (passed on its second run, with a hold margin of 50 ps). `dr_ddc` and the whole receive path were not laid out | The receive path is 417,537 cells and `dr_ddc` most of it, far above the size that the flow routes here in a session |
 | `rx_agc_full_queue` turns every assertion off during its commit bursts, not only `a_dropped_change_spent` of the compensation, which must fail there | `$assertoff` in Verilator 5.052 ignores its scope. The outputs are still checked against the model in every cycle, and every assertion is on again between the bursts |
