@@ -489,8 +489,9 @@ of the path or of a neighbouring unit and end in flops of the path or
 leave it at a port. The flow runs of the whole path and receive path
 (``make synth SYNTH_TOP=dr_path`` and ``SYNTH_TOP=dr_rx_path``) time them
 from flop to flop through the units, and time the ports of the path
-against the 800 ps budget. ``make joint-timing`` reads the units of
-``dr_dfe`` only, so it leaves these rows out and names their units.
+against the 800 ps budget. ``make joint-timing`` at its default top reads
+the units of ``dr_dfe`` only, so it leaves these rows out and names their
+units.
 
 The row inside ``dr_adapt`` is not timed by any flow run, because the
 engine has had none as a whole. ``pass_ready`` of ``dr_align`` is
