@@ -44,7 +44,7 @@ Targets
        and of every unit inside ``dr_path``, ``dr_cfr``, ``dr_rx_path`` and
        ``dr_adapt`` (the ``BOUNDARY_OPENED`` list of the Makefile) with
        ``syn/boundary_paths.tsv`` (design description, section "Outputs
-       between units"), two units at a time, in about 50 s
+       between units"), two units at a time, in 52 to 89 s
      - A latch cell, a combinational loop, an undriven or multiply driven net,
        or a log without the check summary. A unit path missing from the
        table or a row whose path is gone, two listed paths that meet across

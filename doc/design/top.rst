@@ -404,9 +404,11 @@ search looks through it at its units instead.
 The units are read at full size and the opened units at their defaults,
 as their flow runs read them. The top level is read with two paths, which
 shows every kind of connection between the units. The check reads two
-units at a time and takes about 50 s on two cores (``dr_rx_path`` 36 s,
+units at a time and takes 52 to 89 s on two cores, depending on the load
+of the machine, and about 110 CPU-seconds (``dr_rx_path`` 36 s,
 ``dr_ddc`` 24 s, ``dr_path`` and the top level 20 s each, ``dr_duc`` 9 s,
-each of the others a second or two).
+each of the others a second or two). The eight units of ``dr_dfe`` alone
+took 57 s under the same load as the 89 s run.
 
 .. list-table:: Input-to-output paths allowed at the unit ports
    :header-rows: 1
