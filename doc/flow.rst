@@ -83,8 +83,8 @@ Targets
        timed from flop to flop through the ``make synth`` netlists of their
        units and of the units that drive and receive them, linked under a
        top level generated from ``dr_dfe`` (``syn/joint.sh``,
-       ``syn/joint.py`` and ``syn/joint_timing.tcl``). The rows of the
-       units inside other units are left out and their units named.
+       ``syn/joint.py`` and ``syn/joint_timing.tcl``). The rows of units
+       that the top does not instantiate are left out and their units named.
        ``JOINT_TOP=dr_adapt`` reads the engine instead, for the rows of its
        units
      - A missing netlist or one older than the RTL, unit ports that differ

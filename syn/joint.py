@@ -104,8 +104,8 @@ def prepare(args):
 
     # The instances of each listed path, the drivers of its input and the
     # loads of its output. A listed path that starts or ends outside a unit
-    # cannot be timed from the unit netlists. Paths of the units inside the
-    # top's units are left out and named.
+    # cannot be timed from the unit netlists. Paths of the units that the top
+    # does not instantiate itself are left out and named.
     instances = {}
     for name, cell in units.items():
         instances.setdefault(boundary.unit_name(cell["type"]), []).append(name)
@@ -258,8 +258,8 @@ def prepare(args):
     for unit, path in netlists.items():
         print(f"joint: {unit} from {path}")
     if inner:
-        print(f"joint: not timed here, {len(inner)} listed paths of units inside other units "
-              f"({', '.join(sorted({key[0] for key in inner}))})")
+        print(f"joint: not timed here, {len(inner)} listed paths of units that the top "
+              f"does not instantiate ({', '.join(sorted({key[0] for key in inner}))})")
 
 
 RESULT = re.compile(
