@@ -923,6 +923,19 @@ took in the unit runs (from ``commit_armed`` to ``commit_take``, 190 ps
 alone and 207 ps here with the real loads). ``decision_slot`` starts at the
 timer's strobe register, ``frame_strobe_q``.
 
+The engine has one listed path, ``dr_align`` from ``req_valid`` to
+``pass_ready``, and ``make joint-timing JOINT_TOP=dr_adapt`` times it with
+``dr_adapt`` as the top, on the netlists of ``dr_loop``, ``dr_align`` and
+``dr_corr``. Those were made with ``make synth`` on ``7cdfa7e``, and the
+run used a copy of the tree with the RTL of that commit, because the
+registered solve time of ``dr_loop`` came later and the target refuses a
+netlist older than the RTL. The register lies off this path. The run took
+65 s and 4.3 GB, for 835,000 cells, and the path met with +1,821 ps. It
+leaves ``u_loop/u_visit/align_req_valid`` at the clock edge,
+``pass_ready`` leaves ``dr_align`` at 287 ps (310 ps at the latest from
+any start, against 1,166 ps in the unit run of ``dr_align``), and it ends
+in ``u_corr/pair_count[13]`` at 808 ps.
+
 Earlier runs
 ------------
 

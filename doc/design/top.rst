@@ -496,7 +496,8 @@ the units of ``dr_dfe`` only, so it leaves these rows out and names their
 units.
 
 The row inside ``dr_adapt`` is not timed by any flow run, because the
-engine has had none as a whole. ``pass_ready`` of ``dr_align`` is
+engine has had none as a whole, so it is timed together with its
+neighbours instead. ``pass_ready`` of ``dr_align`` is
 one gate after ``req_valid``, a flop of ``dr_loop``, and ends in the
 ``pass_valid`` flop of ``dr_corr``. It is the latest output of the
 ``dr_align`` run on ``7cdfa7e`` (``make synth SYNTH_TOP=dr_align``), at
@@ -505,8 +506,10 @@ one gate after ``req_valid``, a flop of ``dr_loop``, and ends in the
 ``dr_corr``, since a request of the loop goes first in the same cycle.
 ``make joint-timing JOINT_TOP=dr_adapt`` times it from flop to flop on
 the netlists of ``dr_loop``, ``dr_align`` and ``dr_corr``, linked as
-``dr_adapt`` connects them. It has not been run yet, for want of a
-``dr_corr`` netlist of the present RTL.
+``dr_adapt`` connects them. It meets with +1,821 ps. The path leaves
+``align_req_valid`` of ``dr_loop``, ``pass_ready`` arrives at 287 ps and
+the path ends at 808 ps in ``pair_count`` of ``dr_corr`` ("Build and
+flow", section "Joint timing of the listed paths").
 
 ``dr_loop`` used to pass ``solve_cycles`` of ``dr_solve`` to ``status``
 as a wire, which the check listed as a second row inside the engine. Its

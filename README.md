@@ -184,7 +184,7 @@ These targets run outside CI:
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
 | `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `d6b5223` for `dr_path`, `8229938` for `dr_regs`, `dr_tdd` and `dr_regs_rx`, `68b2213` and `23ab4f6` for `dr_rx_path`, `b977676` for `dr_loop` and `dr_corr`, earlier commits for the other units: every unit run met (see Area and timing) |
-| `make joint-timing` | The listed paths of the units of `dr_dfe` in the boundary table, timed from flop to flop on the netlists of `make synth` of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked under a top generated from `dr_dfe` | `5d0c055`, on the `8229938` netlists: all 11 paths met, worst +1,678 ps (see Area and timing) |
+| `make joint-timing` | The listed paths of the units of `dr_dfe` in the boundary table, timed from flop to flop on the netlists of `make synth` of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked under a top generated from `dr_dfe`. With `JOINT_TOP=dr_adapt` the listed path of `dr_align`, on the netlists of `dr_loop`, `dr_align` and `dr_corr` | `5d0c055`, on the `8229938` netlists: all 11 paths met, worst +1,678 ps (see Area and timing). `JOINT_TOP=dr_adapt` on the `7cdfa7e` netlists and RTL: met, +1,821 ps |
 | `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_dpd_branch` on `d7f4b24`, `dr_cap` on `68b2213` and `dr_txout` on `77ee4a1` (with `HOLD_SLACK_MARGIN=50`): passed (see Layout and gate level) |
 | `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL, or with `GLS_NETLIST=routed` the netlist of its layout | `df5de7f`: passed on the synthesized netlist. Passed on the routed netlists of the fourth (`ce417d4`) and fifth (`77ee4a1`) `dr_txout` layouts, 3,996 cycles compared each, no mismatch, no unknown output |
 | `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only | Earlier commits, estimates only |
@@ -301,8 +301,11 @@ description, section "Outputs between units"). The table has 34 rows: the
 arbiter and eight of the pulse builder among them), two of `dr_ddc` and one
 of `dr_align` in the engine. No two of them join. The flow runs of
 `dr_path` and `dr_rx_path` time the rows inside them from flop to flop, and
-the row of `dr_align` is not timed together with its neighbours (see Known
-issues). `dr_loop` now registers the solve time it passes to `status`,
+`make joint-timing JOINT_TOP=dr_adapt` times the row of `dr_align` through
+the netlists of `dr_loop`, `dr_align` and `dr_corr`. It meets with
++1,821 ps, `pass_ready` leaving `dr_align` at 287 ps (run on the netlists
+of `7cdfa7e`, see the flow notes, section "Joint timing of the listed
+paths"). `dr_loop` now registers the solve time it passes to `status`,
 which removed a second row inside the engine. The software
 ready of the actuator arbiter leaves a flop, and `dr_path`'s latest output
 is now a status bit at 351 ps. Two listed paths of the units of `dr_dfe`
@@ -415,7 +418,7 @@ open.
 |---|---|
 | `dr_txout` and `dr_rx_agc` pass their layouts only with a hold margin of 50 ps, which doubles the hold buffers of `dr_txout` to 8,806. With the 20 ps that `syn/config.mk` gives the other units, fast-corner hold was missed by 20.2 ps (`dr_txout`) and 12.2 ps (`dr_rx_agc`). `syn/config.mk` now sets 50 ps for these two. The passing run of `dr_rx_agc` took it from the file, and the one of `dr_txout` from the command line. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
 | `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between the units of `dr_dfe` and between the units inside the paths and the engine, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
-| The listed path inside the engine, `dr_align` from `req_valid` (a flop of `dr_loop`) to `pass_ready` (into the `pass_valid` flop of `dr_corr`), is not timed from flop to flop, and arrives at 1,166 ps in the unit run of `dr_align` (`make synth SYNTH_TOP=dr_align` on `7cdfa7e`), past the 800 ps output budget | `dr_adapt` has had no flow run. `make joint-timing JOINT_TOP=dr_adapt` times the path on the `make synth` netlists of `dr_loop`, `dr_align` and `dr_corr`, linked as `dr_adapt` connects them, but it has not been run, for want of a `dr_corr` netlist of the present RTL. `pass_ready` cannot leave a flop without changing the handshake with `dr_corr`, because a request of the loop goes first in the same cycle. The registered solve time of `dr_loop` has not been through the flow either |
+| The solve-time register of `dr_loop` has not been through the flow, and the joint timing of the engine (`make joint-timing JOINT_TOP=dr_adapt`) ran on the `make synth` netlists of `7cdfa7e`, before that register | The netlists of `dr_loop`, `dr_align` and `dr_corr` were made on `7cdfa7e`, and the run used a copy of the tree with that RTL, because the target refuses netlists older than the RTL. The register lies off the timed path, from `align_req_valid` of `dr_loop` through `pass_ready` of `dr_align` into `dr_corr`. `pass_ready` still arrives at 1,166 ps in the unit run of `dr_align`, which takes its input at 800 ps |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | Of the receive chain only `dr_rx_agc` has been through the layout flow (passed on its second run, with a hold margin of 50 ps). `dr_ddc` and the whole receive path were not laid out | The receive path is 417,537 cells and `dr_ddc` most of it, far above the size that the flow routes here in a session |
 | `rx_agc_full_queue` turns every assertion off during its commit bursts, not only `a_dropped_change_spent` of the compensation, which must fail there | `$assertoff` in Verilator 5.052 ignores its scope. The outputs are still checked against the model in every cycle, and every assertion is on again between the bursts |
