@@ -169,8 +169,10 @@ lint:
 	  echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: passed"
 
-# Allowed input-to-output paths of the units of the product
+# Allowed input-to-output paths of the units of the product. The units of
+# the opened ones are checked as well, and chains are followed through them.
 BOUNDARY_TABLE := syn/boundary_paths.tsv
+BOUNDARY_OPENED := dr_path dr_cfr dr_rx_path dr_adapt
 
 elab:
 	@test -f $(PRODUCT_F) || { echo "elab: missing $(PRODUCT_F)"; exit 1; }
@@ -187,7 +189,7 @@ elab:
 	    >$(BUILD)/elab/$$top.txt 2>&1 || engine=1; \
 	done; \
 	bash syn/boundary.sh $(PRODUCT_TOP) $(BUILD)/elab/boundary $(PRODUCT_F) \
-	  $(BOUNDARY_TABLE) >$(BUILD)/elab/boundary.txt 2>&1; boundary=$$?; \
+	  $(BOUNDARY_TABLE) $(BOUNDARY_OPENED) >$(BUILD)/elab/boundary.txt 2>&1; boundary=$$?; \
 	cat $(BUILD)/elab/product.txt $(BUILD)/elab/path.txt $(BUILD)/elab/rx_path.txt \
 	  $(addprefix $(BUILD)/elab/,$(addsuffix .txt,$(ENGINE_TOPS))) $(BUILD)/elab/boundary.txt; \
 	if [ $$first -ne 0 ] || [ $$second -ne 0 ] || [ $$engine -ne 0 ] || \
@@ -247,14 +249,16 @@ synth-units:
 	@BUILD=$(BUILD) bash syn/synth_units.sh $(SYNTH_UNITS)
 
 # The listed paths of the boundary table, timed from flop to flop through the
-# linked netlists of make synth of their units and the units around them
+# linked netlists of make synth of their units and the units around them.
+# JOINT_TOP may also name an opened unit, for the paths of its own units.
+JOINT_TOP ?= $(PRODUCT_TOP)
 JOINT_DIR = $(abspath $(BUILD)/joint)
 
 .PHONY: joint-timing
 
 joint-timing:
 	@test -d $(FLOW_HOME) || { echo "joint-timing: no flow at $(FLOW_HOME)"; exit 1; }
-	@bash syn/joint.sh $(PRODUCT_TOP) $(JOINT_DIR) $(PRODUCT_F) $(BOUNDARY_TABLE) $(BUILD)
+	@bash syn/joint.sh $(JOINT_TOP) $(JOINT_DIR) $(PRODUCT_F) $(BOUNDARY_TABLE) $(BUILD)
 	DR_JOINT_DIR=$(JOINT_DIR) $(ORFS) DR_TOP=dr_joint WORK_HOME=$(JOINT_DIR)/orfs run \
 	  RUN_SCRIPT=$(CURDIR)/syn/joint_timing.tcl RUN_LOG_NAME_STEM=joint_timing
 	@$(PYTHON) syn/joint.py check $(JOINT_DIR)/chains.tsv $(JOINT_DIR)/joint_timing.txt
