@@ -256,7 +256,7 @@ commit and the latest output arrival of each unit.
 | `dr_cfr_table` (one per path) | 119,162 | 15,952 | +1,550 | 0 of 20,548 |
 | `dr_cfr_pulse` (one per path) | 18,987 | 2,255 | +662 | 0 of 1,004 |
 | `dr_clip` (one per path) | 28,920 | 4,247 | +422 | 0 of 3,931 |
-| `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 144,163 | 23,094 | +1,263 | 0 of 12,273 |
+| `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 153,409 | 24,288 | +1,263 | 0 of 13,386 |
 | `dr_txout` (one per path) | 29,675 | 3,814 | +375 | 0 of 2,380 |
 | `dr_regs` | 55,953 | 7,609 | +1,211 | 0 of 14,256 |
 | `dr_tdd`, with the receive window of every path | 35,557 | 5,701 | +1,363 | 0 of 8,004 |
@@ -271,7 +271,7 @@ commit and the latest output arrival of each unit.
 | `dr_path`, a whole path, with its actuator arbiter | 959,704 | 132,113 | +933 | 0 of 92,659 |
 | `dr_rx_path`, a whole receive path (one per path) | 417,537 | 57,232 | +656 | 0 of 46,788 |
 
-Every unit meets 2,713 ps before placement. One path, as a sum of the unit
+Every unit meets 2,713 ps before placement. The dual-band pair logic took `dr_dpd_act` from 144,163 cells and 23,094 um2 (`7cdfa7e`) to 153,409 cells and 24,288 um2 (`d5a5fbd`), both with +1,263 ps, and `dr_txout` from 29,157 cells and 3,723 um2 (+463 ps) to 29,675 cells and 3,814 um2 (+375 ps), all runs of `make synth SYNTH_TOP=<unit>`. The path sums below are from before the pair logic. One path, as a sum of the unit
 runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`, `dr_cfr_pulse`,
 `dr_clip`, `dr_dpd_act` and `dr_txout`), is 936,245 cells and 128,784 um2.
 The whole `dr_path`, synthesized as one unit with its actuator arbiter, is
