@@ -412,7 +412,10 @@ slack before placement at the slow corner, data pins only, and the latest
 output is the arrival at an output port, input delay included. The commit
 is the one the run was started on. The path units were measured on the RTL
 of commit ``a122ad2``, which the later commits on this list did not change,
-and the engine units on the RTL of ``86bcc27``.
+and the engine units on the RTL of ``86bcc27``. ``dr_dpd_act`` and
+``dr_txout`` were run again with the dual-band pair logic, the actuator
+on ``d5a5fbd`` (it was 144,163 cells and 23,094 um2 with +1,263 ps on
+``7cdfa7e``).
 
 .. list-table:: Unit runs
    :header-rows: 1
@@ -499,13 +502,13 @@ and the engine units on the RTL of ``86bcc27``.
      - 10
      - ``a81c364``
    * - ``dr_dpd_act``
-     - 144,163
-     - 23,094
+     - 153,409
+     - 24,288
      - +1,263
-     - 0 of 12,273
-     - 352
-     - 15
-     - ``17d83b0``
+     - 0 of 13,386
+     - 272
+     - 9
+     - ``d5a5fbd``
    * - ``dr_txout``
      - 29,675
      - 3,814
