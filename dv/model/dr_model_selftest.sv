@@ -607,6 +607,23 @@ module dr_model_selftest;
       expect_equal(drop_cycles[k], (k < 5) ? 47 + 3 * k : 60 + (k - 5), $sformatf("drop %0d", k));
   endtask
 
+  // Table and receive settings of the receive window example
+  function automatic void window_example(bit continuous, output dr_tdd_model::timer_table_t table_,
+                                         output dr_rx_cfg_t load_rx[DR_MAX_PATHS]);
+    table_ = '{table_: '0, path_enable: 1};
+    table_.table_.frame_length = 4000;
+    table_.table_.period = 1000;
+    table_.table_.window[0] = '{enable: 1, start: 100, stop: 200};
+    foreach (load_rx[p]) begin
+      load_rx[p] = '0;
+      load_rx[p].enable = 1;
+      load_rx[p].timing.continuous = continuous;
+      load_rx[p].timing.guard_tx_rx = 20;
+      load_rx[p].timing.guard_rx_tx = 10;
+      load_rx[p].timing.offset = 300;
+    end
+  endfunction
+
   // The receive window example of the TDD section: P = 1000, a window from
   // 100 to 200, guards 20 and 10 and an offset of 300, committed at the first
   // strobe in cycle 50 of a 4000-cycle frame
@@ -619,17 +636,7 @@ module dr_model_selftest;
     longint first_open;
     tdd = new(1);
     receive = new(1);
-    table_ = '{table_: '0, path_enable: 1};
-    table_.table_.frame_length = 4000;
-    table_.table_.period = 1000;
-    table_.table_.window[0] = '{enable: 1, start: 100, stop: 200};
-    foreach (load_rx[p]) begin
-      load_rx[p] = '0;
-      load_rx[p].enable = 1;
-      load_rx[p].timing.guard_tx_rx = 20;
-      load_rx[p].timing.guard_rx_tx = 10;
-      load_rx[p].timing.offset = 300;
-    end
+    window_example(0, table_, load_rx);
     tdd.arm(0);
     first_open = -1;
     for (longint t = 0; t < 9000; t++) begin
@@ -675,18 +682,7 @@ module dr_model_selftest;
     longint takes[$];
     tdd = new(1);
     receive = new(1);
-    table_ = '{table_: '0, path_enable: 1};
-    table_.table_.frame_length = 4000;
-    table_.table_.period = 1000;
-    table_.table_.window[0] = '{enable: 1, start: 100, stop: 200};
-    foreach (load_rx[p]) begin
-      load_rx[p] = '0;
-      load_rx[p].enable = 1;
-      load_rx[p].timing.continuous = 1;
-      load_rx[p].timing.guard_tx_rx = 20;
-      load_rx[p].timing.guard_rx_tx = 10;
-      load_rx[p].timing.offset = 300;
-    end
+    window_example(1, table_, load_rx);
     tdd.arm(0);
     for (longint t = 0; t < 14000; t++) begin
       bit taken;
