@@ -63,6 +63,34 @@ VL_COVER_RUN_FLAGS = +verilator+coverage+file+$(COVERAGE_DATA)/$${DR_TEST_NAME}.
 DR_COVER_SOURCES = dv/coverage/dr_cover_points.sv dv/coverage/dr_cover_groups.sv
 endif
 
+# Shared testbench binaries
+#
+# A binary that several tests run is a file target on its sources. Verilator
+# links it under a temporary name that is then renamed over the old binary,
+# so a running test keeps the file it started and a starting test always
+# finds a whole one, even when another test rebuilds it meanwhile. The
+# temporary name is removed first, so the link always runs and the binary is
+# newer than its sources afterwards. builds.log beside the binary counts the
+# links.
+
+# $(call dr_link,ARGUMENTS) is the recipe of the binary $@
+define dr_link
+	@mkdir -p $(@D)
+	@rm -f $@.new
+	$(VERILATOR) $(VL_TEST_FLAGS) -Mdir $(@D) -o $(@F).new $(1) >$(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	@mv -f $@.new $@
+	@echo "linked $@" >>$(@D)/builds.log
+endef
+
+# $(call dr_binary,BINARY) brings a binary up to date in a test's recipe. The
+# lock makes two test makes that both find it stale link it once.
+dr_binary = mkdir -p $(dir $(1)) && flock $(1).lock $(MAKE) --no-print-directory $(1)
+
+# $(call dr_binary_of,TESTS,BINARY) records the binary the tests run, which
+# make test builds before it starts them
+dr_binary_of = $(foreach name,$(1),$(eval DR_BINARY_$(name) := $(2)))
+
 # Keep this the first rule, so fragments cannot change the default goal
 .PHONY: all
 all: test
@@ -88,21 +116,29 @@ slow-tests:
 
 # Each test runs in its own make with -k semantics. A result counts as a pass
 # only when the target exits 0 and the last PASS or FAIL line of its log is PASS.
-# The shared top-level binaries are built first, so that a test's time limit
-# covers its run and not a build it happened to wait for. A binary that fails
-# to build fails every test that needs it.
+# The shared binaries of the chosen tests are built first, so that a test's
+# time limit covers its run and not a build it happened to wait for. A binary
+# that fails to build fails every test that needs it.
+DR_TEST_BINARIES = $(sort $(foreach name,$(TESTS),$(DR_BINARY_$(name))))
+
 test:
 	@if [ -z "$(strip $(TESTS))" ]; then echo "no tests in TESTS"; echo "0 passed, 0 failed"; exit 1; fi
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@echo "building $(words $(DR_TB_BINARIES)) top-level testbench binaries"
-	@$(MAKE) --no-print-directory -k -j $(JOBS) tb-binaries || true
+	@echo "building $(words $(DR_TEST_BINARIES)) shared testbench binaries"
+	@$(if $(DR_TEST_BINARIES),$(MAKE) --no-print-directory -k -j $(JOBS) \
+	  $(addsuffix .prebuild,$(DR_TEST_BINARIES)) || true)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) \
 	  $(addprefix $(RESULTS)/,$(addsuffix .result,$(DR_ORDERED_TESTS))) || true
 	@bash scripts/run_tests.sh summary $(RESULTS) $(TESTS)
 
 .PHONY: tb-binaries
 tb-binaries: $(DR_TB_BINARIES)
+
+# The prebuild takes each binary's lock as a test would, in case another make
+# works in the same build folder
+%.prebuild:
+	@$(call dr_binary,$*)
 
 $(RESULTS)/%.result:
 	@mkdir -p $(RESULTS)
@@ -133,8 +169,10 @@ lint:
 	  echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: passed"
 
-# Allowed input-to-output paths of the units of the product
+# Allowed input-to-output paths of the units of the product. The units of
+# the opened ones are checked as well, and chains are followed through them.
 BOUNDARY_TABLE := syn/boundary_paths.tsv
+BOUNDARY_OPENED := dr_path dr_cfr dr_rx_path dr_adapt
 
 elab:
 	@test -f $(PRODUCT_F) || { echo "elab: missing $(PRODUCT_F)"; exit 1; }
@@ -151,7 +189,7 @@ elab:
 	    >$(BUILD)/elab/$$top.txt 2>&1 || engine=1; \
 	done; \
 	bash syn/boundary.sh $(PRODUCT_TOP) $(BUILD)/elab/boundary $(PRODUCT_F) \
-	  $(BOUNDARY_TABLE) >$(BUILD)/elab/boundary.txt 2>&1; boundary=$$?; \
+	  $(BOUNDARY_TABLE) $(BOUNDARY_OPENED) >$(BUILD)/elab/boundary.txt 2>&1; boundary=$$?; \
 	cat $(BUILD)/elab/product.txt $(BUILD)/elab/path.txt $(BUILD)/elab/rx_path.txt \
 	  $(addprefix $(BUILD)/elab/,$(addsuffix .txt,$(ENGINE_TOPS))) $(BUILD)/elab/boundary.txt; \
 	if [ $$first -ne 0 ] || [ $$second -ne 0 ] || [ $$engine -ne 0 ] || \
@@ -211,14 +249,16 @@ synth-units:
 	@BUILD=$(BUILD) bash syn/synth_units.sh $(SYNTH_UNITS)
 
 # The listed paths of the boundary table, timed from flop to flop through the
-# linked netlists of make synth of their units and the units around them
+# linked netlists of make synth of their units and the units around them.
+# JOINT_TOP may also name an opened unit, for the paths of its own units.
+JOINT_TOP ?= $(PRODUCT_TOP)
 JOINT_DIR = $(abspath $(BUILD)/joint)
 
 .PHONY: joint-timing
 
 joint-timing:
 	@test -d $(FLOW_HOME) || { echo "joint-timing: no flow at $(FLOW_HOME)"; exit 1; }
-	@bash syn/joint.sh $(PRODUCT_TOP) $(JOINT_DIR) $(PRODUCT_F) $(BOUNDARY_TABLE) $(BUILD)
+	@bash syn/joint.sh $(JOINT_TOP) $(JOINT_DIR) $(PRODUCT_F) $(BOUNDARY_TABLE) $(BUILD)
 	DR_JOINT_DIR=$(JOINT_DIR) $(ORFS) DR_TOP=dr_joint WORK_HOME=$(JOINT_DIR)/orfs run \
 	  RUN_SCRIPT=$(CURDIR)/syn/joint_timing.tcl RUN_LOG_NAME_STEM=joint_timing
 	@$(PYTHON) syn/joint.py check $(JOINT_DIR)/chains.tsv $(JOINT_DIR)/joint_timing.txt

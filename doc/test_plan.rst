@@ -370,14 +370,20 @@ nonzero values stays as well.
        model records it cycle by cycle, so a lost or doubly counted sample
        next to a read fails
    * - ``model_selftest``
-     - The reference model's own checks, without RTL. For pairs: the
-       partner and joint bins of the actuator example (64 and 32 give 50),
-       paired and unpaired, the partner power lined up with the own sample
-       and dropped three cycles after ``pair`` falls, the swap example of
-       the actuator section with a strobe and a pulse that find one flag
-       set, a refused commit in the swap cycle, and the pair protection
-       example (``protect`` in cycle 110, backoff from 117), each band alone
-       below its threshold, and one band above the pair threshold
+     - The reference model's own checks, without RTL. Among them, the
+       receive window example of the TDD section and its continuous
+       reception case: a path held open from the first commit, a commit
+       that clears the continuous bit taken at the decision in cycle 7495
+       and a mismatching strobe in 7496. The window must stay 1 with the
+       first epoch in every cycle up to the first switch point of the new
+       timer (11797), where the epoch toggles and the TDD window takes over.
+       For pairs, the partner and joint bins of the actuator example (64 and
+       32 give 50), paired and unpaired, the partner power lined up with the
+       own sample and dropped three cycles after ``pair`` falls, the swap
+       example of the actuator section with a strobe and a pulse that find
+       one flag set, a refused commit in the swap cycle, and the pair
+       protection example (``protect`` in cycle 110, backoff from 117), each
+       band alone below its threshold, and one band above the pair threshold
 
 Receive tests
 =============
@@ -461,18 +467,46 @@ receive counter of every path with the model's count.
        the run after the reset is compared like the one before it
      - Reset in mid-traffic on every stream
    * - ``rx_strobe_resync``
-     - Two frame strobes in consecutive cycles at frame position 3000, both
-       mismatching, with path 0 in continuous reception at offset -37 and
-       path 1 in its TDD windows at offset -19, every carrier running.
-       Carriers 0 to 2 run at 122.88 MS/s behind consumers that are always
-       ready, so their beats carry the window flag of every cycle. The test
-       reads that flag back 28 cycles after the cycle at ``dr_rx_path`` and
-       compares it with the model's window in every cycle from the first
-       switch point on, with no cycle left out. It also needs the mismatch
-       bit of ``EVENT_STATUS`` and two switch points after the
-       resynchronization
-     - A resynchronization while every window is open, and a second one
-       before the first has closed them
+     - Five strobe realignments on two paths, one held open for continuous
+       reception and the other in its TDD windows, every carrier running.
+       ``dr_rand_rx_resync_plan`` draws which path is held open, one
+       negative and one non-negative offset and the frame positions of the
+       moved strobes, and ``dr_rand_rx_path`` the rest of each path.
+       (1) The first strobe takes the first commit, and a mismatch 40 to
+       400 cycles after the first decision cancels its switch point while
+       neither path is receive live. No probe beat may come before the first
+       switch point of the new timer. (2) A single mismatch late in the
+       frame. (3) A commit that turns the held path to TDD with retuned
+       carriers and the other path to continuous reception is taken at a
+       decision, and a mismatch follows 40 to 400 cycles later, before its
+       switch point. ``STATUS`` must show the commit taken and not yet
+       applied after the mismatch, and the new settings and the epoch
+       toggle must come at the first switch point of the new timer.
+       (4) Two mismatching strobes in consecutive cycles, roles swapped.
+       (5) A commit with a frame shorter than 1,024 cycles clears sync, the
+       next strobe keeps it clear, and the one after that takes a commit
+       that sets the continuous bit of the closed TDD path. Carriers 0 to 2
+       run at 122.88 MS/s behind consumers that are always ready, so their
+       beats carry the window flag of every cycle at ``dr_rx_path``, read
+       back 28 cycles later. The flag is compared with the model in every
+       cycle from the first switch point on, with no cycle left out. Apart
+       from the model, the test computes from the TDD section the cycles
+       ``t + 3`` of each realignment and the first switch point
+       ``t + F + 1 + o`` of the new timer (from the later strobe of a
+       double), and requires that the held path's window flag is 1 in
+       every cycle from its first switch point to its switch to TDD, and
+       the other path's from its switch to continuous reception to the end,
+       that a TDD path's flag is 0 in every cycle from ``t + 3`` to that
+       switch point, that no frame start comes in between, and that every
+       probe carrier carries the frame start of each first switch point
+       within two cycles. Every cycle of these spans must be read. The
+       receive epoch of ``RX_STATUS`` is read before and after each
+       switch point with a commit, ``STATUS.SYNCHRONIZED`` while sync is
+       clear, and the mismatch bit of ``EVENT_STATUS`` at the end
+     - A continuous path live across single, double and sync-clearing
+       realignments, a path not yet receive live at one, a commit pending
+       across one, and a switch from continuous reception to TDD and back
+       at the first switch point after one
    * - ``rx_tdd_timing``
      - The receive timing of ``dr_tdd`` through the product, against
        ``dr_rx_window_calc``, a cycle-stepped calculation written from the
@@ -489,7 +523,10 @@ receive counter of every path with the model's count.
        give the window flag of every cycle and the frame-start flag, checked
        against the switch points. Carrier 3 must start and stop its runs in
        exactly the cycles that each switch point with a commit gives, and
-       every beat of it is expected or refused to the cycle. After each step
+       every beat of it is expected or refused to the cycle. A path whose
+       continuous bit is set stays receive live across every realignment,
+       as the calculation follows the TDD section, and the run reports how
+       often that happened on each path. After each step
        ``EVENT_STATUS``, ``STATUS.SYNCHRONIZED`` and the receive epoch of
        ``RX_STATUS`` are compared, read clear of the cycles in which they
        change
@@ -533,10 +570,12 @@ and constraints.
        close with quiet blocks over several short windows, releases at a
        block boundary in continuous reception, manual codes, ``adc_valid``
        drops, overload at code 63, random settings and reset in mid-run.
-       In ``rx_agc_continuous`` the window also closes, as after a
-       resynchronization, from the cycle after the first hit of each blocker
-       burst to the next frame start, so the attack for that hit comes out
-       with the window low and the continuous bit set.
+       In ``rx_agc_continuous`` the window also closes from the cycle after
+       the first hit of each blocker burst to the next frame start, so the
+       attack for that hit comes out with the window low and the continuous
+       bit set. The timer of the product no longer makes that case, because
+       a realignment keeps a continuous path open, so the bin it reaches is
+       a unit-level one only.
        Every run also checks that it saw what it claims
    * - ``rx_agc_closing_hit``
      - The same bench in automatic TDD mode without the blocker. A burst
@@ -568,6 +607,9 @@ and constraints.
        random tables, guards, continuous reception and offsets of both
        signs, and in ``rx_ctl_offsets`` with every offset range drawn
        alike so that offset 0 and the clamped offsets reach a switch point.
+       A resynchronization closes a path only when the continuous bit in
+       effect two cycles after it is clear, and both runs fail unless some
+       path was held open across a resynchronization.
        The third commit of both is drawn with no guard on any path, so that
        every run meets boundaries without a guard, and the run fails if it
        met none.
@@ -1491,13 +1533,131 @@ Measurements and model checks
      - What it checks
    * - ``tb_models``
      - The amplifier and receiver models against their NumPy
-       recomputation, compression at full drive and overrange reached
+       recomputation, compression at full drive and overrange reached. Then
+       ``tb_models_dual``: the dual-band amplifier against its NumPy twin
+       (taps within ``1e-12``, outputs within ``1e-9``), band A compressed
+       by band B and by its own drive, band A at least 80 dB down in
+       receiver 1, and seven altered records that the twin check must reject
+   * - ``dual_numpy``
+     - NumPy only. The band filter's ripple and stopband, band isolation
+       between the receivers, the NMSE and ACLR measurements on known
+       signals, a four-iteration closed loop of both bands on the amplifier
+       twin that must reach an ACLR improvement of 15 dB and NMSE below -35
+       dB per band with own, partner and joint sources and miss them with
+       own sources only, and the pair-capture lstsq check, which must pass
+       on the loop's own record and reject two altered ones
    * - ``cfr_targets``, ``make cfr-metrics``
      - PAPR at 0.01% CCDF (7.5 dB or lower), per-carrier EVM (2.5% rms or
        less) and ACLR from CFR alone (55 dBc or better) of path 0 on four
        OFDM carriers, after the measurement's own check on a NumPy
        composite. ``cfr_targets`` fails when a target is missed, and
        ``make cfr-metrics`` only prints the figures.
+
+Dual-band tests
+===============
+
+These tests are planned and not yet in the suite. None has been written or
+run, and ``make list-tests`` does not list them. They are written from the
+interface specification, sections "Dual-band pairs", "Pair captures" and
+"Pair visits" and the pair subsections of the actuator and output-stage
+sections, with expectations from the reference model in ``dv/model`` once it
+covers pairs, and from NumPy for the solved coefficients.
+
+The testbench amplifier of a pair places band A at ``-df`` and band B at
+``+df`` on a composite at four times the sample rate, applies one
+Wiener-Hammerstein model to the composite, and gives each observation
+receiver a filter and decimator for its own band. The cross-band terms
+therefore come from the amplifier and never from the actuator's structure.
+For each band of a pair the targets are those of the specification: within
+four pair iterations the ACLR improves by at least 15 dB over no
+predistortion and the NMSE falls below -35 dB, the solved coefficients come
+within 0.5 dB NMSE of ``numpy.linalg.lstsq`` on the same capture and basis,
+and the pair iteration takes at most 600,000 cycles from the end of the
+capture to the pair swap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``dual_closed_loop``
+     - Pair 0 on the two-path build in closed loop with own, partner and
+       joint branches. Both bands' ACLR, NMSE and ``lstsq`` targets, the
+       common swap cycle at both DACs on every pair swap, bit-exact output
+       against the model, and ``ITER_CYCLES`` of every pair iteration over
+       five seeds against 600,000 (R24)
+     - Planned, not yet in the suite
+   * - ``dual_eight``
+     - Eight-path build with pairs 0 and 3 beside four single-band paths,
+       all adapting. Every path meets its targets, the round robin visits
+       each pair once in the slot of its even path, and a single-band
+       path's sets never change at a pair swap. Runs in ``make slow-tests``
+     - Planned, not yet in the suite
+   * - ``dual_r20_pair_swap``
+     - Software sets committed on path 1 and then on path 0 of a converged
+       pair while the loop runs, both immediate and at the strobe. Path 1
+       stays pending alone and the pair is skipped, both swap at the
+       strobe in one cycle, the first new pairs reach both DACs in the same
+       cycle, and output is bit-exact. Enabling DPD on one path of the
+       pair loads identity into both with one pair swap (R20)
+     - Planned, not yet in the suite
+   * - ``dual_r21_pair_protect``
+     - Each band at 0.6 of the even path's threshold, so the pair sum
+       trips. Protection latches on both paths and both reach backoff
+       within 32 samples of the sample that completed the window. One band
+       alone at 0.7 does not trip. On a four-path build the loop skips the
+       pair while path 2 adapts (R21)
+     - Planned, not yet in the suite
+   * - ``dual_r22_skip``
+     - A partner source in ``ADAPT_SOURCE`` of an unpaired path with the
+       loop on. The path is never visited, ``PATH_ADAPT_STATUS`` bit 4 is
+       set, other paths keep adapting, and the bit clears once the source
+       is removed or the pair is formed (R22)
+     - Planned, not yet in the suite
+   * - ``dual_r23_held_band``
+     - Band B's carriers switched off for several pair visits and on again.
+       Band B is held, its LUTs are rewritten unchanged, ``CNT_HOLD`` and
+       bit 3 count and show it, and band A keeps converging. Both bands off
+       rejects with ``DR_CAP_LOW_POWER`` (R23)
+     - Planned, not yet in the suite
+   * - ``dual_overpower``
+     - Overpower on one band of pair 0 while path 2 of a four-path build
+       adapts, including a trip in the cycle of a pair swap. The swap goes ahead
+       on both paths, both back off, the pair rolls back at the next idle
+       point, and the other path's iterations are unaffected
+     - Planned, not yet in the suite
+   * - ``dual_obs1_saturation``
+     - Receiver 1 saturates, by ``obs1_overrange`` and by a full-scale
+       sample, in the middle of a pair capture, and ``obs1_valid`` drops in
+       another. Each is rejected with the right code, path 1 in
+       ``ADAPT_LAST_REJECT`` and bit 8 set, and retried
+     - Planned, not yet in the suite
+   * - ``dual_mode_change_armed``
+     - Pair mode switched on, and in another run off, by a commit that
+       applies while a capture of the pair is armed. The capture is
+       rejected with ``DR_CAP_PAIR_CHANGE``, is not retried, and the next
+       visit loads identity into both paths
+     - Planned, not yet in the suite
+   * - ``dual_soft_commit_held``
+     - Software commits on one path of a pair in every phase of a pair
+       visit. Refused with ``SLVERR`` while ``dpd_lock`` is high, held
+       pending otherwise, and the pair load that finds the pending bank is
+       abandoned with no request on either path
+     - Planned, not yet in the suite
+   * - ``dual_reset``
+     - Reset in mid-traffic with a pair adapting, at random points of a
+       pair visit, twice. A register write and read in the first cycle
+       after each reset, both actuators in bypass, ``PAIR_CTRL`` and the
+       pair state zero, and the next pair visit from the identity load
+     - Planned, not yet in the suite
+   * - Proof ``dual_pair_swap``
+     - Two small actuators of one pair in SymbiYosys: every output sample
+       of both paths comes from banks made active by one swap. Written as
+       a one-expression assertion for sby and as concurrent SVA in both
+       actuators, run in every simulation
+     - Planned, not yet in the suite
 
 Unit tests
 ==========
@@ -1897,6 +2057,12 @@ are reached when any instance reaches them.
      - A strobe away from its prediction, and a predicted strobe that does
        not come
      - ``tx_strobe_move``, ``regs_irq``
+   * - ``continuous_live_across_resync``
+     - A path whose receive window stays 1 in the cycle of a
+       resynchronization and the six after it, which only a path held open
+       for continuous reception can do, because a TDD path closes three
+       cycles after it
+     - ``rx_strobe_resync``, ``rx_tdd_timing``
    * - ``carrier_underflow``
      - A pull from an empty carrier FIFO
      - ``tx_underflow``

@@ -83,18 +83,23 @@ A branch indexed by the partner models the cross terms
 ``x_A * |x_B|^j``, and with joint branches the third- and fifth-order
 cross terms are exactly representable. The source swaps with the LUTs like
 the rest of the structure. After reset the structure is all zero, so every
-branch indexes by its own magnitude. Out of pair mode, and on the last path
-of an odd build, the partner power is zero, so a partner branch reads bin 0
-and a joint branch the bin of half the own power. Software may load such a
-structure on an unpaired path, but the loop does not adapt an unpaired path
-whose adaptation basis names these sources (see below).
+branch indexes by its own magnitude. The partner power crosses between
+paths 2k and 2k+1 in every mode, so out of pair mode a partner branch simply
+sees the neighbour's signal. Only the last path of an odd build has no
+neighbour, and there the partner power is zero, so a partner branch reads
+bin 0 and a joint branch the bin of half the own power. Software may load
+such a structure on an unpaired path, but the loop does not adapt an
+unpaired path whose adaptation basis names these sources (see below).
 
 In pair mode every swap is a pair swap. A bank committed on one path, by
 the loop or by software, immediately or at the strobe, stays pending until
 the partner also has a pending bank. Both then swap in one cycle: at the
 pair swap pulse of ``dr_adapt`` for the loop's commits and at the frame
 strobe for software commits. A software commit that asked for an immediate
-swap also waits for the strobe. The actuator latency is unchanged.
+swap also waits for the strobe. The actuator cannot tell the two kinds of
+commit apart, so a frame strobe that falls between the loop's second commit
+and its pulse swaps the pair itself, and the pulse then finds nothing
+pending. The actuator latency is unchanged.
 
 The index sources, the partner magnitude and the pair swap are specified to
 the cycle in the actuator section, subsections "Index sources" and "Pair
@@ -155,6 +160,19 @@ reference to fit it from.
 The capture, the per-band alignment and correlation, the pair visit, its
 judgement and its status are specified in the adaptation engine section,
 subsections "Pair captures" and "Pair visits".
+
+Reset
+-----
+
+There is one clock domain, so a reset always takes both paths of a pair
+together. It clears ``PAIR_CTRL``, shadow and active, so every path leaves
+reset unpaired, and it clears the loop's pair modes, ``PAIR_STATUS``, the
+held and skip bits and ``CNT_HOLD``. Both banks of every actuator are
+invalid, every structure is zero (own source on every branch), and no bank
+is pending, so no pair swap can be waiting. A pair capture or pair visit in
+progress is abandoned with no response and no swap, as a single-band one
+is. After reset pair mode returns only through a commit, and the first
+pair visit after it starts with an identity load of both paths.
 
 Registers of the feature
 ------------------------

@@ -607,6 +607,23 @@ module dr_model_selftest;
       expect_equal(drop_cycles[k], (k < 5) ? 47 + 3 * k : 60 + (k - 5), $sformatf("drop %0d", k));
   endtask
 
+  // Table and receive settings of the receive window example
+  function automatic void window_example(bit continuous, output dr_tdd_model::timer_table_t table_,
+                                         output dr_rx_cfg_t load_rx[DR_MAX_PATHS]);
+    table_ = '{table_: '0, path_enable: 1};
+    table_.table_.frame_length = 4000;
+    table_.table_.period = 1000;
+    table_.table_.window[0] = '{enable: 1, start: 100, stop: 200};
+    foreach (load_rx[p]) begin
+      load_rx[p] = '0;
+      load_rx[p].enable = 1;
+      load_rx[p].timing.continuous = continuous;
+      load_rx[p].timing.guard_tx_rx = 20;
+      load_rx[p].timing.guard_rx_tx = 10;
+      load_rx[p].timing.offset = 300;
+    end
+  endfunction
+
   // The receive window example of the TDD section: P = 1000, a window from
   // 100 to 200, guards 20 and 10 and an offset of 300, committed at the first
   // strobe in cycle 50 of a 4000-cycle frame
@@ -619,17 +636,7 @@ module dr_model_selftest;
     longint first_open;
     tdd = new(1);
     receive = new(1);
-    table_ = '{table_: '0, path_enable: 1};
-    table_.table_.frame_length = 4000;
-    table_.table_.period = 1000;
-    table_.table_.window[0] = '{enable: 1, start: 100, stop: 200};
-    foreach (load_rx[p]) begin
-      load_rx[p] = '0;
-      load_rx[p].enable = 1;
-      load_rx[p].timing.guard_tx_rx = 20;
-      load_rx[p].timing.guard_rx_tx = 10;
-      load_rx[p].timing.offset = 300;
-    end
+    window_example(0, table_, load_rx);
     tdd.arm(0);
     first_open = -1;
     for (longint t = 0; t < 9000; t++) begin
@@ -658,6 +665,57 @@ module dr_model_selftest;
       expect_equal(switch_cycles[1], 8050 + 1 + 300, "second switch point");
     end
     expect_equal(first_open, 4050 + 300 + 220 + 1, "first pair of the open stretch");
+  endtask
+
+
+  // The continuous-reception example of the TDD section, "Closed window", on
+  // the table above: the path is held open from the first commit, a second
+  // commit that clears the continuous bit is taken at the decision in cycle
+  // 7495, and a mismatching strobe follows in 7496. The window stays open and
+  // the commit waits for the first switch point of the new timer in 11797.
+  task automatic check_rx_held_open();
+    dr_tdd_model tdd;
+    dr_rx_window_model receive;
+    dr_tdd_model::timer_table_t table_;
+    dr_rx_cfg_t load_rx[DR_MAX_PATHS];
+    longint switch_cycles[$];
+    longint takes[$];
+    tdd = new(1);
+    receive = new(1);
+    window_example(1, table_, load_rx);
+    tdd.arm(0);
+    for (longint t = 0; t < 14000; t++) begin
+      bit taken;
+      bit applied;
+      dr_rx_side_t side[DR_MAX_PATHS];
+      bit rx_switch[DR_MAX_PATHS];
+      longint r;
+      if (t == 5000) begin
+        foreach (load_rx[p]) load_rx[p].timing.continuous = 0;
+        tdd.arm(t);
+      end
+      receive.step(t, tdd, t == 50 || t == 4050 || t == 7496 || t == 11496, table_, load_rx, taken,
+                   applied, side, rx_switch);
+      if (taken) takes.push_back(t);
+      if (side[0].frame_start) switch_cycles.push_back(t);
+      if (t < 4351) continue;
+      if (t < 11797) begin
+        expect_true(side[0].window && side[0].epoch && rx_switch[0] == (t == 4351),
+                    $sformatf("held open with the first settings in cycle %0d", t));
+        continue;
+      end
+      r = (t - 11797) % 1000;
+      expect_equal(side[0].window, r < 90 || r >= 220, $sformatf("TDD window in cycle %0d", t));
+      expect_equal(rx_switch[0], t == 11797, $sformatf("rx_switch in cycle %0d", t));
+      expect_equal(side[0].epoch, 0, $sformatf("receive epoch in cycle %0d", t));
+    end
+    expect_equal(takes.size(), 2, "commits taken");
+    if (takes.size() == 2) expect_equal(takes[1], 7495, "second commit taken at the decision");
+    expect_equal(switch_cycles.size(), 2, "switch points");
+    if (switch_cycles.size() == 2) begin
+      expect_equal(switch_cycles[0], 4351, "first switch point");
+      expect_equal(switch_cycles[1], 7496 + 4000 + 1 + 300, "first switch point of the new timer");
+    end
   endtask
 
 
@@ -984,6 +1042,7 @@ module dr_model_selftest;
     check_ddc_dc();
     check_ddc_queue();
     check_rx_window();
+    check_rx_held_open();
     check_capture();
     check_pair_bins(DR_SOURCE_PARTNER, 1, '{8192, 8192}, '{0, 1});
     check_pair_bins(DR_SOURCE_JOINT, 1, '{12800, 6400}, '{0, 1});

@@ -41,6 +41,13 @@ module dr_path
     // Actuator input, the capture reference tap
     output dr_pair_t capture_tap,
 
+    // Dual-band partner, the outputs leave flops of the actuator
+    output dr_dpd_power_t partner_power,
+    input  dr_dpd_power_t partner_power_in,
+    output logic          pair_pending,
+    input  logic          partner_pending,
+    input  logic          pair_swap,
+
     // Actuator requests from dr_regs
     input  logic sw_req_valid,
     output logic sw_req_ready,
@@ -69,7 +76,12 @@ module dr_path
     output logic           [   DR_POWER_W-1:0] meter_avg,
     output logic           [   DR_POWER_W-1:0] meter_peak,
     input  logic                               protect_clear,
-    input  logic                               meter_peak_clear
+    input  logic                               meter_peak_clear,
+
+    // Pair protection, window sums to and from the partner path
+    input  logic [      DR_POWER_W-1:0] pair_threshold,
+    output logic [DR_PROTECT_SUM_W-1:0] protect_sum,
+    input  logic [DR_PROTECT_SUM_W-1:0] partner_sum
 );
 
   // Local configuration copy
@@ -190,20 +202,37 @@ module dr_path
       .req_t(req_t),
       .rsp_t(rsp_t)
   ) u_dpd (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .bypass      (!cfg_q.dpd_enable),
-      .frame_strobe(frame_strobe),
-      .in          (cfr_out),
-      .out         (dpd_out),
-      .req_valid   (act_req_valid),
-      .req_ready   (act_req_ready),
-      .req         (act_req),
-      .rsp_valid   (act_rsp_valid),
-      .rsp         (act_rsp),
-      .status      (dpd_status),
-      .saturation  (dpd_saturation)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bypass          (!cfg_q.dpd_enable),
+      .frame_strobe    (frame_strobe),
+      .pair            (cfg_q.pair),
+      .pair_swap       (pair_swap),
+      .partner_pending (partner_pending),
+      .pair_pending    (pair_pending),
+      .partner_power_in(partner_power_in),
+      .partner_power   (partner_power),
+      .in              (cfr_out),
+      .out             (dpd_out),
+      .req_valid       (act_req_valid),
+      .req_ready       (act_req_ready),
+      .req             (act_req),
+      .rsp_valid       (act_rsp_valid),
+      .rsp             (act_rsp),
+      .status          (dpd_status),
+      .saturation      (dpd_saturation)
   );
+
+  // Pair threshold, taken with the rest of the configuration
+  logic [DR_POWER_W-1:0] pair_threshold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_threshold_q <= '0;
+    end else begin
+      pair_threshold_q <= pair_threshold;
+    end
+  end
 
   // Output stage
   logic tx_saturation;
@@ -216,6 +245,10 @@ module dr_path
       .rst_n           (rst_n),
       .cfg             (cfg_q.txout),
       .protect_clear   (protect_clear_q),
+      .pair_mode       (cfg_q.pair),
+      .pair_threshold  (pair_threshold_q),
+      .pair_power      (protect_sum),
+      .partner_power   (partner_sum),
       .in              (dpd_out),
       .dac_data        (dac_data),
       .dac_valid       (dac_valid),

@@ -68,6 +68,7 @@ layouts of anything larger and the whole-product synthesis.
 | Two CFR stages with six cancellation generators each, pulse built at configuration time from the active carriers, double-banked pulses switched by configuration epoch | built |
 | Polar hard clipper whose output never exceeds its threshold | built, asserted, proved at reduced size |
 | LUT predistorter with eight branches of 128 complex entries, sample and bin delays up to 15, two banks with structure per bank, refusal of writes to the active or pending bank | built, 52 multipliers |
+| Dual-band pair logic in the units: partner and joint magnitude indices on the one bin grid, an index source per branch stored with the bank's structure, the pair swap of both actuators in one cycle, and pair protection on the sum of both paths' short-window power | built in `dr_dpd_act`, `dr_txout` and `dr_dfe`, not yet reachable from the registers. Common swap proved at small size (`make formal`), no simulation in pair mode (see Known issues) |
 | Output gain, ramps, gate, PA protection to backoff within 16 cycles, average and peak power meters | built |
 | AXI4-Lite register file with shadow commit, interrupts, saturating counters, byte-strobe check, C header (`rtl/regs/dr_regs.h`) | built, counter saturation checked by loading counters near the top (`regs_saturation`) |
 | Engine registers, event counters and capture-buffer window forwarded from `dr_regs`, one actuator arbiter per path between software and the loop | built, unit level (`adapt_regs`, `dpd_arb`), top-level register tests, software accesses judged cycle by cycle against the loop's lock (`adapt_sw_lock`), and loads abandoned on a pending bank with the drain that holds the lock (`adapt_lock_drain`) |
@@ -76,7 +77,7 @@ layouts of anything larger and the whole-product synthesis.
 | Capture of the reference tap and the observation, 8,192 samples each in single-port macros at two samples per cycle, with per-cycle reject checks and a power floor on each quarter of the capture | built, unit bench `cap_*` against the model in every cycle (every reject cause at the edges of its range, trigger and window rules, the power floor, both read ports, resets in every phase, the 2^22-cycle time-out), and the top-level engine tests |
 | Software reads of the capture buffers in a fixed 9 cycles, answered `SLVERR` while the engine captures, aligns or correlates | built, checked cycle by cycle against the loop phase (`adapt_capture_read`) |
 | Alignment by correlation over lags -64 to +64, delay to 1/64 sample through a 64-phase interpolator, least-squares gain with the reference-gain normalization, and the aligned pair stream | built, unit level and in the closed loop |
-| Receive chain on every path, a build option (`CFG.rx_chains`, on in the product): ADC inputs registered once, a receive window per path in ADC time with guards, a signed DAC-to-ADC offset and continuous reception, and a receive switch point at the frame boundary in ADC time where the receive settings and window table take effect with a receive epoch | built, bit-exact against the model at the top level (`rx_basic`, `rx_frame_switch`, `rx_p8`), the window flag of every cycle across two mismatching strobes in consecutive cycles (`rx_strobe_resync`), the receive timing against a calculation of its own that uses no model class (`rx_tdd_timing`), and in the unit bench `rx_ctl` |
+| Receive chain on every path, a build option (`CFG.rx_chains`, on in the product): ADC inputs registered once, a receive window per path in ADC time with guards, a signed DAC-to-ADC offset and continuous reception that stays open across a strobe realignment, and a receive switch point at the frame boundary in ADC time where the receive settings and window table take effect with a receive epoch | built, bit-exact against the model at the top level (`rx_basic`, `rx_frame_switch`, `rx_p8`), the window flag of every cycle of held-open and TDD paths across single and consecutive mismatching strobes, commits pending across the realignment and a commit that clears the synchronization (`rx_strobe_resync`), the receive timing against a calculation of its own that uses no model class (`rx_tdd_timing`), and in the unit bench `rx_ctl` |
 | Receive gain control: peak and mean over blocks of 2^B in-window samples, attack on overrange or a high block peak with a hold-off, release after quiet blocks at the window close (or at a block boundary in continuous reception), overload at the largest code, manual mode, exact compensation 10^(a/20) switched after the programmed analog latency | built, unit bench `rx_agc_*` and top level `rx_agc_leakage` |
 | Four-carrier channelizing downconverter per path: 32-bit phase-continuous NCOs with the phase load from another path, three-multiplier mixers, one time-shared x3 decimator and one half-band engine with fixed per-carrier slots for decimation by 6, 12 or 24, gain, rounding and counted saturation, a nine-sample queue and an AXI4-Stream master per carrier | built, unit bench `ddc_*` and top level; disable and re-rate under a held beat (`rx_disable_held`), reset in mid-traffic (`rx_reset`) |
 | Receive register pages at `0x0A000 + 0x100 * p`, shadowed and committed with the rest, with saturating counters and interrupt bits | built, `rx_regs_axi` and the top-level receive tests |
@@ -184,9 +185,9 @@ These targets run outside CI:
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
 | `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `d6b5223` for `dr_path`, `8229938` for `dr_regs`, `dr_tdd` and `dr_regs_rx`, `68b2213` and `23ab4f6` for `dr_rx_path`, `b977676` for `dr_loop` and `dr_corr`, earlier commits for the other units: every unit run met (see Area and timing) |
-| `make joint-timing` | The listed paths of the boundary table, timed from flop to flop on the netlists of `make synth` of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked under a top generated from `dr_dfe` | `5d0c055`, on the `8229938` netlists: all 11 paths met, worst +1,678 ps (see Area and timing) |
+| `make joint-timing` | The listed paths of the units of `dr_dfe` in the boundary table, timed from flop to flop on the netlists of `make synth` of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked under a top generated from `dr_dfe`. With `JOINT_TOP=dr_adapt` the listed path of `dr_align`, on the netlists of `dr_loop`, `dr_align` and `dr_corr` | `5d0c055`, on the `8229938` netlists: all 11 paths met, worst +1,678 ps (see Area and timing). `JOINT_TOP=dr_adapt` on the `7cdfa7e` netlists and RTL: met, +1,821 ps |
 | `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_dpd_branch` on `d7f4b24`, `dr_cap` on `68b2213` and `dr_txout` on `77ee4a1` (with `HOLD_SLACK_MARGIN=50`): passed (see Layout and gate level) |
-| `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL, or with `GLS_NETLIST=routed` the netlist of its layout | `df5de7f`: passed on the synthesized netlist. Passed on the routed netlists of the fourth (`ce417d4`) and fifth (`77ee4a1`) `dr_txout` layouts, 3,996 cycles compared each, no mismatch, no unknown output |
+| `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL, or with `GLS_NETLIST=routed` the netlist of its layout | `df5de7f` and, with pair protection, `41c0076`: passed on the synthesized netlist. Passed on the routed netlists of the fourth (`ce417d4`) and fifth (`77ee4a1`) `dr_txout` layouts, 3,996 cycles compared each, no mismatch, no unknown output |
 | `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only | Earlier commits, estimates only |
 
 ## Measured results
@@ -255,8 +256,8 @@ commit and the latest output arrival of each unit.
 | `dr_cfr_table` (one per path) | 119,162 | 15,952 | +1,550 | 0 of 20,548 |
 | `dr_cfr_pulse` (one per path) | 18,987 | 2,255 | +662 | 0 of 1,004 |
 | `dr_clip` (one per path) | 28,920 | 4,247 | +422 | 0 of 3,931 |
-| `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 144,163 | 23,094 | +1,263 | 0 of 12,273 |
-| `dr_txout` (one per path) | 29,157 | 3,723 | +463 | 0 of 2,235 |
+| `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 153,409 | 24,288 | +1,263 | 0 of 13,386 |
+| `dr_txout` (one per path) | 29,675 | 3,814 | +375 | 0 of 2,380 |
 | `dr_regs` | 55,953 | 7,609 | +1,211 | 0 of 14,256 |
 | `dr_tdd`, with the receive window of every path | 35,557 | 5,701 | +1,363 | 0 of 8,004 |
 | `dr_regs_rx`, the receive pages of every path | 45,331 | 6,886 | +986 | 0 of 11,969 |
@@ -270,7 +271,7 @@ commit and the latest output arrival of each unit.
 | `dr_path`, a whole path, with its actuator arbiter | 959,704 | 132,113 | +933 | 0 of 92,659 |
 | `dr_rx_path`, a whole receive path (one per path) | 417,537 | 57,232 | +656 | 0 of 46,788 |
 
-Every unit meets 2,713 ps before placement. One path, as a sum of the unit
+Every unit meets 2,713 ps before placement. The dual-band pair logic took `dr_dpd_act` from 144,163 cells and 23,094 um2 (`7cdfa7e`) to 153,409 cells and 24,288 um2 (`d5a5fbd`), both with +1,263 ps, and `dr_txout` from 29,157 cells and 3,723 um2 (+463 ps) to 29,675 cells and 3,814 um2 (+375 ps), all runs of `make synth SYNTH_TOP=<unit>`. The path sums below are from before the pair logic. One path, as a sum of the unit
 runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`, `dr_cfr_pulse`,
 `dr_clip`, `dr_dpd_act` and `dr_txout`), is 936,245 cells and 128,784 um2.
 The whole `dr_path`, synthesized as one unit with its actuator arbiter, is
@@ -290,16 +291,29 @@ units instead, and `make joint-timing` times the listed ones across their
 units.
 
 No input reaches an output through two units. `make elab` reads every
-unit of `dr_dfe`, lists the paths from an input port to an output port
-that no flop cuts, compares them with the table `syn/boundary_paths.tsv`,
-and fails on an unlisted path, a listed path that is gone, and two listed
-paths that join across a connection of `dr_dfe` (design description,
-section "Outputs between units"). The software ready of the actuator
-arbiter leaves a flop, and `dr_path`'s latest output is now a status bit
-at 351 ps. Two listed paths arrive after the 800 ps output budget in their
-unit runs, the commit outputs of `dr_tdd` (1,240 ps) and `req_ready` of
-`dr_regs_rx` (1,445 ps), because a unit run takes the whole input budget
-before its own logic. `make joint-timing` times every listed path through
+unit of `dr_dfe` and every unit inside `dr_path` (with `dr_cfr` opened in
+turn), `dr_rx_path` and `dr_adapt`, 26 units in all. It lists the paths
+from an input port to an output port that no flop cuts, compares them with
+the table `syn/boundary_paths.tsv`, and fails on an unlisted path, a listed
+path that is gone, and two listed paths that join across a connection,
+also one that leaves a path or the engine and enters another unit (design
+description, section "Outputs between units"). The table has 34 rows: the
+11 of `dr_tdd` and `dr_regs_rx`, 20 inside the path (nine of the actuator
+arbiter and eight of the pulse builder among them), two of `dr_ddc` and one
+of `dr_align` in the engine. No two of them join. The flow runs of
+`dr_path` and `dr_rx_path` time the rows inside them from flop to flop, and
+`make joint-timing JOINT_TOP=dr_adapt` times the row of `dr_align` through
+the netlists of `dr_loop`, `dr_align` and `dr_corr`. It meets with
++1,821 ps, `pass_ready` leaving `dr_align` at 287 ps (run on the netlists
+of `7cdfa7e`, see the flow notes, section "Joint timing of the listed
+paths"). `dr_loop` now registers the solve time it passes to `status`,
+which removed a second row inside the engine. The software
+ready of the actuator arbiter leaves a flop, and `dr_path`'s latest output
+is now a status bit at 351 ps. Two listed paths of the units of `dr_dfe`
+arrive after the 800 ps output budget in their unit runs, the commit
+outputs of `dr_tdd` (1,240 ps) and `req_ready` of `dr_regs_rx` (1,445 ps),
+because a unit run takes the whole input budget before its own logic.
+`make joint-timing` times every listed path of those units through
 the synthesized netlists of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked
 as `dr_dfe` connects them, from the launching flop to the capturing flop.
 All 11 paths meet, with the same constraints and corner as the unit runs.
@@ -358,6 +372,7 @@ concurrent SVA, which the simulations check.
 | Every detected peak is assigned to exactly one generator or counted as dropped | `dr_cfr_det` | k-induction, depth 4 |
 | No two generators read one pulse-table bank in the same cycle | `dr_cfr_gen`, three generators | bounded, depth 40 |
 | Every output sample comes wholly from one bank, and writes reach only the idle bank | `dr_dpd_bank`, `dr_dpd_act` | k-induction, depths 8 and 16 |
+| Both actuators of a dual-band pair make every bank swap in the same cycle | two `dr_dpd_act`, one branch each, wired as a pair | k-induction, depth 16 |
 | The loop names only the idle bank in a LUT or structure write, and has at most one actuator request outstanding, with software committing or making banks pending while the lock is low | `dr_loop_regen`, two paths, MAC and RAM outputs cut free | bounded, depth 24 |
 | NCO phase is continuous across a retune: each sample's phase is the previous sample's phase plus the step of the previous sample's cycle, except after a sync load, which gives the source phase plus four steps | `dr_duc_nco`, four carriers, 32-bit accumulators | k-induction, depth 8 |
 | The clipper's reciprocal square root never exceeds 1/sqrt(P), from a correctly normalized P | `dr_clip_rsqrt`, full width | bounded, depth 11, which checks every input because the pipeline has no feedback |
@@ -403,15 +418,20 @@ open.
 
 | Issue | Reason |
 |---|---|
+| Dual-band predistortion (pairs of paths, a second observation receiver) is specified in the interface specification, section "Dual-band pairs", and only partly built. Built: the types and fields of `dr_pkg`, the register header, the actuator's partner and joint indices with an index source per branch and the pair swap, and pair protection in `dr_txout`, with the partner wires between paths 2k and 2k+1 in `dr_dfe`. Not built: the pair-mode and index-source registers in `dr_regs` (so pair mode cannot be turned on, and a branch indexes by its own magnitude whatever software writes), the second observation port, the engine's pair captures, alignment, correlation, solve and pair visits, and the engine's pair pulse, which `dr_dfe` ties low. The built pair logic has run in no project test: the common swap is proved on two small actuators (`make formal`) and asserted in `dr_dfe`, and out of pair mode the tests show both units unchanged. The dual-band tests and targets are planned and not in the suite (test plan, section "Dual-band tests") | The feature is built unit by unit behind its specification. The registers, the engine and the tests that turn pair mode on come next |
+| The dual-band amplifier model folds the fifth- and seventh-order products of a pair to 368.64 MHz from a band centre, inside each receiver's passband from 88.6 MHz out. The dual-band basis cannot fit them, so they count in a pair's NMSE but not in its ACLR | An artefact of the composite at four times the band rate, on which products fold modulo 2,949.12 MHz. The band offset of 552.96 MHz keeps every product up to the seventh order out of the measured spans (verification description, section "Dual-band amplifier") |
+| `dual_numpy` checks the dual-band amplifier model and basis in NumPy only. No top-level test writes a pair capture yet, so the pair `lstsq` check has run only on records of the NumPy loop, and its receiver isolation check (about -174 dB against a limit of -70 dB) sees only linear leakage, not folded products | The dual-band RTL is not yet in the top level |
 | `dr_txout` and `dr_rx_agc` pass their layouts only with a hold margin of 50 ps, which doubles the hold buffers of `dr_txout` to 8,806. With the 20 ps that `syn/config.mk` gives the other units, fast-corner hold was missed by 20.2 ps (`dr_txout`) and 12.2 ps (`dr_rx_agc`). `syn/config.mk` now sets 50 ps for these two. The passing run of `dr_rx_agc` took it from the file, and the one of `dr_txout` from the command line. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
-| `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between units, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
+| `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between the units of `dr_dfe` and between the units inside the paths and the engine, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
+| The solve-time register of `dr_loop` has not been through the flow, and the joint timing of the engine (`make joint-timing JOINT_TOP=dr_adapt`) ran on the `make synth` netlists of `7cdfa7e`, before that register | The netlists of `dr_loop`, `dr_align` and `dr_corr` were made on `7cdfa7e`, and the run used a copy of the tree with that RTL, because the target refuses netlists older than the RTL. The register lies off the timed path, from `align_req_valid` of `dr_loop` through `pass_ready` of `dr_align` into `dr_corr`. `pass_ready` still arrives at 1,166 ps in the unit run of `dr_align`, which takes its input at 800 ps |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | Of the receive chain only `dr_rx_agc` has been through the layout flow (passed on its second run, with a hold margin of 50 ps). `dr_ddc` and the whole receive path were not laid out | The receive path is 417,537 cells and `dr_ddc` most of it, far above the size that the flow routes here in a session |
 | `rx_agc_full_queue` turns every assertion off during its commit bursts, not only `a_dropped_change_spent` of the compensation, which must fail there | `$assertoff` in Verilator 5.052 ignores its scope. The outputs are still checked against the model in every cycle, and every assertion is on again between the bursts |
 | The unit benches of `dr_ddc` and `dr_rx_agc` and the top-level receive tests step the same model classes, so a misreading of the specification shared by the model and the RTL would pass them. Three tests are independent of the model. `rx_numpy` (manual gain, window held open) and `rx_numpy_agc` (automatic gain, TDD windows, random `tready`) drive `dr_rx_path` alone, with the receive window computed by the testbench. `rx_tdd_timing` checks the receive timing of `dr_tdd` through `dr_dfe` on two paths against its own calculation from the specification: the window and frame-start flags of every cycle, the cycle in which each switch point with a commit starts or stops a carrier, the receive epoch and the timer's events, over commits at random frame positions and moved, doubled and missing strobes. The sample values at the receive ports of the product are still compared with the model only | The receive model was written from the specification without reading the RTL |
 | The receive path is 57,232 um2 (`dr_rx_path` in the flow), 43% of a transmit path. The half-band decimator holds 19,008 bits of delay lines in flops. The compensation queue holds 54 code changes (756 flops), because releases may come one per block end, eight cycles apart, whatever the analog latency. Each path keeps its receive settings in `dr_regs_rx` (shadow and committed, 343 bits each) and in `dr_rx_path` (the AGC settings once and the carrier settings twice, 521 bits) | Only the compensation was made smaller (894 um2 per path). The second carrier copy stays, because the committed copy can change within five cycles of a switch point, for example with a commit at the first strobe and another at the next boundary (receive gain control design, section "Settings in the receive path"). Dropping it would need a limit on the receive offset or a longer hold of the committed copy, both changes to the timer's specified behaviour |
 | The widest products of `dr_ddc` (22 by 17 and 23 by 16 bits) sit in one stage each, beyond the one-16-by-16-multiply rule of the timing plan | The flow run meets with +656 ps, with the half-band engine as the worst unit |
-| A strobe realignment closes the receive window of every open path from three cycles after the mismatching strobe, continuous reception included, and the window stays closed until the next frame position 0. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD timer, "Receive window and switch point" and "Closed window"), because the receive side has no look-ahead to place the new frame's windows. Two mismatching strobes in consecutive cycles close the window from the first one (`rx_strobe_resync`). Keeping continuous reception open across a realignment would change a written rule and needs a review |
+| A strobe realignment closes the receive window of every TDD path from three cycles after the mismatching strobe until the path's next switch point, from the first boundary of the resynchronized timer. A commit taken at the first strobe and another at the first boundary leave the first one's receive settings unused | As specified (TDD timer, "Receive window and switch point" and "Closed window"), because the receive side has no look-ahead to place the new frame's windows. Paths held open for continuous reception are not closed and keep their last settings until that switch point, and two mismatching strobes in consecutive cycles close the TDD windows from the first one (`rx_strobe_resync`) |
+| Verilator 5.052 evaluated a `|=>` property on the signals of one generate iteration of `dr_tdd_rx` with the antecedent of another, so `a_continuous_stays_live` fired on TDD paths while path 0 was held open. Its antecedent is now registered by hand and the assertion uses `|->` | Seen on this one assertion only, by its failures in `rx_ctl`, `rx_strobe_resync` and `rx_tdd_timing`. The other `|=>` properties of the RTL index arrays by the loop variable instead of using a generate block's own signals, and were not checked one by one for the same fault |
 | Seven eight-path engine tests run outside CI, in `make slow-tests` and `make coverage` | Together they take about 60 CPU-minutes, which CI's budget of 150 CPU-minutes on two cores cannot hold. `adapt_events` and `adapt_protect_captured` run the round robin, every loop event and protection against the loop on eight paths in CI |
 | No formal proof covers `dr_regs` or `dr_tdd`. A commit is decided once per arm by construction (`a_take_once_per_arm`) | The rule is checked by simulation (`tx_frame_min`, `tx_first_strobe_take`) and the assertion only |
 | The loop proof is bounded at depth 24 and covers `dr_loop_regen` with `dr_loop_writer` only. The clipper's output bound is proved end to end only at a reduced size (samples up to 32 in magnitude, thresholds below 64) | At full width bitwuzla did not decide the clipper bound within 29 minutes. It follows by one line of algebra from the full-width proofs of the reciprocal and of the two truncations (CFR design description, section "Formal") |
