@@ -563,10 +563,12 @@ and constraints.
        close with quiet blocks over several short windows, releases at a
        block boundary in continuous reception, manual codes, ``adc_valid``
        drops, overload at code 63, random settings and reset in mid-run.
-       In ``rx_agc_continuous`` the window also closes, as after a
-       resynchronization, from the cycle after the first hit of each blocker
-       burst to the next frame start, so the attack for that hit comes out
-       with the window low and the continuous bit set.
+       In ``rx_agc_continuous`` the window also closes from the cycle after
+       the first hit of each blocker burst to the next frame start, so the
+       attack for that hit comes out with the window low and the continuous
+       bit set. The timer of the product no longer makes that case, because
+       a realignment keeps a continuous path open, so the bin it reaches is
+       a unit-level one only.
        Every run also checks that it saw what it claims
    * - ``rx_agc_closing_hit``
      - The same bench in automatic TDD mode without the blocker. A burst
