@@ -378,8 +378,9 @@ nonzero values stays as well.
        first epoch in every cycle up to the first switch point of the new
        timer (11797), where the epoch toggles and the TDD window takes over.
        For pairs, the partner and joint bins of the actuator example (64 and
-       32 give 50), paired and unpaired, the partner power lined up with the
-       own sample and dropped three cycles after ``pair`` falls, the swap
+       32 give 50), paired and unpaired (the same bins, because an unpaired
+       path sees its neighbour), the partner power lined up with the own
+       sample before and after ``pair`` falls, the swap
        example of the actuator section with a strobe and a pulse that find
        one flag set, a refused commit in the swap cycle, and the pair
        protection example (``protect`` in cycle 110, backoff from 117), each

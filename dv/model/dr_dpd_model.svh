@@ -227,14 +227,14 @@ class dr_dpd_model;
   endfunction
 
   // Partner power of the pair that entered three cycles ago. It crossed the
-  // partner's output flop and our input flop, and is taken only if pair is
-  // high in the cycle it arrives. A missing partner gives zero.
+  // partner's output flop and our input flop, in pair mode or not. A missing
+  // partner (the last path of an odd build) gives zero.
   function void exchange(dr_dpd_model partner);
     int first;
     first = history.size() - 4 * DR_LANES;
     for (int lane = 0; lane < DR_LANES; lane++)
       history[first + lane].partner =
-          (pair_mode && partner != null) ? partner.history[first + lane].power : 0;
+          (partner != null) ? partner.history[first + lane].power : 0;
   endfunction
 
   // Pending flags and swaps at the end of a cycle. pending_before is the

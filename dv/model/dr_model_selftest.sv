@@ -850,8 +850,8 @@ module dr_model_selftest;
     end
   endtask
 
-  // Partner power lined up with the own sample of the same cycle, and taken
-  // only while pair is high in the cycle it arrives, three cycles after in
+  // Partner power lined up with the own sample of the same cycle, three
+  // cycles after in, before and after pair falls
   task automatic check_pair_alignment();
     int levels[5] = '{0, 4096, 8192, 16384, 24576};
     int level_bins[5] = '{0, 16, 32, 64, 96};
@@ -868,12 +868,10 @@ module dr_model_selftest;
       pair_cycle(dpd, in, t <= last_pair_cycle, 0, 0, out);
       if (t >= 30) begin
         int entered;
-        bit taken;
         entered = t - 24;
-        taken = entered + 3 <= last_pair_cycle;
-        expect_equal(out[0].lane[0].i, taken ? 256 * level_bins[entered % 5] : 0,
+        expect_equal(out[0].lane[0].i, 256 * level_bins[entered % 5],
                      $sformatf("partner bin of lane 0 entered at %0d", entered));
-        expect_equal(out[0].lane[1].i, taken ? 256 * level_bins[(entered + 2) % 5] : 0,
+        expect_equal(out[0].lane[1].i, 256 * level_bins[(entered + 2) % 5],
                      $sformatf("partner bin of lane 1 entered at %0d", entered));
       end
     end
@@ -1046,8 +1044,9 @@ module dr_model_selftest;
     check_capture();
     check_pair_bins(DR_SOURCE_PARTNER, 1, '{8192, 8192}, '{0, 1});
     check_pair_bins(DR_SOURCE_JOINT, 1, '{12800, 6400}, '{0, 1});
-    check_pair_bins(DR_SOURCE_PARTNER, 0, '{0, 0}, '{0, 0});
-    check_pair_bins(DR_SOURCE_JOINT, 0, '{11520, 2816}, '{0, 0});
+    // An unpaired path sees its neighbour's signal just the same
+    check_pair_bins(DR_SOURCE_PARTNER, 0, '{8192, 8192}, '{0, 1});
+    check_pair_bins(DR_SOURCE_JOINT, 0, '{12800, 6400}, '{0, 1});
     check_pair_alignment();
     check_pair_swap();
     check_pair_protect();
