@@ -39,3 +39,7 @@ $(eval $(call dr_tb_test,tx_first_strobe_take,tx_first_strobe_take,tx_p2,$(DR_TX
 TESTS += tx_near_decision tx_peak_clear
 $(eval $(call dr_tb_test,tx_near_decision,tx_near_decision,tx_p2,$(DR_TX_PLUSARGS)))
 $(eval $(call dr_tb_test,tx_peak_clear,tx_peak_clear,tx_p2,$(DR_TX_PLUSARGS)))
+
+# Pair 0 in pair mode: software pair swaps and protection on the summed power
+DR_TX_PAIR_TESTS := tx_pair_swap tx_pair_protect
+$(foreach name,$(DR_TX_PAIR_TESTS),$(eval $(call dr_tb_test,$(name),$(name),tx_p2,$(DR_TX_PLUSARGS))))

@@ -20,6 +20,7 @@ package dr_tx_tests_pkg;
   `include "dr_tx_burst_tests.svh"
   `include "dr_tx_first_strobe_tests.svh"
   `include "dr_tx_regs_timing_tests.svh"
+  `include "dr_tx_pair_tests.svh"
 
   `define DR_TX_TEST(name, class_name) \
     begin \
@@ -66,6 +67,8 @@ package dr_tx_tests_pkg;
     `DR_TX_TEST("tx_first_strobe_take", dr_tx_first_strobe_take_test)
     `DR_TX_TEST("tx_near_decision", dr_tx_near_decision_test)
     `DR_TX_TEST("tx_peak_clear", dr_tx_peak_clear_test)
+    `DR_TX_TEST("tx_pair_swap", dr_tx_pair_swap_test)
+    `DR_TX_TEST("tx_pair_protect", dr_tx_pair_protect_test)
   endfunction
 
   `undef DR_TX_TEST
