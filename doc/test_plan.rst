@@ -1557,8 +1557,10 @@ Measurements and model checks
 Dual-band tests
 ===============
 
-These tests are planned and not yet in the suite. None has been written or
-run, and ``make list-tests`` does not list them. They are written from the
+Only ``tx_pair_swap`` and ``tx_pair_protect`` are in the suite, both on the
+two-path transmit build without the loop. The others are planned, have not
+been written or run, and ``make list-tests`` does not list them. The tests are
+written from the
 interface specification, sections "Dual-band pairs", "Pair captures" and
 "Pair visits" and the pair subsections of the actuator and output-stage
 sections, with expectations from the reference model in ``dv/model`` once it
@@ -1583,6 +1585,31 @@ capture to the pair swap.
    * - Test
      - What it checks
      - Status
+   * - ``tx_pair_swap``
+     - Pair 0 on from the first commit, with the identity set in bank 1 of
+       both paths. Four rounds of software sets drawn by ``dr_rand_pair_set``
+       (branch 0 by its own power, one branch by the partner's, one by the
+       joint power, the other branches and their sources random, reserved
+       code 3 included). Each round loads and commits the idle bank of one
+       path, immediate or at the strobe, and ``PATH_STATUS`` must show it
+       pending with the active bank unchanged, also across a strobe in two
+       rounds. Then the other path commits, both read pending, and after the
+       next strobe both read the new bank active and nothing pending. The
+       window runs through every strobe, so every DAC value of both paths,
+       around each swap included, is compared bit-exact with the model
+     - In the suite, known failure until ``dr_regs`` has ``PAIR_CTRL`` and
+       ``STRUCT_SOURCE``
+   * - ``tx_pair_protect``
+     - Two DC bands drawn by ``dr_rand_pair_power`` within 12% of each
+       other. The threshold is set from the model's window peaks to 0.62 to
+       0.84 of their sum, so above each band alone. Unpaired, neither path
+       trips. Paired, both trip. From the design's own DAC samples the test
+       finds the first window whose pair sum exceeds the threshold and the
+       first backed-off pair of each path, which must be the same cycle on
+       both and at most 16 cycles after the window. A ``PATH_CMD`` clear on
+       one path, drawn, clears both in the gap, and both trip again in the
+       next window. Bit-exact output and ``CNT_PROTECT`` against the model
+     - In the suite, known failure until ``dr_regs`` has ``PAIR_CTRL``
    * - ``dual_closed_loop``
      - Pair 0 on the two-path build in closed loop with own, partner and
        joint branches. Both bands' ACLR, NMSE and ``lstsq`` targets, the

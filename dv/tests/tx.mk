@@ -42,4 +42,5 @@ $(eval $(call dr_tb_test,tx_peak_clear,tx_peak_clear,tx_p2,$(DR_TX_PLUSARGS)))
 
 # Pair 0 in pair mode: software pair swaps and protection on the summed power
 DR_TX_PAIR_TESTS := tx_pair_swap tx_pair_protect
+TESTS += $(DR_TX_PAIR_TESTS)
 $(foreach name,$(DR_TX_PAIR_TESTS),$(eval $(call dr_tb_test,$(name),$(name),tx_p2,$(DR_TX_PLUSARGS))))
