@@ -22,7 +22,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/duc/dr_duc_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/duc/dr_duc_tables_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/rx/dr_ddc_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/rx/dr_rx_tables_pkg.sv"
-
-// The pair bit of the path configuration waits for the dual-band registers
-// of dr_regs, its only reader. Remove this with the unit that reads it.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/dr_regs.sv" -match "*'read_shadow'[0]*"

@@ -93,6 +93,7 @@ class dr_reg_map;
     add("IRQ_ENABLE", 0, 18'h014, DR_ACCESS_RW, 0, IRQ_TRANSMIT_BITS | IRQ_ENGINE_BITS);
     add("EVENT_STATUS", 0, 18'h018, DR_ACCESS_W1C, 0, 32'h0000_000f);
     add("PATH_ENABLE", 0, 18'h01c, DR_ACCESS_RW, 1, 32'h0000_00ff);
+    add("PAIR_CTRL", 0, 18'h020, DR_ACCESS_RW, 1, 32'h0000_000f);
 
     // TDD window table
     add("TDD_FRAME_LENGTH", 0, 18'h100, DR_ACCESS_RW, 1, 32'h003f_ffff);
@@ -111,7 +112,7 @@ class dr_reg_map;
     add("TX_GAIN", 1, 18'h060, DR_ACCESS_RW, 1, 32'hffff_ffff);
     add("PROTECT_THRESHOLD", 1, 18'h064, DR_ACCESS_RW, 1, 32'hffff_ffff);
     add("METER_CFG", 1, 18'h068, DR_ACCESS_RW, 1, 32'h0000_000f);
-    add("PATH_STATUS", 1, 18'h080, DR_ACCESS_RO, 0, 32'h0000_00ff);
+    add("PATH_STATUS", 1, 18'h080, DR_ACCESS_RO, 0, 32'h0000_01ff);
     add("PATH_CMD", 1, 18'h084, DR_ACCESS_W1P, 0, 32'h0000_0001);
     add("LUT_ADDR", 1, 18'h090, DR_ACCESS_RW, 0, 32'h0000_177f);
     add("LUT_DATA", 1, 18'h094, DR_ACCESS_W1P, 0, 32'hffff_ffff);
@@ -120,6 +121,7 @@ class dr_reg_map;
     add("STRUCT_WRITE", 1, 18'h0a0, DR_ACCESS_W1P, 0, 32'h0000_01ff);
     add("DPD_COMMIT", 1, 18'h0a4, DR_ACCESS_W1P, 0, 32'h0000_0003);
     add("DPD_REFUSED", 1, 18'h0a8, DR_ACCESS_W1C, 0, 32'h0000_0007);
+    add("STRUCT_SOURCE", 1, 18'h0ac, DR_ACCESS_RW, 0, 32'h0000_ffff);
     add("CNT_UNDERFLOW", 1, 18'h100, DR_ACCESS_RC, 0, 32'hffff_ffff, 0, 4, 18'h4);
     add("CNT_COMBINER_SAT", 1, 18'h110, DR_ACCESS_RC, 0, 32'hffff_ffff);
     add("CNT_CFR_DROPPED", 1, 18'h114, DR_ACCESS_RC, 0, 32'hffff_ffff, 0, 2, 18'h4);

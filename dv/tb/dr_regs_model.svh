@@ -75,9 +75,11 @@ class dr_regs_model;
   endfunction
 
   // Bits of a register that hold what is written. PATH_ENABLE and the path
-  // bits of ADAPT_CTRL exist only for the paths that the build has.
+  // bits of ADAPT_CTRL exist only for the paths that the build has, and a
+  // PAIR_CTRL bit only for a pair whose odd path the build has.
   function bit [31:0] field_mask(dr_reg_def_t def);
     if (def.name == "PATH_ENABLE") return def.fields & ((32'h1 << paths) - 1);
+    if (def.name == "PAIR_CTRL") return def.fields & ((32'h1 << (paths / 2)) - 1);
     if (def.name == "ADAPT_CTRL") return def.fields & (32'h1 | (((32'h1 << paths) - 1) << 8));
     return def.fields;
   endfunction

@@ -109,6 +109,9 @@ module dr_regs
   // Register stages from a build request to its busy flag at our input:
   // build_start here, then the start copy and the busy flag of dr_path
   localparam int unsigned BUSY_RETURN = 3;
+  // Paths that have a partner, so the last path of an odd build is left out
+  localparam int unsigned PAIRED_PATHS = CFG.paths & ~1;
+  localparam int unsigned SOURCE_W = $bits(dr_index_source_e);
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -241,6 +244,7 @@ module dr_regs
   logic [CFG.paths-1:0] lut_bank_q;
   logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] sample_delay_q;
   logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] bin_delay_q;
+  logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][SOURCE_W-1:0] source_q;
   logic [CFG.paths-1:0][2:0] refused_q;
 
   dr_regs_actuator #(
@@ -266,6 +270,7 @@ module dr_regs
       .lut_bank     (lut_bank_q),
       .sample_delay (sample_delay_q),
       .bin_delay    (bin_delay_q),
+      .source       (source_q),
       .refused      (refused_q)
   );
 
@@ -327,6 +332,11 @@ module dr_regs
     end else if (write_shadow) begin
       unique case (slot_sel.id)
         REG_PATH_ENABLE: enable_q <= slot_data[CFG.paths-1:0];
+        REG_PAIR_CTRL: begin
+          for (int p = 0; p < PAIRED_PATHS; p++) begin
+            shadow_q[p].pair <= slot_data[p/2];
+          end
+        end
         REG_FRAME_LENGTH: table_q.frame_length <= slot_data[DR_TIME_W-1:0];
         REG_PERIOD: table_q.period <= slot_data[DR_TIME_W-1:0];
         REG_RAMP: table_q.ramp_log2 <= slot_data[3:0];
@@ -562,6 +572,11 @@ module dr_regs
       REG_IRQ_ENABLE: read_data = irq_enable;
       REG_EVENT_STATUS: read_data = event_status;
       REG_PATH_ENABLE: read_data[CFG.paths-1:0] = enable_q;
+      REG_PAIR_CTRL: begin
+        for (int p = 0; p < PAIRED_PATHS; p += 2) begin
+          read_data[p/2] = shadow_q[p].pair;
+        end
+      end
       REG_FRAME_LENGTH: read_data[DR_TIME_W-1:0] = table_q.frame_length;
       REG_PERIOD: read_data[DR_TIME_W-1:0] = table_q.period;
       REG_RAMP: read_data[3:0] = table_q.ramp_log2;
@@ -599,6 +614,7 @@ module dr_regs
         read_data[4:3] = dpd_status[rp].bank_pending;
         read_data[5]   = protect[rp];
         read_data[7:6] = pulse_valid[rp];
+        read_data[8]   = active_q[rp].pair;
       end
       REG_LUT_ADDR: begin
         read_data[DR_BIN_W-1:0] = lut_bin_q[rp];
@@ -607,6 +623,7 @@ module dr_regs
       end
       REG_STRUCT_SAMPLE_DELAY: read_data = sample_delay_q[rp];
       REG_STRUCT_BIN_DELAY: read_data = bin_delay_q[rp];
+      REG_STRUCT_SOURCE: read_data[DR_MAX_BRANCHES*SOURCE_W-1:0] = source_q[rp];
       REG_DPD_REFUSED: read_data[2:0] = refused_q[rp];
       REG_COUNTER: read_data = counts[rp][read_sel.index];
       REG_METER_AVG: read_data = meter_avg[rp];
@@ -717,7 +734,8 @@ module dr_regs
   );
 
   logic unused;
-  assign unused = read_shadow.enable;
+  // PATH_ENABLE and PAIR_CTRL read back from their own registers
+  assign unused = read_shadow.enable ^ read_shadow.pair;
 
 `ifndef SYNTHESIS
   // AXI4-Lite handshakes
@@ -815,6 +833,18 @@ module dr_regs
 
   a_hold_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !write_shadow);
+
+  // Both paths of a pair always agree, and a path without a partner is never paired
+  for (genvar p = 0; p < CFG.paths; p++) begin : g_pair_check
+    if (p < PAIRED_PATHS) begin : g_paired
+      a_pair_agrees :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          active_q[p].pair == active_q[p^1].pair && shadow_q[p].pair == shadow_q[p^1].pair);
+    end else begin : g_alone
+      a_alone_unpaired :
+      assert property (@(posedge clk) disable iff (!rst_n) !active_q[p].pair && !shadow_q[p].pair);
+    end
+  end
 
   // One take per armed commit
   a_take_once_per_arm :

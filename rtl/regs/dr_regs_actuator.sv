@@ -10,7 +10,8 @@ module dr_regs_actuator
     parameter dr_cfg_t CFG = DR_CFG_DEFAULT,
     parameter type req_t = dr_dpd_req_t,
     parameter type rsp_t = dr_dpd_rsp_t,
-    localparam int unsigned DATA_W = 32
+    localparam int unsigned DATA_W = 32,
+    localparam int unsigned SOURCE_W = $bits(dr_index_source_e)
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +37,7 @@ module dr_regs_actuator
     output logic [CFG.paths-1:0]                                      lut_bank,
     output logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] sample_delay,
     output logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][DR_DELAY_W-1:0] bin_delay,
+    output logic [CFG.paths-1:0][DR_MAX_BRANCHES-1:0][  SOURCE_W-1:0] source,
     output logic [CFG.paths-1:0][                2:0]                 refused
 );
 
@@ -80,6 +82,9 @@ module dr_regs_actuator
         dpd_req.structure.enable = slot_data[DR_MAX_BRANCHES-1:0];
         dpd_req.structure.sample_delay = sample_delay[slot_sel.path];
         dpd_req.structure.bin_delay = bin_delay[slot_sel.path];
+        for (int k = 0; k < DR_MAX_BRANCHES; k++) begin
+          dpd_req.structure.source[k] = dr_index_source_e'(source[slot_sel.path][k]);
+        end
       end
       REG_DPD_COMMIT: begin
         dpd_req.op = DR_DPD_OP_COMMIT;
@@ -113,6 +118,7 @@ module dr_regs_actuator
       lut_bank <= '0;
       sample_delay <= '0;
       bin_delay <= '0;
+      source <= '0;
       refused <= '0;
     end else begin
       if (slot_fire) begin
@@ -125,6 +131,7 @@ module dr_regs_actuator
           REG_LUT_DATA: lut_bin[slot_sel.path] <= lut_bin[slot_sel.path] + 1'b1;
           REG_STRUCT_SAMPLE_DELAY: sample_delay[slot_sel.path] <= slot_data;
           REG_STRUCT_BIN_DELAY: bin_delay[slot_sel.path] <= slot_data;
+          REG_STRUCT_SOURCE: source[slot_sel.path] <= slot_data[DR_MAX_BRANCHES*SOURCE_W-1:0];
           REG_DPD_REFUSED: refused[slot_sel.path] <= refused[slot_sel.path] & ~slot_data[2:0];
           default: ;
         endcase

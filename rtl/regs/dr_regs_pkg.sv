@@ -17,6 +17,7 @@ package dr_regs_pkg;
     REG_IRQ_ENABLE,
     REG_EVENT_STATUS,
     REG_PATH_ENABLE,
+    REG_PAIR_CTRL,
     REG_FRAME_LENGTH,
     REG_PERIOD,
     REG_RAMP,
@@ -39,6 +40,7 @@ package dr_regs_pkg;
     REG_STRUCT_WRITE,
     REG_DPD_COMMIT,
     REG_DPD_REFUSED,
+    REG_STRUCT_SOURCE,
     REG_COUNTER,
     REG_METER_AVG,
     REG_METER_PEAK,
@@ -77,6 +79,7 @@ package dr_regs_pkg;
           12'h014: sel.id = REG_IRQ_ENABLE;
           12'h018: sel.id = REG_EVENT_STATUS;
           12'h01C: sel.id = REG_PATH_ENABLE;
+          12'h020: sel.id = REG_PAIR_CTRL;
           12'h100: sel.id = REG_FRAME_LENGTH;
           12'h104: sel.id = REG_PERIOD;
           12'h108: sel.id = REG_RAMP;
@@ -109,6 +112,7 @@ package dr_regs_pkg;
           12'h0A0: sel.id = REG_STRUCT_WRITE;
           12'h0A4: sel.id = REG_DPD_COMMIT;
           12'h0A8: sel.id = REG_DPD_REFUSED;
+          12'h0AC: sel.id = REG_STRUCT_SOURCE;
           12'h140: sel.id = REG_METER_AVG;
           12'h144: sel.id = REG_METER_PEAK;
           default: begin
@@ -130,7 +134,7 @@ package dr_regs_pkg;
   endfunction
 
   function automatic logic is_shadow(input reg_e id);
-    return id inside {REG_PATH_ENABLE, REG_FRAME_LENGTH, REG_PERIOD, REG_RAMP,
+    return id inside {REG_PATH_ENABLE, REG_PAIR_CTRL, REG_FRAME_LENGTH, REG_PERIOD, REG_RAMP,
                       REG_WIN_START, REG_WIN_STOP, REG_PATH_CTRL, REG_CAR_CFG,
                       REG_CAR_NCO, REG_CFR_CFG, REG_CLIP_CFG, REG_TX_GAIN,
                       REG_PROTECT_THRESHOLD, REG_METER_CFG, REG_CTRL};

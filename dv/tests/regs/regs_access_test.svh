@@ -161,13 +161,13 @@ class regs_access_test extends dr_regs_test_base;
     bit [31:0] data;
 
     // Holes in the global and path blocks
-    addrs = {18'h00020, 18'h000fc, 18'h0010c, 18'h00130, 18'h001fc, 18'h00200, 18'h00ffc};
+    addrs = {18'h00024, 18'h000fc, 18'h0010c, 18'h00130, 18'h001fc, 18'h00200, 18'h00ffc};
     for (int p = 0; p < env.paths; p++) begin
       bit [17:0] base = dr_reg_map::PATH_BASE + dr_reg_map::PATH_STRIDE * p;
       addrs.push_back(base + 18'h004);
       addrs.push_back(base + 18'h05c);
       addrs.push_back(base + 18'h08c);
-      addrs.push_back(base + 18'h0ac);
+      addrs.push_back(base + 18'h0b0);
       addrs.push_back(base + 18'h128);
       addrs.push_back(base + 18'h148);
       addrs.push_back(base + 18'hffc);
