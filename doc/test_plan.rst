@@ -1597,10 +1597,9 @@ capture to the pair swap.
        next strobe both read the new bank active and nothing pending. The
        window runs through every strobe, so every DAC value of both paths,
        around each swap included, is compared bit-exact with the model
-     - In the suite, known failure until ``dr_regs`` has ``PAIR_CTRL`` and
-       ``STRUCT_SOURCE``
+     - In the suite
    * - ``tx_pair_protect``
-     - Two DC bands drawn by ``dr_rand_pair_power`` within 12% of each
+     - Two DC bands drawn by ``dr_rand_pair_power`` within 12.5% of each
        other. The threshold is set from the model's window peaks to 0.62 to
        0.84 of their sum, so above each band alone. Unpaired, neither path
        trips. Paired, both trip. From the design's own DAC samples the test
@@ -1609,7 +1608,7 @@ capture to the pair swap.
        both and at most 16 cycles after the window. A ``PATH_CMD`` clear on
        one path, drawn, clears both in the gap, and both trip again in the
        next window. Bit-exact output and ``CNT_PROTECT`` against the model
-     - In the suite, known failure until ``dr_regs`` has ``PAIR_CTRL``
+     - In the suite
    * - ``dual_closed_loop``
      - Pair 0 on the two-path build in closed loop with own, partner and
        joint branches. Both bands' ACLR, NMSE and ``lstsq`` targets, the

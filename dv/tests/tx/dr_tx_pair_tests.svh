@@ -85,24 +85,6 @@ endclass
 
 virtual class dr_tx_pair_base extends dr_tx_actuator_base;
 
-  localparam bit [17:0] PAIR_CTRL_ADDRESS = 18'h00020;
-  localparam bit [17:0] STRUCT_SOURCE_OFFSET = 18'h000ac;
-
-  task write_checked(bit [17:0] address, bit [31:0] data, string what);
-    bit [1:0] resp;
-    env.axil.write(address, data, resp);
-    check(resp == OKAY, $sformatf("%s: response %0d", what, resp));
-  endtask
-
-  task write_pair_ctrl(bit [31:0] value);
-    write_checked(PAIR_CTRL_ADDRESS, value, "PAIR_CTRL write");
-  endtask
-
-  task write_struct_source(int p, bit [15:0] sources);
-    write_checked(reg_addr("PATH_CTRL", p) + STRUCT_SOURCE_OFFSET, {16'd0, sources},
-                  $sformatf("STRUCT_SOURCE write on path %0d", p));
-  endtask
-
   task read_status(int p, output bit [31:0] value);
     reg_read("PATH_STATUS", value, p);
   endtask
@@ -139,7 +121,7 @@ class dr_tx_pair_swap_test extends dr_tx_pair_base;
       random_lut(k, entries);
       load_lut(p, bank, k, entries);
     end
-    write_struct_source(p, set.sources());
+    reg_write("STRUCT_SOURCE", {16'd0, set.sources()}, p);
     write_structure(p, bank, enables, set.sample_delays, set.bin_delays);
   endtask
 
@@ -159,7 +141,7 @@ class dr_tx_pair_swap_test extends dr_tx_pair_base;
       load_identity(p, 1);
       dpd_commit(p, 1, 0);
     end
-    write_pair_ctrl(32'h1);
+    reg_write("PAIR_CTRL", 32'h1);
     arm_commit();
     start_strobes(3000);
     wait_until(first_strobe + 2);
@@ -369,7 +351,7 @@ class dr_tx_pair_protect_test extends dr_tx_pair_base;
     // Unpaired, neither band trips
     wait_until(strobe_cycle(2) + 2000);
     for (int p = 0; p < 2; p++) expect_protect(p, 0, "unpaired");
-    write_pair_ctrl(32'h1);
+    reg_write("PAIR_CTRL", 32'h1);
     arm_commit();
 
     // Paired, the sum trips both
