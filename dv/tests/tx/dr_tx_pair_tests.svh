@@ -3,9 +3,9 @@
 // One software set for one path of a pair swap. Branch 0 indexes by its own
 // power, one other branch by the partner's and one by the joint power.
 class dr_rand_pair_set extends dr_rand_item;
-  rand bit [2:0]  partner_branch;
-  rand bit [2:0]  joint_branch;
-  rand bit [7:0]  extra_branches;
+  rand bit [ 2:0] partner_branch;
+  rand bit [ 2:0] joint_branch;
+  rand bit [ 7:0] extra_branches;
   rand bit [15:0] extra_sources;
   rand bit [31:0] sample_delays;
   rand bit [31:0] bin_delays;
@@ -46,20 +46,28 @@ class dr_rand_pair_set extends dr_rand_item;
   virtual function string convert2string();
     return $sformatf(
         "%s branches 0x%02h, sources 0x%04h, sample delays 0x%08h, bin delays 0x%08h, first path %0d, at_strobe %0b then %0b, held over a strobe %0b",
-        name, enables(), sources(), sample_delays, bin_delays, first_path, at_strobe_first,
-        at_strobe_second, hold_strobe);
+        name,
+        enables(),
+        sources(),
+        sample_delays,
+        bin_delays,
+        first_path,
+        at_strobe_first,
+        at_strobe_second,
+        hold_strobe
+    );
   endfunction
 endclass
 
 // Two DC bands against one pair threshold
 class dr_rand_pair_power extends dr_rand_item;
-  rand bit [15:0] level_even;
-  rand bit [15:0] level_odd;
-  rand bit [15:0] backoff_gain;
-  rand bit        clear_path;
+  rand bit          [15:0] level_even;
+  rand bit          [15:0] level_odd;
+  rand bit          [15:0] backoff_gain;
+  rand bit                 clear_path;
 
   // Threshold as a share of the summed window power, in 1/256
-  rand int unsigned share;
+  rand int unsigned        share;
 
   constraint level_c {
     level_even inside {[16'd3000 : 16'd7000]};
@@ -78,8 +86,15 @@ class dr_rand_pair_power extends dr_rand_item;
   endfunction
 
   virtual function string convert2string();
-    return $sformatf("%s levels %0d and %0d, backoff gain 0x%04h, threshold share %0d/256, clear on path %0d",
-                     name, level_even, level_odd, backoff_gain, share, clear_path);
+    return $sformatf(
+        "%s levels %0d and %0d, backoff gain 0x%04h, threshold share %0d/256, clear on path %0d",
+        name,
+        level_even,
+        level_odd,
+        backoff_gain,
+        share,
+        clear_path
+    );
   endfunction
 endclass
 
@@ -105,11 +120,16 @@ class dr_tx_pair_swap_test extends dr_tx_pair_base;
   task expect_status(int p, bit active, bit [1:0] pending, string when);
     bit [31:0] status;
     read_status(p, status);
-    check(status[8], $sformatf("%s: path %0d PATH_STATUS 0x%03h, pair bit clear", when, p,
-                               status[8:0]));
+    check(status[8], $sformatf(
+          "%s: path %0d PATH_STATUS 0x%03h, pair bit clear", when, p, status[8:0]));
     check(status[0] == active && status[4:3] == pending, $sformatf(
-          "%s: path %0d PATH_STATUS 0x%03h, expected active bank %0d and pending 0b%02b", when,
-          p, status[8:0], active, pending));
+          "%s: path %0d PATH_STATUS 0x%03h, expected active bank %0d and pending 0b%02b",
+          when,
+          p,
+          status[8:0],
+          active,
+          pending
+          ));
   endtask
 
   task load_pair_set(int p, bit bank, dr_rand_pair_set set);
@@ -160,9 +180,9 @@ class dr_tx_pair_swap_test extends dr_tx_pair_base;
       for (int p = 0; p < 2; p++) begin
         sets[p] = new($sformatf("round %0d path %0d set", round, p));
         sets[p].require(sets[p].randomize() with {
-          first_path == (round % 2);
-          hold_strobe == ((round / 2) % 2);
-        });
+                        first_path == (round % 2);
+                        hold_strobe == ((round / 2) % 2);
+                        });
         sets[p].print();
       end
       first  = sets[0].first_path;
@@ -178,10 +198,10 @@ class dr_tx_pair_swap_test extends dr_tx_pair_base;
       expect_status(second, active, 2'b00, $sformatf("round %0d, one commit", round));
       if (sets[0].hold_strobe) begin
         wait_until(env.strobe.next_strobe() + 100);
-        expect_status(first, active, idle ? 2'b10 : 2'b01,
-                      $sformatf("round %0d, one commit over a strobe", round));
-        expect_status(second, active, 2'b00,
-                      $sformatf("round %0d, one commit over a strobe", round));
+        expect_status(first, active, idle ? 2'b10 : 2'b01, $sformatf(
+                      "round %0d, one commit over a strobe", round));
+        expect_status(second, active, 2'b00, $sformatf("round %0d, one commit over a strobe", round
+                      ));
       end
 
       // Second path, both pending until the strobe
@@ -191,13 +211,12 @@ class dr_tx_pair_swap_test extends dr_tx_pair_base;
       swap_strobe = longint'(env.strobe.next_strobe());
       run_cycles(10);
       for (int p = 0; p < 2; p++)
-        expect_status(p, active, idle ? 2'b10 : 2'b01,
-                      $sformatf("round %0d, both committed", round));
-      check(longint'(env.sys.cycle) < swap_strobe - 20,
-            $sformatf("round %0d: status read too close to the strobe", round));
+      expect_status(p, active, idle ? 2'b10 : 2'b01, $sformatf("round %0d, both committed", round));
+      check(longint'(env.sys.cycle) < swap_strobe - 20, $sformatf(
+            "round %0d: status read too close to the strobe", round));
       wait_until(swap_strobe + 100);
       for (int p = 0; p < 2; p++)
-        expect_status(p, idle, 2'b00, $sformatf("round %0d, after the strobe", round));
+      expect_status(p, idle, 2'b00, $sformatf("round %0d, after the strobe", round));
       active = idle;
     end
     wait_until(env.strobe.next_strobe() + 400);
@@ -274,8 +293,8 @@ class dr_tx_pair_protect_test extends dr_tx_pair_base;
   task expect_protect(int p, bit expected, string when);
     bit [31:0] status;
     read_status(p, status);
-    check(status[5] == expected, $sformatf("%s: path %0d PATH_STATUS 0x%03h, protection %0b", when,
-                                           p, status[8:0], expected));
+    check(status[5] == expected, $sformatf(
+          "%s: path %0d PATH_STATUS 0x%03h, protection %0b", when, p, status[8:0], expected));
   endtask
 
   // First window of the frame at strobe k whose pair sum trips, from the DAC
@@ -290,7 +309,7 @@ class dr_tx_pair_protect_test extends dr_tx_pair_base;
     limit = strobe_cycle(k) + 2000;
 
     // Start from the gap before the window
-    gap = strobe_cycle(k) - 200;
+    gap   = strobe_cycle(k) - 200;
     while (gap < limit && pair_listener.window(0, gap) + pair_listener.window(1, gap) != 0) gap++;
     for (longint t = gap; t < limit && trip < 0; t++)
       if (pair_listener.window(0, t) + pair_listener.window(1, t) > 16 * longint'(threshold))
@@ -301,16 +320,22 @@ class dr_tx_pair_protect_test extends dr_tx_pair_base;
       full[p] = pair_listener.power(p, trip);
       backoff[p] = -1;
       for (longint c = trip + 1; c < trip + 40 && backoff[p] < 0; c++)
-        if (4 * pair_listener.power(p, c) < full[p]) backoff[p] = c;
-      info($sformatf("frame %0d: pair window over the threshold in cycle %0d, path %0d backs off in cycle %0d",
-                     k, trip, p, backoff[p]));
+      if (4 * pair_listener.power(p, c) < full[p]) backoff[p] = c;
+      info($sformatf(
+           "frame %0d: pair window over the threshold in cycle %0d, path %0d backs off in cycle %0d",
+           k,
+           trip,
+           p,
+           backoff[p]
+           ));
       check(full[p] != 0, $sformatf("path %0d silent in the tripping window", p));
-      check(backoff[p] > trip && backoff[p] - trip <= BACKOFF_LIMIT, $sformatf(
-            "path %0d backs off %0d cycles after the window of cycle %0d", p, backoff[p] - trip,
-            trip));
+      check(
+          backoff[p] > trip && backoff[p] - trip <= BACKOFF_LIMIT, $sformatf(
+          "path %0d backs off %0d cycles after the window of cycle %0d", p, backoff[p] - trip, trip
+          ));
     end
-    check(backoff[0] == backoff[1], $sformatf("paths back off in cycles %0d and %0d", backoff[0],
-                                              backoff[1]));
+    check(backoff[0] == backoff[1], $sformatf(
+          "paths back off in cycles %0d and %0d", backoff[0], backoff[1]));
   endtask
 
   virtual task run();
@@ -372,8 +397,8 @@ class dr_tx_pair_protect_test extends dr_tx_pair_base;
     check_trip_timing(4, threshold);
     for (int p = 0; p < 2; p++)
       check(model.path[p].txout.protect_events == 2, $sformatf(
-            "model counts %0d protection events on path %0d", model.path[p].txout.protect_events,
-            p));
+            "model counts %0d protection events on path %0d", model.path[p].txout.protect_events, p
+            ));
     wait_until(strobe_cycle(5) + 400);
     quiesce_and_check_counters();
   endtask
