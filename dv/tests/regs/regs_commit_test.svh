@@ -88,6 +88,8 @@ class regs_commit_test extends dr_regs_test_base;
     });
     set_tdd(tdd);
     set_reg("PATH_ENABLE", 32'h1);
+    set_reg("PAIR_CTRL", 32'hf);
+    check_pair_status(0);
     reg_check("STATUS", 0, 32'hf);
     arm_commit();
     reg_check("CTRL", 1);
@@ -107,7 +109,18 @@ class regs_commit_test extends dr_regs_test_base;
     model.commit_applied();
     reg_check("CTRL", 0);
     reg_check("EVENT_STATUS", 0);
+    check_pair_status(1);
     clear_events();
+
+    // Unpaired again from the next commit on
+    set_reg("PAIR_CTRL", 32'h0);
+  endtask
+
+  // PATH_STATUS bit 8 of every path, with pair mode committed on every pair
+  // that the build has or on none
+  local task check_pair_status(bit committed);
+    for (int p = 0; p < env.paths; p++)
+      reg_check("PATH_STATUS", committed && p < (env.paths & ~1) ? 32'h100 : 32'h0, 32'h100, p);
   endtask
 
   // Shadow writes from the decision cycle on wait for the apply cycle
