@@ -68,7 +68,7 @@ layouts of anything larger and the whole-product synthesis.
 | Two CFR stages with six cancellation generators each, pulse built at configuration time from the active carriers, double-banked pulses switched by configuration epoch | built |
 | Polar hard clipper whose output never exceeds its threshold | built, asserted, proved at reduced size |
 | LUT predistorter with eight branches of 128 complex entries, sample and bin delays up to 15, two banks with structure per bank, refusal of writes to the active or pending bank | built, 52 multipliers |
-| Dual-band pair logic in the units: partner and joint magnitude indices on the one bin grid, an index source per branch stored with the bank's structure, the pair swap of both actuators in one cycle, and pair protection on the sum of both paths' short-window power | built in `dr_dpd_act`, `dr_txout` and `dr_dfe`, not yet reachable from the registers. Common swap proved at small size (`make formal`), no simulation in pair mode (see Known issues) |
+| Dual-band pair logic in the units: partner and joint magnitude indices on the one bin grid, an index source per branch stored with the bank's structure, the pair swap of both actuators in one cycle, and pair protection on the sum of both paths' short-window power | built in `dr_dpd_act`, `dr_txout` and `dr_dfe`, turned on through `PAIR_CTRL` and `STRUCT_SOURCE` of `dr_regs`. Common swap proved at small size (`make formal`), no simulation in pair mode beyond the register tests (see Known issues) |
 | Output gain, ramps, gate, PA protection to backoff within 16 cycles, average and peak power meters | built |
 | AXI4-Lite register file with shadow commit, interrupts, saturating counters, byte-strobe check, C header (`rtl/regs/dr_regs.h`) | built, counter saturation checked by loading counters near the top (`regs_saturation`) |
 | Engine registers, event counters and capture-buffer window forwarded from `dr_regs`, one actuator arbiter per path between software and the loop | built, unit level (`adapt_regs`, `dpd_arb`), top-level register tests, software accesses judged cycle by cycle against the loop's lock (`adapt_sw_lock`), and loads abandoned on a pending bank with the drain that holds the lock (`adapt_lock_drain`) |
@@ -418,7 +418,7 @@ open.
 
 | Issue | Reason |
 |---|---|
-| Dual-band predistortion (pairs of paths, a second observation receiver) is specified in the interface specification, section "Dual-band pairs", and only partly built. Built: the types and fields of `dr_pkg`, the register header, the actuator's partner and joint indices with an index source per branch and the pair swap, and pair protection in `dr_txout`, with the partner wires between paths 2k and 2k+1 in `dr_dfe`. Not built: the pair-mode and index-source registers in `dr_regs` (so pair mode cannot be turned on, and a branch indexes by its own magnitude whatever software writes), the second observation port, the engine's pair captures, alignment, correlation, solve and pair visits, and the engine's pair pulse, which `dr_dfe` ties low. The built pair logic has run in no project test: the common swap is proved on two small actuators (`make formal`) and asserted in `dr_dfe`, and out of pair mode the tests show both units unchanged. The dual-band tests and targets are planned and not in the suite (test plan, section "Dual-band tests") | The feature is built unit by unit behind its specification. The registers, the engine and the tests that turn pair mode on come next |
+| Dual-band predistortion (pairs of paths, a second observation receiver) is specified in the interface specification, section "Dual-band pairs", and only partly built. Built: the types and fields of `dr_pkg`, the register header, `PAIR_CTRL` and `STRUCT_SOURCE` in `dr_regs` (checked by `regs_access`, `regs_reset` and `regs_commit`, which reads `PATH_STATUS` bit 8 after a commit), the actuator's partner and joint indices with an index source per branch and the pair swap, and pair protection in `dr_txout`, with the partner wires between paths 2k and 2k+1 in `dr_dfe`. Not built: the second observation port, the engine's pair captures, alignment, correlation, solve and pair visits, and the engine's pair pulse, which `dr_dfe` ties low. Apart from the register tests, the built pair logic has run in no project test: the common swap is proved on two small actuators (`make formal`) and asserted in `dr_dfe`, and out of pair mode the tests show both units unchanged. The dual-band tests and targets are planned and not in the suite (test plan, section "Dual-band tests") | The feature is built unit by unit behind its specification. The engine and the tests that turn pair mode on come next |
 | The dual-band amplifier model folds the fifth- and seventh-order products of a pair to 368.64 MHz from a band centre, inside each receiver's passband from 88.6 MHz out. The dual-band basis cannot fit them, so they count in a pair's NMSE but not in its ACLR | An artefact of the composite at four times the band rate, on which products fold modulo 2,949.12 MHz. The band offset of 552.96 MHz keeps every product up to the seventh order out of the measured spans (verification description, section "Dual-band amplifier") |
 | `dual_numpy` checks the dual-band amplifier model and basis in NumPy only. No top-level test writes a pair capture yet, so the pair `lstsq` check has run only on records of the NumPy loop, and its receiver isolation check (about -174 dB against a limit of -70 dB) sees only linear leakage, not folded products | The dual-band RTL is not yet in the top level |
 | `dr_txout` and `dr_rx_agc` pass their layouts only with a hold margin of 50 ps, which doubles the hold buffers of `dr_txout` to 8,806. With the 20 ps that `syn/config.mk` gives the other units, fast-corner hold was missed by 20.2 ps (`dr_txout`) and 12.2 ps (`dr_rx_agc`). `syn/config.mk` now sets 50 ps for these two. The passing run of `dr_rx_agc` took it from the file, and the one of `dr_txout` from the command line. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
