@@ -432,7 +432,8 @@ module tb_cap;
       dpd_status[p] = '{
           active_bank: bank[p],
           bank_valid: 2'($urandom),
-          bank_pending: 2'($urandom)
+          bank_pending: 2'($urandom),
+          pair_wait: 1'($urandom)
       };
     end
 
