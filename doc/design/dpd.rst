@@ -286,10 +286,11 @@ After the index sources and the pair swap were added, ``make lint``,
 ``adapt_pending`` and ``dpd_arb``, unchanged. These tests keep every branch
 on its own source and every pair off, so they show that the output and the
 latency did not move. ``tx_dpd_random`` compared 4,530 actuator responses
-with the model. Partner and joint sources and pair swaps have not been run
-in simulation yet. They are covered by the ``pair`` proof and by
-``a_pair_common_swap``, which no current test exercises, because no test
-sets pair mode and the pair pulse is tied low in ``dr_dfe``.
+with the model. Partner and joint sources and the software pair swap run
+in ``tx_pair_swap`` on pair 0 of the two-path build, bit-exact against the
+model, with ``a_pair_common_swap`` on. The swap at the pair pulse is
+covered only by the ``pair`` proof, because the pulse is tied low in
+``dr_dfe`` until the engine's pair visits are built.
 
 An earlier timing check on a one-branch build with the LUTs in flops found
 the worst path from a LUT read address register through its buffer tree
