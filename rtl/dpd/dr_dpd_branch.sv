@@ -1,8 +1,8 @@
 // One actuator branch: picks its sample tap and, from the history of its
 // index source, its bin tap, reads its LUT entry from the bank chosen for the
-// pair, and forms the exact complex product for both lanes. Both banks are read every cycle and the
-// bank tag travels with the pair, so the bank mux after the RAM always
-// matches the structure that chose the taps.
+// pair, and forms the exact complex product for both lanes. Both banks are
+// read every cycle and the bank tag travels with the pair, so the bank mux
+// after the RAM always matches the structure that chose the taps.
 module dr_dpd_branch
   import dr_pkg::*;
 #(

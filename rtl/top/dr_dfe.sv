@@ -260,45 +260,37 @@ module dr_dfe
   logic [CFG.paths-1:0] loop_rsp_valid;
   dr_dpd_rsp_t [CFG.paths-1:0] loop_rsp;
 
-  // Dual-band partners, path p with path p xor 1
+  // Dual-band partners, path p with path p xor 1. Both paths of a pair
+  // compare with the even path's threshold, and a clear on either path of a
+  // pair clears both. The engine's pair pulse is not built yet, so pair
+  // swaps happen only at the frame strobe.
   dr_dpd_power_t [CFG.paths-1:0] partner_power;
   dr_dpd_power_t [CFG.paths-1:0] partner_power_in;
   logic [CFG.paths-1:0] pair_pending;
   logic [CFG.paths-1:0] partner_pending;
   logic [CFG.paths-1:0] pair_swap;
-
-  for (genvar p = 0; p < CFG.paths; p++) begin : g_partner
-    if ((p ^ 1) < CFG.paths) begin : g_paired
-      assign partner_power_in[p] = partner_power[p^1];
-      assign partner_pending[p]  = pair_pending[p^1];
-    end else begin : g_unpaired
-      assign partner_power_in[p] = '0;
-      assign partner_pending[p]  = 1'b0;
-    end
-  end
-
-  // The engine's pair pulse is not built yet, so pair swaps happen only at the
-  // frame strobe
-  assign pair_swap = '0;
-
-  // Pair protection. Both paths of a pair compare with the even path's
-  // threshold, and a clear on either path of a pair clears both.
   logic [CFG.paths-1:0][DR_POWER_W-1:0] pair_threshold;
   logic [CFG.paths-1:0][DR_PROTECT_SUM_W-1:0] protect_sum;
   logic [CFG.paths-1:0][DR_PROTECT_SUM_W-1:0] partner_sum;
   logic [CFG.paths-1:0] pair_protect_clear;
 
-  for (genvar p = 0; p < CFG.paths; p++) begin : g_pair_protect
+  assign pair_swap = '0;
+
+  for (genvar p = 0; p < CFG.paths; p++) begin : g_partner
     localparam int unsigned EVEN = p & ~1;
     localparam int unsigned PARTNER = p ^ 1;
 
     assign pair_threshold[p] = path_cfg[EVEN].txout.protect_threshold;
 
-    if (PARTNER < CFG.paths) begin : g_partner
+    if (PARTNER < CFG.paths) begin : g_paired
+      assign partner_power_in[p] = partner_power[PARTNER];
+      assign partner_pending[p] = pair_pending[PARTNER];
       assign partner_sum[p] = protect_sum[PARTNER];
       assign pair_protect_clear[p] = protect_clear[p] ||
           (path_cfg[p].pair && protect_clear[PARTNER]);
-    end else begin : g_alone
+    end else begin : g_unpaired
+      assign partner_power_in[p] = '0;
+      assign partner_pending[p] = 1'b0;
       assign partner_sum[p] = '0;
       assign pair_protect_clear[p] = protect_clear[p];
     end
