@@ -52,7 +52,7 @@ yosys -l "$out/yosys.log" -q -p "
   hierarchy -check -top $top
   synth -top $top -noabc
   dfflibmap $cells
-  abc -D 2713 $cells -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7*
+  abc -D 2712 $cells -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7*
   opt_clean -purge
   tee -o $out/stat.txt stat $cells $(for lib in $macros; do echo -n " -liberty $lib"; done)
   write_verilog -noattr $out/netlist.v

@@ -48,7 +48,7 @@ case "$stage" in
     [ -f "$summary" ] || fail "no $summary"
     [ -f "$drc" ] || fail "no $drc"
     for key in core_area_um2 utilization_percent "WC setup" "WC hold" "BC setup" "BC hold" \
-      "WC power_mw" "BC power_mw"; do
+      "WC recovery" "WC removal" "BC recovery" "BC removal" "WC power_mw" "BC power_mw"; do
       grep -q "^$key " "$summary" || fail "no $key line in $summary"
     done
     macros=$(awk '$1 == "macros" && $3 == "placed" { print $2 - $4 }' "$summary")
@@ -58,6 +58,10 @@ case "$stage" in
     [ "$macros" -eq 0 ] || fail "$macros macros not placed inside the core"
     echo "route_drc_violations $violations"
     [ "$violations" -eq 0 ] || fail "$violations router DRC violations"
+    # The reset release must be timed: a unit with no recovery or removal
+    # endpoint has lost its reset constraint
+    untimed=$(awk '($2 == "recovery" || $2 == "removal") && $3 == "endpoints" { print $1, $2 }' "$summary")
+    [ -z "$untimed" ] || fail "reset release not timed: $(echo $untimed)"
     negative=$(awk '/ wns_ps / && ($4 + 0 < 0 || $6 + 0 < 0) { print $1, $2 }' "$summary")
     [ -z "$negative" ] || fail "negative slack: $(echo $negative)"
     echo "$stage $top: routed with no DRC violation and no negative setup or hold slack"

@@ -1,6 +1,7 @@
 # Darter-DFE timing constraints, ASAP7 units (ps)
 
-set clk_period 2713
+# 1 / 368.64 MHz is 2,712.67 ps, rounded down
+set clk_period 2712
 set input_max 800
 set input_min 50
 set output_max 800
@@ -29,6 +30,11 @@ set_input_delay -min $input_min -clock io_clk [all_inputs -no_clocks]
 set_output_delay -max $output_max -clock io_clk [all_outputs]
 set_output_delay -min $output_min -clock io_clk [all_outputs]
 
-# rst_n only asserts the reset synchronizer asynchronously, and its release
-# reaches the logic through the synchronizer flops, which are timed
-set_false_path -from [get_ports rst_n]
+# In dr_dfe rst_n drives only the clear pins of the reset synchronizer, so its
+# release, which is asynchronous to clk, is not timed there. Every unit below
+# dr_dfe gets its rst_n from the synchronizer's output flop, so in a unit run
+# rst_n keeps the port delays above and its release is timed by the recovery
+# and removal checks of every flop it clears.
+if { [llength [get_cells -hierarchical -quiet u_reset_sync*]] > 0 } {
+  set_false_path -from [get_ports rst_n]
+}

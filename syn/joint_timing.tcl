@@ -29,6 +29,8 @@ if { [file exists $::env(PLATFORM_DIR)/derate.tcl] } {
   source $::env(PLATFORM_DIR)/derate.tcl
 }
 source $::env(PLATFORM_DIR)/setRC.tcl
+# Only the listed data paths are timed here, and the reset tree is not
+# buffered in a synthesized netlist. The layout runs time the reset release.
 set sta_recovery_removal_checks_enabled 0
 
 # Leaf pins of the given top nets that sit inside one instance, the loads

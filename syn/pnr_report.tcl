@@ -2,6 +2,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
 
 set spef $::env(RESULTS_DIR)/6_final.spef
 if { [file exists $spef] } {
@@ -46,6 +47,29 @@ foreach name {WC BC} {
     puts $out [format "%s %s wns_ps %.1f tns_ps %.1f" $name $check \
       [expr { [sta::worst_slack_scene $scene $min_max] * 1e12 }] \
       [expr { [sta::total_negative_slack_scene_cmd $scene $min_max] * 1e12 }]]
+  }
+  # Reset release: recovery and removal of every flop that rst_n clears
+  foreach {check min_max} {recovery max removal min} {
+    set ends [find_timing_paths -path_group asynchronous -path_delay $min_max -scenes $name \
+      -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint \
+      -sort_by_slack]
+    set worst ""
+    set negative 0.0
+    foreach path_end $ends {
+      set slack [$path_end slack]
+      if { $worst eq "" || $slack < $worst } {
+        set worst $slack
+      }
+      if { $slack < 0 } {
+        set negative [expr { $negative + $slack }]
+      }
+    }
+    if { $worst eq "" } {
+      puts $out [format "%s %s endpoints 0" $name $check]
+    } else {
+      puts $out [format "%s %s wns_ps %.1f tns_ps %.1f endpoints %d" $name $check \
+        [expr { $worst * 1e12 }] [expr { $negative * 1e12 }] [llength $ends]]
+    }
   }
   sta::redirect_string_begin
   report_power -scene $name -digits 6

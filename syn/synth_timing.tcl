@@ -4,8 +4,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# The reset tree is not buffered before placement, so recovery checks on the
-# asynchronous reset pins are left out and only data pins are timed here.
+# The reset tree is not buffered before placement, so recovery and removal
+# of the asynchronous reset pins are left to the layout runs, which time them
+# at both corners. Only data pins are timed here.
 set sta_recovery_removal_checks_enabled 0
 
 set report_file $::env(REPORTS_DIR)/synth_timing.txt
