@@ -1151,9 +1151,10 @@ Visiting the paths
 Path ``p`` is adapting when ``path_cfg[p].enable``,
 ``path_cfg[p].dpd_enable`` and ``ADAPT_CTRL`` bit ``8 + p`` are all set. It
 can be visited when it is adapting, the loop enable is set, ``protect[p]``
-is low and neither of its banks is pending. A converged path is visited
-only when at least ``TRACK_INTERVAL`` cycles have passed since its last
-visit ended. The loop picks the next such path in round robin, starting from
+is low and neither of its banks is pending. A visit starts only on a path
+that can be visited and whose active ``TX_GAIN`` is nonzero (see `Gain
+changes`_). A converged path is visited only when at least
+``TRACK_INTERVAL`` cycles have passed since its last visit ended. The loop picks the next such path in round robin, starting from
 the path after the one it visited last. With no such path the loop stays
 idle.
 
@@ -1462,15 +1463,22 @@ rolled back. Later judgements follow the table as usual. A ``PATH_REF_GAIN``
 write that drops a pending rescale does not restart the judgement.
 
 Two cases differ. When the new gain is zero and the old one is not,
-``G_ref`` becomes zero and is measured again from the next accepted capture.
-When the old gain is zero, ``G_ref`` is left as it is. No ``G_ref`` can be
-measured while the gain is zero, because the observation is then empty, so
-a value held at that time was written by software for the gain that
-follows. This covers the usual start-up, where ``TX_GAIN`` is zero after
-reset and software writes ``PATH_REF_GAIN`` before the first commit. For
-example, a ``G_ref`` of 1.75 written after reset still reads 1.75 after the
-first commit of ``TX_GAIN = 0x4000``, and the first capture is aligned with
-it.
+``G_ref`` becomes zero. A path whose active ``TX_GAIN`` is zero is not
+visited, because its observation then holds only receiver noise while the
+reference, tapped before the gain, passes every reject rule. No capture
+taken at zero gain is therefore judged or sets ``G_ref``, and ``G_ref`` is
+measured again from the first accepted capture after the gain returns.
+When the old gain is zero, ``G_ref`` is left as it is. A value held at
+that time is either the zero of the cut or was written by software for the
+gain that follows. This covers the usual start-up, where ``TX_GAIN`` is
+zero after reset and software writes ``PATH_REF_GAIN`` before the first
+commit. For example, a ``G_ref`` of 1.75 written after reset still reads
+1.75 after the first commit of ``TX_GAIN = 0x4000``, and the first capture
+is aligned with it. A converged path whose gain is cut from ``0x4000`` to
+zero reads a ``G_ref`` of zero after the rescale and is skipped while the
+gain stays zero. When ``0x4000`` is committed again, its next visit
+measures ``G_ref`` from the first accepted capture, with the predistorter
+left as it was.
 
 Protection during adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2142,6 +2150,8 @@ Protection, gain and commands on a pair
 * The update step checks, at the last beat of the visit's last solve, that
   both paths can still be visited. A trip after that does not stop the pair load
   or its pulse. It is handled at the next idle point as above.
+* A pair visit starts only while the active ``TX_GAIN`` of both paths is
+  nonzero.
 * A ``G_ref`` rescale pending on either path ends the pair visit at the
   settle step or at the capture response, as `Gain changes`_ says for a
   single path.
