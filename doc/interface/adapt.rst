@@ -571,6 +571,10 @@ The last sample of either buffer is in cycle
 ``C = S + ceil(D / 2) + N / 2 - 1``. For ``N = 8,192`` and ``D = 5`` that is
 ``S + 4,098``.
 
+At the ports of ``dr_dfe``, observation sample ``n`` is ``obs_data`` stream
+sample ``2S + D + n``, with ``S`` the cycle in which reference sample 0 is at
+the actuator input.
+
 Reject causes
 ~~~~~~~~~~~~~
 

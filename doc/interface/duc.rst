@@ -92,7 +92,7 @@ holds:
 * ``en[c]`` was low in cycle ``t-1``, or ``t`` is the first cycle after reset,
 * ``rate[c]`` differs from its value in cycle ``t-1``,
 * ``frame_strobe`` was high in cycle ``t-1`` and the last pull slot of the
-  carrier in ``RUN`` was an underflow.
+  current run in ``RUN`` was an underflow.
 
 A start empties the FIFO, clears the debt, puts the carrier in ``FILL`` and
 begins a new *run* whose first cycle is ``t``. A carrier whose ``en[c]`` is

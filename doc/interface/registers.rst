@@ -18,7 +18,8 @@ register resets to zero except ``ID`` and ``BUILD``. Bits not named in the
 tables read zero and ignore writes. A per-path bit of a path that the build
 does not have (in ``PATH_ENABLE`` and in ``ADAPT_CTRL`` bits 15:8) reads
 zero and ignores writes, and so does a ``PAIR_CTRL`` bit of a pair whose odd
-path the build does not have.
+path the build does not have. The path bits of ``IRQ_ENABLE`` are stored for
+all eight paths.
 
 Transfer timing
 ---------------
@@ -563,5 +564,5 @@ cycle and belongs to the next commit, as other shadow writes do. The page
 takes one request at a time, so a page read waits behind a held page write.
 
 A build without receive chains (``CFG.rx_chains = 0``) answers every address
-from ``0x0A000`` to ``0x0AFFF`` with ``OKAY``. Reads return zero and writes
-change nothing.
+from ``0x0A000`` to ``0x0AFFF`` with ``OKAY`` and with the timing of a
+forwarded page access. Reads return zero and writes change nothing.
