@@ -106,10 +106,11 @@ Targets
      - No chip area or no worst slack in the reports
    * - ``pnr``
      - The OpenROAD flow to the end on one module (``PNR_TOP``), then
-       ``syn/pnr_report.tcl`` for area, utilization, setup and hold slack
-       and power at both corners
-     - A missing report or summary line, a router DRC violation, or
-       negative setup or hold slack at either corner
+       ``syn/pnr_report.tcl`` for area, utilization, setup, hold, recovery
+       and removal slack and power at both corners
+     - A missing report or summary line, a router DRC violation, recovery
+       or removal without a timed endpoint, or negative setup, hold,
+       recovery or removal slack at either corner
    * - ``mutants``
      - The fault table rows of the units that are in CI
      - A fault that no test catches
@@ -204,8 +205,14 @@ is that ``abc`` cannot optimize across a kept boundary, so a path that
 crosses one is timed as written in the RTL. Set ``SYNTH_HIERARCHICAL=0`` on
 the make command line for a flat run. The memory macros (``fakeram7_*`` and ``fakeregfile_*``) are given by
 their LEF and liberty files, have a placement halo of 2 um and no GDS. The clock
-is 2.713 ns, and every input and output has its own minimum (50 ps) and maximum
-(800 ps) delay.
+period is 2,712 ps (1 / 368.64 MHz is 2,712.67 ps, rounded down), and every
+input and output has its own minimum (50 ps) and maximum (800 ps) delay. The
+only exception is a false path from ``rst_n`` in ``dr_dfe``, where it drives
+nothing but the clear pins of the reset synchronizer, so its release is
+asynchronous to the clock. Every unit below ``dr_dfe`` gets its reset from the
+synchronizer's output flop, so in a unit run ``rst_n`` has the port delays of
+any other input, and the layout times its release by the recovery and removal
+checks of every flop it clears.
 
 The port delays are given against a virtual clock, ``io_clk``, whose source
 latency is the insertion delay of a laid-out clock tree (250 ps, as
@@ -217,9 +224,7 @@ input a hold violation of the whole insertion delay, and the resizer filled
 ``dr_cap`` with over 7,000 hold buffers before it gave up. Before placement
 both clocks carry the same latency, so every slack is as it was. The latest
 output arrival in ``synth_timing.txt`` is counted from the clock edge at
-the launching flop. The only exception is a false path from ``rst_n``, whose
-assertion is asynchronous and whose release is timed through the reset
-synchronizer. The product top is ``dr_dfe`` (``SYNTH_TOP``) and the layout is
+the launching flop. The product top is ``dr_dfe`` (``SYNTH_TOP``) and the layout is
 run on one path, ``dr_path`` (``PNR_TOP``). A file list may name other lists
 with ``-f``, so the engine units run as, for example,
 ``make synth SYNTH_TOP=dr_solve FLOW_F=rtl/adapt/dr_engine.f``.
@@ -233,8 +238,9 @@ map to logic, so ``syn/config.mk`` raises the limit to 32,768 bits.
 After synthesis, ``syn/synth_timing.tcl`` loads the netlist in OpenROAD and
 writes ``synth_timing.txt`` beside the flow's reports. It times setup at the
 slow corner with an ideal clock and no wire load, and it leaves out the
-recovery checks of the asynchronous reset pins, because the reset net is
-not buffered before placement. Only data pins are therefore timed. The
+recovery and removal checks of the asynchronous reset pins, because the
+reset net is not buffered before placement. Only data pins are therefore
+timed, and the reset release is left to the layout. The
 report gives, per unit (the first two levels of the instance path, whether
 joined by the dot of a flattened name or the slash of a kept module), the
 cells, their area, the worst slack, the number of failing endpoints, and
@@ -270,10 +276,12 @@ After the flow's last step, ``syn/pnr_report.tcl`` loads the final
 database with the extracted parasitics and writes ``pnr_summary.txt`` beside
 the flow's reports. It gives the core area, the cell area over it as the
 utilization, the worst and total negative setup and hold slack at the slow
-(``WC``) and fast (``BC``) corners, and the total power at each corner with
+(``WC``) and fast (``BC``) corners, the same for recovery and removal with
+the number of endpoints they time, and the total power at each corner with
 the default switching activity of the inputs. ``syn/check_flow.sh`` adds
 the violation count of the router's DRC report and fails on any missing line,
-on a violation or on negative slack.
+on a violation, on negative slack, and on recovery or removal without an
+endpoint, because then the reset release was not timed.
 
 The whole product cannot be laid out on this machine. The flow routes about
 30,000 cells an hour and needs about 18 GB for 60,000 cells, while the
@@ -283,7 +291,9 @@ take some 280 hours. Layout is therefore run on
 units, ``dr_txout`` for the standard cells and ``dr_dpd_branch`` for the
 register-file macros. The macros are placed by the flow's macro placer with
 a halo of 2 um, and the platform's power grid ties their M4 pins to the M5
-stripes.
+stripes. Every layout below was run with the earlier constraints, which had a
+2,713 ps clock and a false path from ``rst_n`` in every run, so none of them
+timed the reset release and their summaries have no recovery or removal lines.
 
 .. list-table:: ``make pnr PNR_TOP=dr_txout``, first run
    :header-rows: 1
@@ -406,7 +416,8 @@ Synthesis results
 
 The units of one path and the shared blocks were run one after the other
 by ``make synth-units`` on one core of the shared machine, the engine units
-with ``FLOW_F=rtl/adapt/dr_engine.f``. Area is the flow's chip area in um2
+with ``FLOW_F=rtl/adapt/dr_engine.f``. Every run in this section used the
+earlier 2,713 ps clock. Area is the flow's chip area in um2
 and includes the macros at their liberty area. Slack is the worst setup
 slack before placement at the slow corner, data pins only, and the latest
 output is the arrival at an output port, input delay included. The commit
@@ -598,7 +609,7 @@ on ``d5a5fbd`` (it was 144,163 cells and 23,094 um2 with +1,263 ps on
      - 116
      - ``df5de7f``
 
-Every unit meets 2,713 ps before placement. The DUC units, which fail by
+Every unit met 2,713 ps before placement. The DUC units, which fail by
 up to 63,985 ps under ``make area`` (section "Quick area and timing"), meet
 once the flow buffers their fanout, and ``dr_duc`` as a whole keeps
 +835 ps. ``dr_cfr`` itself was not run. Its parts add up to 415,655 cells
@@ -818,8 +829,8 @@ comes from or goes to any other unit becomes a port of ``dr_joint``, so
 ``syn/constraint.sdc`` applies unchanged. ``syn/joint_timing.tcl`` then
 links the three ``make synth`` netlists (``1_2_yosys.v``) under it in
 OpenROAD with the liberty files, corners and constraints of the unit runs,
-and times setup at the slow corner with an ideal clock and no wires, as
-``syn/synth_timing.tcl`` does.
+and times setup at the slow corner with an ideal clock and no wires, on
+data pins only, as ``syn/synth_timing.tcl`` does.
 
 For every listed path, the worst path through the unit's input pins and
 then its output pins is found, along with the worst path that ends in each
@@ -1016,8 +1027,8 @@ Quick area and timing
 
 ``make area AREA_TOP=<module>`` (``syn/area.sh``) is a short run outside the
 flow. Yosys reads the product file list, keeps the hierarchy, maps the flops
-with ``dfflibmap`` and the logic with ``abc -D 2713`` to the ASAP7
-slow-corner RVT cells, and OpenSTA times the netlist at 2,713 ps with an
+with ``dfflibmap`` and the logic with ``abc -D 2712`` to the ASAP7
+slow-corner RVT cells, and OpenSTA times the netlist at 2,712 ps with an
 ideal clock, data pins only. Areas include the macros at their liberty area.
 Its ``timing.txt`` gives the worst slack, failing endpoints and endpoints of
 every instance two levels down, the total of failing endpoints, the 500

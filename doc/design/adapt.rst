@@ -209,12 +209,12 @@ eight paths, so we kept the exact squares rather than trade them for a
 cheaper estimate of the power.
 
 ``make area AREA_TOP=dr_cap`` maps the unit to the ASAP7 slow-corner RVT
-cells and times it at 2,713 ps before placement. It gives 9,869 cells and
-28,195 um2, of which 26,831 um2 are the eight macros, and the worst setup
-slack is +821 ps. The tap mux is steered by a one-hot copy of the path,
-because in that run each bit of the binary path drove about 570 mux inputs
-unbuffered and missed by 170 ps. The full flow (``make synth``) has not been
-run on ``dr_cap``.
+cells and times it before placement. At the earlier clock of 2,713 ps it
+gave 9,869 cells and 28,195 um2, of which 26,831 um2 are the eight macros,
+and a worst setup slack of +821 ps. The tap mux is steered by a one-hot
+copy of the path, because in that run each bit of the binary path drove
+about 570 mux inputs unbuffered and missed by 170 ps. The full flow
+(``make synth``) has not been run on ``dr_cap``.
 
 Verification
 ~~~~~~~~~~~~
@@ -398,10 +398,10 @@ Timing
 
 ``make synth SYNTH_TOP=dr_solve FLOW_F=rtl/adapt/dr_engine.f`` runs the
 stock flow to a mapped netlist and times it before placement (see the flow
-notes, section "Synthesis and layout"). Every endpoint meets 2,713 ps. The
-figures below were taken on the solver before it was split into
-``dr_solve_seq`` and ``dr_solve_datapath``, and the flow has not been run
-on the split RTL yet.
+notes, section "Synthesis and layout"). Every endpoint met the 2,713 ps
+of that run. The figures below were taken on the solver before it was
+split into ``dr_solve_seq`` and ``dr_solve_datapath``, and the flow has
+not been run on the split RTL yet.
 
 .. list-table:: dr_solve after synthesis, slow corner, data pins only
    :header-rows: 1

@@ -13,14 +13,15 @@ over AXI4-Lite through shadow registers committed at the frame strobe.
 Release 1.0 covers the transmit paths and the shared adaptation engine,
 complete and tested at the top level on two and eight paths. The closed loop
 meets its ACLR, NMSE and cycle targets on one path and its ACLR and NMSE
-targets on all eight paths at once, and every unit meets 368.64 MHz before
-placement in the flow's synthesis (see Measured results and Area and
-timing). The receive chain is the first of the later features. It runs on
+targets on all eight paths at once, and every unit met the earlier clock
+of 2,713 ps before placement in the flow's synthesis (see Measured results
+and Area and timing). The receive chain is the first of the later features. It runs on
 every path of the product and is bit-exact against the reference model at
 the top level on two and eight paths, and its NumPy figures meet the
 customer's targets, with the gain control in manual and in automatic mode.
-Four unit layouts pass sign-off at both corners (`dr_dpd_branch`, `dr_cap`,
-`dr_txout` and the receive gain control `dr_rx_agc`). The known issues list what is missing or missed, among them
+Four unit layouts passed sign-off at both corners (`dr_dpd_branch`, `dr_cap`,
+`dr_txout` and the receive gain control `dr_rx_agc`) under the earlier
+constraints, which did not time the reset release. The known issues list what is missing or missed, among them
 layouts of anything larger and the whole-product synthesis.
 
 ```
@@ -244,7 +245,8 @@ composite rms, with four 30.72 MS/s carriers on path 0.
 Area per path sets the die size. The figures below come from the OpenROAD
 flow's own synthesis with ASAP7 (`make synth SYNTH_TOP=<unit>`, run back to
 back by `make synth-units`, engine units with `FLOW_F=rtl/adapt/dr_engine.f`),
-timed at the slow corner at 2,713 ps before placement, data pins only. Areas
+timed at the slow corner before placement, data pins only, with the earlier
+clock of 2,713 ps. Areas
 are in um2 and include the memory macros at their liberty area. The flow
 notes ("Build and flow", section "Synthesis results") give every run with its
 commit and the latest output arrival of each unit.
@@ -271,7 +273,7 @@ commit and the latest output arrival of each unit.
 | `dr_path`, a whole path, with its actuator arbiter | 959,704 | 132,113 | +933 | 0 of 92,659 |
 | `dr_rx_path`, a whole receive path (one per path) | 417,537 | 57,232 | +656 | 0 of 46,788 |
 
-Every unit meets 2,713 ps before placement. The dual-band pair logic took `dr_dpd_act` from 144,163 cells and 23,094 um2 (`7cdfa7e`) to 153,409 cells and 24,288 um2 (`d5a5fbd`), both with +1,263 ps, and `dr_txout` from 29,157 cells and 3,723 um2 (+463 ps) to 29,675 cells and 3,814 um2 (+375 ps), all runs of `make synth SYNTH_TOP=<unit>`. The path sums below are from before the pair logic. One path, as a sum of the unit
+Every unit met 2,713 ps before placement. The dual-band pair logic took `dr_dpd_act` from 144,163 cells and 23,094 um2 (`7cdfa7e`) to 153,409 cells and 24,288 um2 (`d5a5fbd`), both with +1,263 ps, and `dr_txout` from 29,157 cells and 3,723 um2 (+463 ps) to 29,675 cells and 3,814 um2 (+375 ps), all runs of `make synth SYNTH_TOP=<unit>`. The path sums below are from before the pair logic. One path, as a sum of the unit
 runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`, `dr_cfr_pulse`,
 `dr_clip`, `dr_dpd_act` and `dr_txout`), is 936,245 cells and 128,784 um2.
 The whole `dr_path`, synthesized as one unit with its actuator arbiter, is
@@ -357,7 +359,10 @@ against the virtual I/O clock of the constraints (flow notes, section
 "Synthesis and layout"), which took the worst hold slack that `dr_cap`
 had to repair from -528 ps to -293 ps and let it through clock tree
 synthesis. The `dr_dpd_branch` run that passed
-still had the port delays against the clock at the port.
+still had the port delays against the clock at the port. Every layout in
+the table ran at 2,713 ps with a false path from `rst_n`, so none of them
+timed the reset release, which the layout summary now reports as recovery
+and removal at both corners.
 
 The whole product is not laid out on this machine. At about 8.5 million
 cells it would take some 280 hours to route at the flow's rate here.
