@@ -67,7 +67,8 @@ receive registers read zero.
    * - ``irq``
      - out
      - 1
-     - Level, OR of the enabled interrupt status bits
+     - Level, OR of the enabled interrupt status bits, one cycle after the
+       status and enable bits it combines
    * - ``s_axis_car_tvalid``, ``s_axis_car_tready``
      - in, out
      - ``[P-1:0][C-1:0]``

@@ -1528,9 +1528,12 @@ also counts in its ``CNT_EVENT`` counter.
    * - ``0x09004``
      - ``ADAPT_STATUS``
      - RO
-     - 0 busy, 3:1 current path, 6:4 phase (0 idle, 1 settle, 2 capture,
-       3 align, 4 correlate, 5 solve, 6 update), 7 pair visit (the current
-       path is the even path of the pair), 15:8 converged per path
+     - 0 busy, 3:1 path of the running visit or rollback, or while idle of
+       the latest visit, rollback, ``G_ref`` rescale or protection trip
+       taken at the idle point (0 after reset), 6:4 phase (0 idle,
+       1 settle, 2 capture, 3 align, 4 correlate, 5 solve, 6 update),
+       7 pair visit (the path field is the even path of the pair), 15:8
+       converged per path
    * - ``0x09008``
      - ``ADAPT_STEP``
      - RW
