@@ -3,8 +3,8 @@ Verification
 ============
 
 The top-level testbench drives one ``dr_dfe`` instance from plain
-SystemVerilog classes. ``tb_top`` owns the clock (2,712 ps, the nearest whole
-picoseconds to 368.64 MHz), the reset, one interface per port group and the
+SystemVerilog classes. ``tb_top`` owns the clock (2,712 ps, the period of
+368.64 MHz rounded down to whole picoseconds), the reset, one interface per port group and the
 instance, built with ``CFG.paths`` set by its ``PATHS`` parameter and every
 other field at the product value. A test is a class derived from
 ``dr_test_base``, picked at run time with ``+TEST=<name>``. Every run starts

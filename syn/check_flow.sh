@@ -64,7 +64,7 @@ case "$stage" in
     [ -z "$untimed" ] || fail "reset release not timed: $(echo $untimed)"
     negative=$(awk '/ wns_ps / && ($4 + 0 < 0 || $6 + 0 < 0) { print $1, $2 }' "$summary")
     [ -z "$negative" ] || fail "negative slack: $(echo $negative)"
-    echo "$stage $top: routed with no DRC violation and no negative setup or hold slack"
+    echo "$stage $top: routed with no DRC violation and no negative setup, hold, recovery or removal slack"
     ;;
   *)
     fail "unknown stage"
