@@ -51,6 +51,11 @@ case "$stage" in
       "WC recovery" "WC removal" "BC recovery" "BC removal" "WC power_mw" "BC power_mw"; do
       grep -q "^$key " "$summary" || fail "no $key line in $summary"
     done
+    # 1 / 368.64 MHz is 2,712.67 ps, and the constraint must not be slower
+    period=$(awk '$1 == "clock_period_ps" { print $2 }' "$summary")
+    [ -n "$period" ] || fail "no clock period in $summary"
+    awk -v period="$period" 'BEGIN { exit !(period > 0 && period <= 2712.67) }' ||
+      fail "clock period $period ps is slower than 368.64 MHz"
     macros=$(awk '$1 == "macros" && $3 == "placed" { print $2 - $4 }' "$summary")
     [ -n "$macros" ] || fail "no macro line in $summary"
     violations=$(grep -c 'violation type' "$drc")

@@ -20,6 +20,7 @@ set core [$block getCoreArea]
 set core_area [expr { double([$core dx]) * [$core dy] / $dbu / $dbu }]
 set design_area [expr { [rsz::design_area] * 1e12 }]
 puts $out "parasitics $parasitics"
+puts $out [format "clock_period_ps %.2f" [get_property [get_clocks clk] period]]
 puts $out [format "core_area_um2 %.1f" $core_area]
 puts $out [format "design_area_um2 %.1f" $design_area]
 puts $out [format "utilization_percent %.1f" [expr { 100.0 * $design_area / $core_area }]]
