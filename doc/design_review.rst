@@ -46,7 +46,8 @@ First review
        new epoch reaches its detector, and an unfinished build defers the
        whole commit with a status bit.
      - ``cfr_restart`` and ``cfr_stages`` (unit), ``tx_cfr_first``,
-       ``tx_cfr_retune`` and ``tx_late_arm`` (top level)
+       ``tx_cfr_retune``, ``tx_late_arm`` and ``tx_build_restart`` (top
+       level)
    * - R3
      - In frame-commit mode the loop cannot see a pending swap, judges the
        old set as the new one and rewrites the pending bank, which can go

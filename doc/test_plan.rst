@@ -169,9 +169,10 @@ and commit tests (``tx_retune``, ``tx_cfr_retune``, ``tx_window_change``,
 ``tx_late_arm``, and ``regs_commit`` and ``regs_shadow`` above) draw from the
 same classes and hold their directed values with inline constraints, so
 their carriers and unused windows change with the seed.
-``make regress SEEDS=<n>`` runs these tests and ``tx_clamp`` over seeds 1
-to ``n``. The other tests that set up random carriers draw each one from
-``dr_rand_carrier`` with its centre inside plus or minus 150 MHz and a
+``make regress SEEDS=<n>`` runs these tests, ``tx_clamp`` and
+``tx_build_restart`` over seeds 1 to ``n``. The other tests that set up
+random carriers draw each one from ``dr_rand_carrier`` with its centre
+inside plus or minus 150 MHz and a
 gain from ``0x1800`` to ``0x4000``, at any rate or held at 122.88 MS/s.
 
 Every transmit test also checks how much it compared. Every path cycle
@@ -363,6 +364,36 @@ nonzero values stays as well.
        boundary, and both stages of every path must have a valid pulse,
        with ``PATH_STATUS`` against the model and the DAC bit-exact
        throughout
+   * - ``tx_build_restart``
+     - Pulse builds restarted by ``CAR_CFG`` and ``CAR_NCO`` writes while
+       the commit is armed, with a frame of 4,096 cycles, one window, and
+       carrier 0 at 122.88 MS/s and carrier 1 at 61.44 MS/s on both paths
+       with both CFR stages on and the clipper off. A directed round first
+       repeats a reported case on path 0: carrier 0 at gain ``0x4000`` and
+       carrier 1 at ``0x3000``, thresholds 9,000 and 8,000 with half
+       windows 16 and 20, the arm in cycle ``w``, a ``CAR_CFG`` write of
+       carrier 0 to gain ``0x2800`` in ``w + 12`` and a ``CAR_NCO`` write
+       of carrier 1 in ``w + 13``. Thirteen rounds drawn by
+       ``dr_rand_restart_chain`` follow, each an arm and 2 to 6 carrier
+       writes, mostly back to back or a few cycles apart and sometimes up
+       to 40. The first write falls before the first tap write, in its
+       cycle, during the tap writes or in the cycle of the last one, so
+       each build phase is drawn at least once. Twice over, each
+       restart-count bin is taken at the next boundary once and deferred
+       once, by a last write 1 to 554 cycles before the decision, and a
+       second chain then writes again in the frame after. One more round
+       ends with both carriers of path 0 at gain zero, so its build has
+       ``D = 0`` and leaves the pulse invalid, and the round after it must
+       build a valid pulse. Every decision, ``COMMIT_DEFERRED`` and
+       ``PATH_STATUS`` are checked against the model, every DAC sample is
+       compared bit-exact, and the test counts the TX windows checked per
+       epoch and fails when none was, or when an epoch had no window on
+       path 0 or, with a valid pulse, no CFR peak. ``cg_restart`` and
+       ``cg_restart_gap`` in the test's class sample the writes per chain
+       against the build phase, the deferral and whether the build
+       follows a deferred or invalid one, and every gap and register
+       kind. The drawn rounds fill both groups on every seed, because the
+       first long chain taken at its boundary holds one gap of each bin
    * - ``tx_peak_clear``
      - 400 ``METER_PEAK`` reads in bursts of eight with random valid gaps
        while the signal is on. Each read must return the largest power from

@@ -6,7 +6,7 @@
 
 SEEDS ?= 10
 REGRESS_TESTS ?= tx_random tx_random_p8 tx_dpd_random tx_retune tx_cfr_retune tx_late_arm \
-  tx_window_change tx_clamp regs_commit regs_shadow $(DR_REGRESS_RX_TESTS)
+  tx_window_change tx_clamp tx_build_restart regs_commit regs_shadow $(DR_REGRESS_RX_TESTS)
 
 # Receive tests that draw their settings from the seed
 DR_REGRESS_RX_TESTS := rx_basic rx_agc_leakage rx_frame_switch rx_disable_held rx_reset \

@@ -38,6 +38,10 @@ $(eval $(call dr_tb_test,tx_first_strobe_take,tx_first_strobe_take,tx_p2,$(DR_TX
 # Build requests just before a commit decision, and clearing peak-meter reads in traffic
 TESTS += tx_near_decision tx_peak_clear
 $(eval $(call dr_tb_test,tx_near_decision,tx_near_decision,tx_p2,$(DR_TX_PLUSARGS)))
+
+# Pulse builds restarted by carrier writes while the commit is armed
+TESTS += tx_build_restart
+$(eval $(call dr_tb_test,tx_build_restart,tx_build_restart,tx_p2,$(DR_TX_PLUSARGS)))
 $(eval $(call dr_tb_test,tx_peak_clear,tx_peak_clear,tx_p2,$(DR_TX_PLUSARGS)))
 
 # Pair 0 in pair mode: software pair swaps and protection on the summed power

@@ -168,6 +168,10 @@ class dr_tx_listener extends dr_listener;
   virtual function void after_step(longint n);
   endfunction
 
+  // Called after the DAC pair of path p in cycle n has been scored
+  virtual function void sample_scored(int p, longint n, dr_pair_t expected, logic [1:0][31:0] seen);
+  endfunction
+
   // Runs the model over every edge before the current one. A write that
   // took effect at the end of cycle n - 1 is applied just before step n,
   // because its bvalid may only be seen at edge n.
@@ -202,6 +206,7 @@ class dr_tx_listener extends dr_listener;
             lanes[1] = out[p].lane[1];
             scoreboard.compare_valid(p, n, 1'b1, dac[p][n].valid);
             scoreboard.compare(p, n, lanes, dac[p][n].data);
+            sample_scored(p, n, out[p], dac[p][n].data);
           end
         end
       end
