@@ -1735,9 +1735,11 @@ reasonable run time:
        NCO sync, underflow with the debt and restart rules, and image and
        spur levels in NumPy
    * - ``cfr_random``, ``cfr_burst``, ``cfr_windows``, ``cfr_edges``,
-       ``cfr_stages``, ``cfr_restart``, ``cfr_reset``
+       ``cfr_stages``, ``cfr_restart``, ``cfr_quick_restarts``,
+       ``cfr_reset``
      - ``dr_cfr`` bit-exact, generator exhaustion, window edges, stage
-       counts, pulse rebuilds and reset (see CFR bench checks)
+       counts, pulse rebuilds, restarts while the reciprocal still owes
+       answers to earlier builds, and reset (see CFR bench checks)
    * - ``regs_tdd``
      - ``dr_regs`` and ``dr_tdd`` together against ``dr_tdd_model`` and
        ``dr_regs_model`` (see TDD bench checks)

@@ -339,7 +339,7 @@ module dr_cfr_det
 
   assign root_req_valid = (peak_4 || waiting_q) && root_free;
   assign root_req.power = waiting_q ? waiting_power_q : power_4;
-  assign root_req.tag   = '{user: dr_cfr_root_user_e'(STAGE), generation: 1'b0};
+  assign root_req.tag   = '{user: dr_cfr_root_user_e'(STAGE)};
   assign root_mine      = root_rsp_valid && root_rsp.tag.user == dr_cfr_root_user_e'(STAGE);
   assign root_valid     = root_pending_q[ROOT_DELAY-1];
   assign root_tag       = root_tag_q[ROOT_DELAY-1];

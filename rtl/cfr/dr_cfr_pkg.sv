@@ -46,10 +46,7 @@ package dr_cfr_pkg;
     DR_CFR_ROOT_BUILD  = 2'd2
   } dr_cfr_root_user_e;
 
-  typedef struct packed {
-    dr_cfr_root_user_e user;
-    logic              generation;
-  } dr_cfr_root_tag_t;
+  typedef struct packed {dr_cfr_root_user_e user;} dr_cfr_root_tag_t;
 
   typedef struct packed {
     logic [DR_POWER_W-1:0] power;

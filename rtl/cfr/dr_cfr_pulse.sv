@@ -4,7 +4,8 @@
 // gives the real centre sum D, whose reciprocal comes from the path's shared
 // dr_rsqrt ahead of any detector, and every later tap is scaled by it and
 // written twice (tap and its conjugate mirror) into the idle bank of the
-// shared table. A new build_start restarts from scratch.
+// shared table. A new build_start restarts from scratch, and the answers
+// still owed to abandoned builds are counted and dropped.
 module dr_cfr_pulse
   import dr_pkg::*;
   import dr_cfr_pkg::*;
@@ -45,6 +46,13 @@ module dr_cfr_pulse
   localparam int unsigned SINE_INDEX_W = 12;
   localparam int unsigned QUARTER_W = 10;
 
+  // A build asks for its reciprocal ROOT_GAP cycles after build_start, so two
+  // requests are at least that far apart and no more than ROOT_FLIGHT_MAX are
+  // in the reciprocal at once.
+  localparam int unsigned ROOT_GAP = 10;
+  localparam int unsigned ROOT_FLIGHT_MAX = (DR_CFR_RSQRT_LATENCY + ROOT_GAP - 1) / ROOT_GAP;
+  localparam int unsigned ROOT_FLIGHT_W = $clog2(ROOT_FLIGHT_MAX + 1);
+
   typedef enum logic [2:0] {
     BUILD_IDLE   = 3'd0,
     BUILD_CENTRE = 3'd1,
@@ -79,7 +87,6 @@ module dr_cfr_pulse
   logic         [TAP_INDEX_W-1:0]              tap_q;
   logic         [            1:0]              slot_q;
   logic         [   CARRIERS-1:0][PHASE_W-1:0] theta_q;
-  logic                                        generation_q;
   logic                                        issue;
   logic                                        hold_release;
   logic                                        last_write;
@@ -95,17 +102,15 @@ module dr_cfr_pulse
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= BUILD_IDLE;
-      tap_q        <= '0;
-      slot_q       <= '0;
-      theta_q      <= '0;
-      generation_q <= 1'b0;
+      state_q <= BUILD_IDLE;
+      tap_q   <= '0;
+      slot_q  <= '0;
+      theta_q <= '0;
     end else if (build_start) begin
-      state_q      <= BUILD_CENTRE;
-      tap_q        <= '0;
-      slot_q       <= '0;
-      theta_q      <= '0;
-      generation_q <= ~generation_q;
+      state_q <= BUILD_CENTRE;
+      tap_q   <= '0;
+      slot_q  <= '0;
+      theta_q <= '0;
     end else begin
       if (issue) begin
         theta_q[slot_q] <= theta_q[slot_q] + carrier_step_q[slot_q];
@@ -268,7 +273,6 @@ module dr_cfr_pulse
   // The shared reciprocal serves the builder first
   logic                  root_pending_q;
   logic [DR_POWER_W-1:0] root_power_q;
-  logic                  root_generation_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) root_pending_q <= 1'b0;
@@ -276,25 +280,43 @@ module dr_cfr_pulse
   end
 
   always_ff @(posedge clk) begin
-    if (centre_done) begin
-      root_power_q      <= DR_POWER_W'(real_5[31:0]);
-      root_generation_q <= generation_q;
-    end
+    if (centre_done) root_power_q <= DR_POWER_W'(real_5[31:0]);
   end
 
   assign root_req_valid = root_pending_q;
   assign root_req.power = root_power_q;
-  assign root_req.tag   = '{user: DR_CFR_ROOT_BUILD, generation: root_generation_q};
+  assign root_req.tag   = '{user: DR_CFR_ROOT_BUILD};
 
-  logic        root_accept;
+  // The reciprocal answers in order, and a build asks only after its own
+  // build_start, so every answer still owed at a restart belongs to an
+  // abandoned build. We drop exactly that many before taking one.
+  logic                     root_answer;
+  logic [ROOT_FLIGHT_W-1:0] root_flight_q;
+  logic [ROOT_FLIGHT_W-1:0] root_flight_d;
+  logic [ROOT_FLIGHT_W-1:0] root_stale_q;
+  logic                     root_accept;
+
+  assign root_answer = root_rsp_valid && root_rsp.tag.user == DR_CFR_ROOT_BUILD;
+  assign root_flight_d = root_flight_q + ROOT_FLIGHT_W'(root_req_valid) - ROOT_FLIGHT_W'(root_answer);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_flight_q <= '0;
+      root_stale_q  <= '0;
+    end else begin
+      root_flight_q <= root_flight_d;
+      if (build_start) root_stale_q <= root_flight_d;
+      else if (root_answer && root_stale_q != '0) root_stale_q <= root_stale_q - ROOT_FLIGHT_W'(1);
+    end
+  end
+
+  assign root_accept = root_answer && root_stale_q == '0 && state_q == BUILD_RECIP;
+
   logic        square_valid;
   logic [31:0] root_square;
   logic [ 3:0] shift_q;
   logic        ok_q;
   logic [15:0] reciprocal_q;
-
-  assign root_accept = root_rsp_valid && root_rsp.tag.user == DR_CFR_ROOT_BUILD &&
-      root_rsp.tag.generation == generation_q && state_q == BUILD_RECIP;
 
   always_ff @(posedge clk) begin
     if (root_accept) begin
@@ -390,6 +412,57 @@ module dr_cfr_pulse
   a_start_busy :
   assert property (@(posedge clk) disable iff (!rst_n) build_start |-> build_busy ##1 build_busy)
   else $error("dr_cfr_pulse: build_start did not raise build_busy");
+
+  // Answers owed to abandoned builds
+  a_root_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) root_flight_q <= ROOT_FLIGHT_W'(ROOT_FLIGHT_MAX))
+  else $error("dr_cfr_pulse: %0d reciprocal requests in flight", root_flight_q);
+
+  a_root_stale_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) root_stale_q <= root_flight_q)
+  else $error("dr_cfr_pulse: more answers to drop than requests in flight");
+
+  a_root_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) root_answer |-> root_flight_q != '0)
+  else $error("dr_cfr_pulse: reciprocal answer without a request");
+
+  // Cycles since the last build_start and the last request, saturating
+  int unsigned since_start;
+  int unsigned since_request;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start   <= '1;
+      since_request <= '1;
+    end else begin
+      if (build_start) since_start <= 1;
+      else if (since_start != '1) since_start <= since_start + 1;
+      if (root_req_valid) since_request <= 1;
+      else if (since_request != '1) since_request <= since_request + 1;
+    end
+  end
+
+  a_root_request_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) root_req_valid |-> since_request >= ROOT_GAP)
+  else $error("dr_cfr_pulse: reciprocal requests %0d cycles apart", since_request);
+
+  // The answer a build takes is the one to its own request, which left
+  // ROOT_GAP cycles after its build_start, and it never misses that answer
+  a_root_own_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   root_accept && !build_start |-> since_start == ROOT_GAP + DR_CFR_RSQRT_LATENCY)
+  else $error("dr_cfr_pulse: build took a reciprocal %0d cycles after its start", since_start);
+
+  a_root_own_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == BUILD_RECIP && !build_start &&
+                   since_start == ROOT_GAP + DR_CFR_RSQRT_LATENCY |-> root_accept)
+  else $error("dr_cfr_pulse: build missed the answer to its own request");
+
+  a_root_fresh_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   root_answer && root_stale_q == '0 |-> state_q == BUILD_RECIP)
+  else $error("dr_cfr_pulse: answer for no build");
 `endif
 
 endmodule

@@ -423,6 +423,56 @@ module tb_cfr;
       report($sformatf("the restart missed the last table write after cycle %0d", first));
   endtask
 
+  // Gaps between the build_start pulses of one run of restarts. A build asks
+  // for its reciprocal 10 cycles after its start and the answer comes 20
+  // cycles later, so these gaps leave up to two answers of abandoned builds
+  // in flight when the last build asks.
+  class restart_gaps;
+    rand int unsigned count;
+    rand int unsigned first;
+    rand int unsigned second;
+    rand int unsigned third;
+    constraint c_count {count inside {[2 : 3]};}
+    constraint c_gaps {
+      first inside {[1 : 2], [9 : 13], [19 : 21]};
+      second inside {[1 : 2], [9 : 13], [19 : 21]};
+      third inside {[1 : 2], [9 : 13], [19 : 21]};
+    }
+  endclass
+
+  // One build and count restarts, then a commit that plays the last pulse
+  task automatic restart_run(int unsigned count, int unsigned gap[3]);
+    $display("%0d restarts, %0d, %0d and %0d cycles apart", count, gap[0], gap[1], gap[2]);
+    start_build(random_carriers());
+    for (int k = 0; k < int'(count); k++) begin
+      run(int'(gap[k]) - 1);
+      start_build(random_carriers());
+    end
+    wait_build();
+    run(10);
+    commit(random_settings(2));
+    run(900);
+  endtask
+
+  // Restarts that come while the reciprocal still owes answers to earlier
+  // builds, first a carrier write one cycle after another 12 cycles into a
+  // build, then random gaps
+  task automatic scenario_quick_restarts();
+    restart_gaps gaps;
+    gaps = new();
+    new_tones(2600.0);
+    start_build(random_carriers());
+    wait_build();
+    commit(random_settings(2));
+    open_window();
+    run(600);
+    restart_run(2, '{12, 1, 1});
+    for (int k = 0; k < 8; k++) begin
+      if (gaps.randomize() == 0) report("restart gaps did not randomize");
+      restart_run(gaps.count, '{gaps.first, gaps.second, gaps.third});
+    end
+  endtask
+
   // Reset in mid-traffic, with peaks playing and a build running, then start
   // over and check everything from the new reset on
   task automatic scenario_reset();
@@ -507,13 +557,14 @@ module tb_cfr;
     rst_n = 1'b1;
 
     case (scenario)
-      "random":  scenario_random();
-      "burst":   scenario_burst();
+      "random": scenario_random();
+      "burst": scenario_burst();
       "windows": scenario_windows();
-      "stages":  scenario_stages();
+      "stages": scenario_stages();
       "restart": scenario_restart();
-      "edges":   scenario_edges();
-      "reset":   scenario_reset();
+      "quick_restarts": scenario_quick_restarts();
+      "edges": scenario_edges();
+      "reset": scenario_reset();
       default: begin
         $display("ERROR unknown scenario %s", scenario);
         errors++;

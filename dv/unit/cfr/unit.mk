@@ -2,7 +2,7 @@
 CFR_DIR := dv/unit/cfr
 CFR_RTL := $(shell cat rtl/common/common.f rtl/sim/sim.f rtl/cfr/dr_cfr.f 2>/dev/null)
 CFR_MODEL := $(wildcard dv/model/*.sv dv/model/*.svh)
-CFR_SCENARIOS := random burst windows edges stages restart reset
+CFR_SCENARIOS := random burst windows edges stages restart quick_restarts reset
 CFR_BENCH := $(BUILD)/cfr_bench/Vtb_cfr
 
 TESTS += $(addprefix cfr_,$(CFR_SCENARIOS))
