@@ -60,16 +60,37 @@ test-tb_models:
 	  grep -qx PASS dual_sim.log || { echo "tb_models_dual did not pass"; echo FAIL; exit 1; }
 	$(PYTHON) dv/py/dual.py models $(BUILD)/tb_models
 
-# PAPR, EVM and ACLR of path 0 with CFR on. cfr-metrics fails only when a
-# figure cannot be computed and prints each figure against its target, and
-# the test cfr_targets also fails when a target is missed.
+# PAPR, EVM and ACLR with CFR on, over the symbol seeds in CFR_SEEDS of each
+# numerology in CFR_NUMEROLOGIES. Each run carries two draws, one per path.
+# cfr-metrics fails only when a figure cannot be computed and prints each
+# draw against the targets, and the test cfr_targets also fails when a
+# target is missed on any draw.
+CFR_NUMEROLOGIES ?= 15 30
+CFR_SEEDS ?= 1 2 3 4 5 6
+DR_CFR_DRAWS = $(foreach n,$(CFR_NUMEROLOGIES),$(foreach s,$(CFR_SEEDS),$(DR_CFR_DIR)/$(n)k_seed$(s)))
+
+# $(call dr_cfr_run,NUMEROLOGY,SEED_PATH0[,SEED_PATH1])
+define dr_cfr_run
+	$(foreach s,$(2) $(3),$(PYTHON) dv/py/cfr.py generate $(DR_CFR_DIR)/$(1)k_seed$(s) \
+	  --numerology $(1) --seed $(s);)
+	cd $(DR_CFR_DIR) && $(abspath $(BUILD))/tb/top_p2/Vtb_top +TEST=cfr_metrics \
+	  +CFR_DIR=$(1)k_seed$(2) $(if $(3),+CFR_DIR1=$(1)k_seed$(3)) $(VL_RUN_FLAGS) \
+	  | tee $(1)k_seed$(2)/sim.log; \
+	  grep -qx PASS $(1)k_seed$(2)/sim.log || { echo "cfr_metrics did not pass"; echo FAIL; exit 1; }
+
+endef
+
+# Seeds go two to a run, path 0 and path 1
+dr_cfr_pairs = $(if $(word 2,$(1)),$(word 1,$(1))-$(word 2,$(1)) \
+  $(call dr_cfr_pairs,$(wordlist 3,$(words $(1)),$(1))),$(1))
+
 .PHONY: cfr-metrics test-cfr_targets
 cfr-metrics test-cfr_targets:
+	rm -rf $(DR_CFR_DIR)
 	@mkdir -p $(DR_CFR_DIR)
 	$(PYTHON) dv/py/cfr.py selfcheck
-	$(PYTHON) dv/py/cfr.py generate $(DR_CFR_DIR)
 	$(call dr_binary,$(BUILD)/tb/top_p2/Vtb_top)
-	cd $(DR_CFR_DIR) && $(abspath $(BUILD))/tb/top_p2/Vtb_top +TEST=cfr_metrics +CFR_DIR=. \
-	  $(VL_RUN_FLAGS)
-	$(PYTHON) dv/py/cfr.py measure $(DR_CFR_DIR) $(if $(filter test-cfr_targets,$@),--strict)
+	$(foreach n,$(CFR_NUMEROLOGIES),$(foreach pair,$(call dr_cfr_pairs,$(CFR_SEEDS)),$(call \
+	  dr_cfr_run,$(n),$(word 1,$(subst -, ,$(pair))),$(word 2,$(subst -, ,$(pair))))))
+	$(PYTHON) dv/py/cfr.py measure $(DR_CFR_DRAWS) $(if $(filter test-cfr_targets,$@),--strict)
 TESTS += cfr_targets
