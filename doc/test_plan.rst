@@ -1549,10 +1549,12 @@ Measurements and model checks
        on the loop's own record and reject two altered ones
    * - ``cfr_targets``, ``make cfr-metrics``
      - PAPR at 0.01% CCDF (7.5 dB or lower), per-carrier EVM (2.5% rms or
-       less) and ACLR from CFR alone (55 dBc or better) of path 0 on four
-       OFDM carriers, after the measurement's own check on a NumPy
-       composite. ``cfr_targets`` fails when a target is missed, and
-       ``make cfr-metrics`` only prints the figures.
+       less) and ACLR from CFR alone (55 dBc or better) on four OFDM
+       carriers, over symbol seeds 1 to 6 of the 15 kHz and the 30 kHz
+       numerologies, two draws per run on paths 0 and 1, after the
+       measurement's own check on NumPy composites. ``cfr_targets`` fails
+       when any draw misses a target, and ``make cfr-metrics`` only prints
+       the figures.
 
 Dual-band tests
 ===============

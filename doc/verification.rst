@@ -364,30 +364,58 @@ seed 1 hits all 17 bins of its covergroups ``cg_rx_windows`` and
 Measurements
 ============
 
-``dv/py/cfr.py`` generates four OFDM carriers (30.72 MS/s, 1,024-point FFT,
-612 subcarriers of 64-QAM, 12 symbols, at -30, -10, 10 and 30 MHz, each at
--20 dBFS rms) into ``$(BUILD)/tb/cfr``. Each carrier is band-limited over its
-whole loop, so the source can replay it without a seam. The test
-``cfr_metrics`` plays them through path 0 of the two-path build with both
-CFR stages at 7.8 dB above the composite rms and the clipper at 7.5 dB, and
-writes one loop of the stimulus plus a margin, about 164,000 DAC cycles. The
-script then measures:
+``dv/py/cfr.py`` generates one draw of four 20 MHz NR carriers of 64-QAM at
+30.72 MS/s, at -30, -10, 10 and 30 MHz, each at -20 dBFS rms, into its own
+folder under ``$(BUILD)/tb/cfr``. A draw is one numerology and one symbol
+seed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Spacing
+     - FFT
+     - Subcarriers
+     - Prefix
+     - Symbols
+   * - 15 kHz
+     - 2,048
+     - 1,272
+     - 144
+     - 6
+   * - 30 kHz
+     - 1,024
+     - 612
+     - 72
+     - 12
+
+Both loops are 13,152 carrier samples long. Each carrier is band-limited over
+its whole loop, so the source can replay it without a seam. The test
+``cfr_metrics`` plays two draws at once, one on each path of the two-path
+build, with both CFR stages at 7.8 dB above the composite rms and the clipper
+at 7.5 dB, and writes one loop of the stimulus plus a margin from each path,
+about 164,000 DAC cycles. The loop is not a whole number of NCO periods, so
+the carriers' relative phases, and with them the peaks, depend on the cycle
+in which the sources start. The script then measures each draw:
 
 * PAPR at 0.01% of the CCDF of ``|x|^2``,
-* EVM per carrier, by mixing the carrier down, filtering, decimating, finding
-  the sample phase and cyclic shift by correlation, and demodulating. The
-  reference is the demodulated stimulus, and a smoothed per-subcarrier
-  estimate removes the upconverter's passband shape and delay,
-* ACLR as the worse of the two outer carriers against an 18.36 MHz band
-  centred 20 MHz outside them, from a Welch PSD.
+* EVM per carrier. The carrier is mixed down, filtered and decimated, and its
+  sample phase and start are found by circular correlation with the carrier
+  file. The prefix is removed, each symbol is transformed, and the data
+  subcarriers are compared with the transmitted symbols after one
+  least-squares complex gain per carrier,
+* ACLR as the worse of the two outer carriers against a band of the
+  occupied width centred 20 MHz outside them, from a Welch PSD.
 
-Before it measures the RTL, ``make cfr-metrics`` checks the measurement on a
-NumPy composite without CFR (PAPR above 9 dB, EVM below 0.5%, ACLR above 60
-dBc) and on the same composite hard-clipped at 6 dB (EVM above 2% and ACLR
-below 50 dBc). ``make cfr-metrics`` fails only when a figure cannot be
-computed, and prints each figure against its target. The test
-``cfr_targets`` runs the same steps within ``make test`` and also fails when
-a target is missed. Both take about 40 seconds once the binary is built.
+Before it measures the RTL, the script checks the measurement on NumPy
+composites of seed 1 of each numerology without CFR (PAPR above 9 dB, EVM
+below 1%, ACLR above 60 dBc) and hard-clipped at 6 dB (EVM above 2% and ACLR
+below 50 dBc). The clean EVM is the band limit of the stimulus itself, about
+0.4% at 15 kHz and 0.8% at 30 kHz. ``make cfr-metrics`` and ``cfr_targets``
+both run symbol seeds 1 to 6 of both numerologies (``CFR_SEEDS`` and
+``CFR_NUMEROLOGIES`` choose others) and print one line per draw and the range
+of each figure. ``make cfr-metrics`` fails only when a figure cannot be
+computed, and ``cfr_targets`` also fails when any draw misses a target. The
+twelve draws take about two CPU-minutes once the binary is built.
 
 The closed-loop run uses the same four carriers on path 0 of the two-path
 adaptation build. ``dv/py/adapt.py`` reads the window interiors that

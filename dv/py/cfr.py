@@ -322,7 +322,8 @@ def measure(folders, strict):
     evm = [max(v["evm"]) for v in results]
     aclr = [v["aclr"] for v in results]
     print(f"over {len(results)} draws: PAPR {min(papr):.2f} to {max(papr):.2f} dB, "
-          f"worst EVM {min(evm):.2f} to {max(evm):.2f} %, ACLR {min(aclr):.2f} to {max(aclr):.2f} dBc")
+          f"worst EVM {min(evm):.2f} to {max(evm):.2f} %, "
+          f"ACLR {min(aclr):.2f} to {max(aclr):.2f} dBc")
     missed = sum(not targets_met(v) for v in results)
     print("all targets met on every draw" if missed == 0 else
           f"targets missed on {missed} of {len(results)} draws")

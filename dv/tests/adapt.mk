@@ -23,8 +23,8 @@ $(BUILD)/tb/adapt_p%/Vtb_top: $(DR_ADAPT_SOURCES)
 # $(call dr_adapt_run,FOLDER,TEST[,PATHS[,REDIRECT]]) builds under the lock,
 # writes the carrier stimulus into the folder and runs the test there, with
 # REDIRECT after the command. PATHS is 2 when it is left out. The engine
-# tests (adapt_*) draw their carrier symbols from SEED as well, and SEED=1
-# gives the symbols of the CFR figures.
+# tests (adapt_*) draw their 30 kHz carrier symbols from SEED as well, as
+# symbol seed SEED of the CFR measurement.
 dr_adapt_seed = $(if $(filter adapt_%,$(1)),--seed $(SEED))
 
 define dr_adapt_run

@@ -67,11 +67,12 @@ test-tb_models:
 # target is missed on any draw.
 CFR_NUMEROLOGIES ?= 15 30
 CFR_SEEDS ?= 1 2 3 4 5 6
-DR_CFR_DRAWS = $(foreach n,$(CFR_NUMEROLOGIES),$(foreach s,$(CFR_SEEDS),$(DR_CFR_DIR)/$(n)k_seed$(s)))
+DR_CFR_DRAWS = $(foreach n,$(CFR_NUMEROLOGIES),$(foreach s,$(CFR_SEEDS), \
+  $(DR_CFR_DIR)/$(n)k_seed$(s)))
 
 # $(call dr_cfr_run,NUMEROLOGY,SEED_PATH0[,SEED_PATH1])
 define dr_cfr_run
-	$(foreach s,$(2) $(3),$(PYTHON) dv/py/cfr.py generate $(DR_CFR_DIR)/$(1)k_seed$(s) \
+	set -e; $(foreach s,$(2) $(3),$(PYTHON) dv/py/cfr.py generate $(DR_CFR_DIR)/$(1)k_seed$(s) \
 	  --numerology $(1) --seed $(s);)
 	cd $(DR_CFR_DIR) && $(abspath $(BUILD))/tb/top_p2/Vtb_top +TEST=cfr_metrics \
 	  +CFR_DIR=$(1)k_seed$(2) $(if $(3),+CFR_DIR1=$(1)k_seed$(3)) $(VL_RUN_FLAGS) \

@@ -197,9 +197,9 @@ customer's figures.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| PAPR at 0.01% CCDF, four-carrier OFDM, CFR on | 7.48 dB | 7.5 dB or lower | `make cfr-metrics` (also the test `cfr_targets`) |
-| Per-carrier EVM from CFR | 2.03 to 2.06 % rms | 2.5 % or less | `make cfr-metrics` |
-| ACLR from CFR alone | 56.6 dBc | 55 dBc or better | `make cfr-metrics` |
+| PAPR at 0.01% CCDF, four-carrier OFDM, CFR on, 12 draws (symbol seeds 1 to 6 at 15 kHz and at 30 kHz) | 7.47 to 7.57 dB on `243a1cf`, missed on 11 of 12 draws | 7.5 dB or lower | `make cfr-metrics` (also the test `cfr_targets`) |
+| Per-carrier EVM with CFR, demodulated against the transmitted symbols, worst carrier of each draw, same draws | 2.08 to 2.71 % rms on `243a1cf`, missed on 3 of 12 draws | 2.5 % or less | `make cfr-metrics` |
+| ACLR from CFR alone, same draws | 55.6 to 57.2 dBc on `243a1cf` | 55 dBc or better | `make cfr-metrics` |
 | Real multipliers in one actuator | 52 | 56 at most | `make mults` |
 | Real multipliers in one receive path (`dr_rx_agc` 8, `dr_ddc` 170) | 178 | about 185, the plan's budget | `make mults` |
 | Per-carrier EVM through the receive chain, NumPy carriers at all three rates beside a blocker, seeds 1 and 2 | 0.078 to 0.105 % rms | 1 % or less | `make test-rx_numpy` |
@@ -237,7 +237,12 @@ customer's figures.
 | `rx_agc_tdd` and `rx_agc_random` over seeds 1 to 50, after the TDD scene rules of the test plan (section "Gain-control TDD scene"), on `6301e69` | 50 passed each, 0 failed | no failure | `make regress SEEDS=50 REGRESS_TESTS=rx_agc_tdd`, and the same for `rx_agc_random` |
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
-composite rms, with four 30.72 MS/s carriers on path 0.
+composite rms. Each draw is four 20 MHz NR carriers of 64-QAM at 30.72 MS/s,
+placed at -30, -10, 10 and 30 MHz, each at -20 dBFS rms, and two draws run at
+once, one on each path of the two-path build. The 15 kHz carriers have 1,272
+subcarriers of a 2,048-point FFT, and the 30 kHz carriers 612 of 1,024.
+Without CFR the same path gives an EVM of 0.3 to 0.8 % (the band limit of the
+stimulus itself) and an ACLR near 78 dBc.
 
 ## Area and timing
 
@@ -446,7 +451,7 @@ open.
 | Only one forwarded engine or capture-buffer access is outstanding at a time, and `dr_adapt_regs` takes one request every two cycles. Reading both buffers takes at least 16,384 forwarded reads | Register traffic has no throughput figure. A burst reader was not needed for the loop |
 | `dr_adapt_regs` is large for a register block. About a third of it is its 40 counters of 32 bits, and most of the rest is the read multiplexer over the settings and the loop status | Every counter is specified as 32 bits, and the status is read straight from `dr_loop` |
 | Area is high. The DUC has 216 multipliers per path (88 of them general) and the CFR pulse table is 16 kbit of flops per path | Microarchitecture not yet optimized for area. The CFR table stays in flops because it needs 32 read ports per stage (see the CFR design description, section "Area and timing") |
-| The CFR PAPR figure meets its target by 0.02 dB only | Thresholds were chosen by a sweep. The margin is thin |
+| The CFR target is missed. Over symbol seeds 1 to 6 of both numerologies, PAPR at 0.01% CCDF reaches 7.57 dB at worst (above 7.5 dB on 11 of 12 draws) and per-carrier EVM 2.71 % (above 2.5 % on 3 of 12), while ACLR keeps 55.6 dBc or better. `cfr_targets` fails for this and is listed in `dv/known_failures.rst` | No threshold setting meets all three on the four worst draws. A lower stage threshold buys ACLR with EVM, and a higher one the reverse. With the clipper at 7.45 dB, stage thresholds of 7.75 dB give ACLR 55.4 dBc and EVM 2.79 % at worst, and 8.0 dB give EVM 2.51 % and ACLR 49.7 dBc. Separate thresholds for the two stages and a half window of 32 change nothing. The clipper has to come down to about 7.4 dB to bring PAPR under 7.5 dB on the worst draws, which costs about 3 dB of ACLR |
 | NCO spurs sit at -70 dBc, set by a 12-bit phase | A 13-bit phase would give about -76 dBc |
 | The write channel stalls for up to about 556 cycles while a taken commit waits for its strobe, and only one actuator request can be outstanding | By design of the commit rule and the register-to-actuator path |
 | `dr_cap` has its own bench (`cap_*`), which checks every output in every cycle against `dr_cap_model`, but only on a three-path build. The bench and the model come from one reading of the specification, so a misreading shared with the RTL would pass | The eight-way tap mux is exercised by the eight-path engine tests only. The capture model was written from the specification without reading the RTL |
