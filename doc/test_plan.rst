@@ -1551,8 +1551,9 @@ Measurements and model checks
      - PAPR at 0.01% CCDF (7.5 dB or lower), per-carrier EVM (2.5% rms or
        less) and ACLR from CFR alone (55 dBc or better) on four OFDM
        carriers, over symbol seeds 1 to 6 of the 15 kHz and the 30 kHz
-       numerologies, two draws per run on paths 0 and 1, after the
-       measurement's own check on NumPy composites. ``cfr_targets`` fails
+       numerologies, two draws per run on paths 0 and 1 with every DAC
+       sample compared with the model, after the measurement's own check on
+       NumPy composites. ``cfr_targets`` fails
        when any draw misses a target, and ``make cfr-metrics`` only prints
        the figures.
 

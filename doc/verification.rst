@@ -391,9 +391,10 @@ seed:
 Both loops are 13,152 carrier samples long. Each carrier is band-limited over
 its whole loop, so the source can replay it without a seam. The test
 ``cfr_metrics`` plays two draws at once, one on each path of the two-path
-build, with both CFR stages at 7.8 dB above the composite rms and the clipper
-at 7.5 dB, and writes one loop of the stimulus plus a margin from each path,
-about 164,000 DAC cycles. The loop is not a whole number of NCO periods, so
+transmit build (``tx_p2``), with both CFR stages at 7.8 dB above the
+composite rms and the clipper at 7.5 dB. The scoreboard compares every DAC
+sample of both paths with the model, and the test writes one loop of the
+stimulus plus a margin from each path, about 164,000 DAC cycles. The loop is not a whole number of NCO periods, so
 the carriers' relative phases, and with them the peaks, depend on the cycle
 in which the sources start. The script then measures each draw:
 
@@ -415,7 +416,7 @@ both run symbol seeds 1 to 6 of both numerologies (``CFR_SEEDS`` and
 ``CFR_NUMEROLOGIES`` choose others) and print one line per draw and the range
 of each figure. ``make cfr-metrics`` fails only when a figure cannot be
 computed, and ``cfr_targets`` also fails when any draw misses a target. The
-twelve draws take about two CPU-minutes once the binary is built.
+twelve draws take about two and a half CPU-minutes once the binary is built.
 
 The closed-loop run uses the same four carriers on path 0 of the two-path
 adaptation build. ``dv/py/adapt.py`` reads the window interiors that
@@ -715,10 +716,11 @@ templates for the groups' fragments:
   ``test-TARGET``, which brings the binary up to date and runs test
   ``TEST`` in ``$(BUILD)/TARGET``.
 
-The register tests, ``tb_models`` and the CFR measurement share one binary
-per path count (``top_p2`` and ``top_p8``). For example,
-``make test-regs_access`` builds the two-path binary and runs one test, and
-``make cfr-metrics`` runs the CFR measurement. A single test can also be run
+The register tests and ``tb_models`` share one binary per path count
+(``top_p2`` and ``top_p8``), and the CFR measurement runs in the two-path
+transmit binary (``tx_p2``). For example, ``make test-regs_access`` builds
+the two-path binary and runs one test, and ``make cfr-metrics`` runs the CFR
+measurement. A single test can also be run
 by hand from the binary with ``+TEST=<name>``, ``+verilator+seed+<n>`` and
 ``+CYCLE_LIMIT=<n>``. ``+PROBE_DUMP`` makes ``regs_commit`` print every
 register value it sampled.

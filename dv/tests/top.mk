@@ -46,7 +46,7 @@ $(eval $(call dr_tb_test,regs_access_p8,regs_access,top_p8))
 
 # Amplifier and receiver models against NumPy, the single-band ones and the
 # dual-band amplifier, whose check must also reject its own altered records
-$(call dr_binary_of,tb_models cfr_targets,$(BUILD)/tb/top_p2/Vtb_top)
+$(call dr_binary_of,tb_models,$(BUILD)/tb/top_p2/Vtb_top)
 
 .PHONY: test-tb_models
 test-tb_models:
@@ -61,7 +61,8 @@ test-tb_models:
 	$(PYTHON) dv/py/dual.py models $(BUILD)/tb_models
 
 # PAPR, EVM and ACLR with CFR on, over the symbol seeds in CFR_SEEDS of each
-# numerology in CFR_NUMEROLOGIES. Each run carries two draws, one per path.
+# numerology in CFR_NUMEROLOGIES. Each run carries two draws, one per path of
+# the transmit build, whose scoreboard checks every DAC sample.
 # cfr-metrics fails only when a figure cannot be computed and prints each
 # draw against the targets, and the test cfr_targets also fails when a
 # target is missed on any draw.
@@ -74,8 +75,8 @@ DR_CFR_DRAWS = $(foreach n,$(CFR_NUMEROLOGIES),$(foreach s,$(CFR_SEEDS), \
 define dr_cfr_run
 	set -e; $(foreach s,$(2) $(3),$(PYTHON) dv/py/cfr.py generate $(DR_CFR_DIR)/$(1)k_seed$(s) \
 	  --numerology $(1) --seed $(s);)
-	cd $(DR_CFR_DIR) && $(abspath $(BUILD))/tb/top_p2/Vtb_top +TEST=cfr_metrics \
-	  +CFR_DIR=$(1)k_seed$(2) $(if $(3),+CFR_DIR1=$(1)k_seed$(3)) $(VL_RUN_FLAGS) \
+	cd $(DR_CFR_DIR) && $(abspath $(BUILD))/tb/tx_p2/Vtb_top +TEST=cfr_metrics \
+	  +CFR_DIR=$(1)k_seed$(2) $(if $(3),+CFR_DIR1=$(1)k_seed$(3)) $(VL_RUN_FLAGS) $(DR_TX_PLUSARGS) \
 	  | tee $(1)k_seed$(2)/sim.log; \
 	  grep -qx PASS $(1)k_seed$(2)/sim.log || { echo "cfr_metrics did not pass"; echo FAIL; exit 1; }
 
@@ -85,12 +86,14 @@ endef
 dr_cfr_pairs = $(if $(word 2,$(1)),$(word 1,$(1))-$(word 2,$(1)) \
   $(call dr_cfr_pairs,$(wordlist 3,$(words $(1)),$(1))),$(1))
 
+$(call dr_binary_of,cfr_targets,$(BUILD)/tb/tx_p2/Vtb_top)
+
 .PHONY: cfr-metrics test-cfr_targets
 cfr-metrics test-cfr_targets:
 	rm -rf $(DR_CFR_DIR)
 	@mkdir -p $(DR_CFR_DIR)
 	$(PYTHON) dv/py/cfr.py selfcheck
-	$(call dr_binary,$(BUILD)/tb/top_p2/Vtb_top)
+	$(call dr_binary,$(BUILD)/tb/tx_p2/Vtb_top)
 	$(foreach n,$(CFR_NUMEROLOGIES),$(foreach pair,$(call dr_cfr_pairs,$(CFR_SEEDS)),$(call \
 	  dr_cfr_run,$(n),$(word 1,$(subst -, ,$(pair))),$(word 2,$(subst -, ,$(pair))))))
 	$(PYTHON) dv/py/cfr.py measure $(DR_CFR_DRAWS) $(if $(filter test-cfr_targets,$@),--strict)

@@ -21,6 +21,7 @@ package dr_tx_tests_pkg;
   `include "dr_tx_first_strobe_tests.svh"
   `include "dr_tx_regs_timing_tests.svh"
   `include "dr_tx_pair_tests.svh"
+  `include "dr_tx_cfr_metrics_test.svh"
 
   `define DR_TX_TEST(name, class_name) \
     begin \
@@ -69,6 +70,7 @@ package dr_tx_tests_pkg;
     `DR_TX_TEST("tx_peak_clear", dr_tx_peak_clear_test)
     `DR_TX_TEST("tx_pair_swap", dr_tx_pair_swap_test)
     `DR_TX_TEST("tx_pair_protect", dr_tx_pair_protect_test)
+    `DR_TX_TEST("cfr_metrics", dr_tx_cfr_metrics_test)
   endfunction
 
   `undef DR_TX_TEST

@@ -1,5 +1,5 @@
-// Four OFDM carriers per path with CFR on, DAC written for dv/py/cfr.py
-class cfr_metrics_test extends dr_test_base;
+// Four OFDM carriers per path with CFR on, DAC against the model and written for cfr.py
+class dr_tx_cfr_metrics_test extends dr_tx_test_base;
   localparam longint FRAME = 2048;
   localparam int unsigned LATENCY_MARGIN = 2000;
 

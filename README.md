@@ -238,9 +238,10 @@ customer's figures.
 
 The CFR figures use both stages at 7.8 dB and the clipper at 7.5 dB above the
 composite rms. Each draw is four 20 MHz NR carriers of 64-QAM at 30.72 MS/s,
-placed at -30, -10, 10 and 30 MHz, each at -20 dBFS rms, and two draws run at
-once, one on each path of the two-path build. The 15 kHz carriers have 1,272
-subcarriers of a 2,048-point FFT, and the 30 kHz carriers 612 of 1,024.
+placed at -30, -10, 10 and 30 MHz, each at -20 dBFS rms. The 15 kHz carriers
+have 1,272 subcarriers of a 2,048-point FFT, and the 30 kHz carriers 612 of
+1,024. Two draws run at once, one on each path of the two-path transmit
+build, whose scoreboard compares every DAC sample with the reference model.
 Without CFR the same path gives an EVM of 0.3 to 0.8 % (the band limit of the
 stimulus itself) and an ACLR near 78 dBc.
 
