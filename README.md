@@ -197,9 +197,9 @@ customer's figures.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| PAPR at 0.01% CCDF, four-carrier OFDM, CFR on, 12 draws (symbol seeds 1 to 6 at 15 kHz and at 30 kHz) | 7.47 to 7.57 dB on `243a1cf`, missed on 11 of 12 draws | 7.5 dB or lower | `make cfr-metrics` (also the test `cfr_targets`) |
-| Per-carrier EVM with CFR, demodulated against the transmitted symbols, worst carrier of each draw, same draws | 2.08 to 2.71 % rms on `243a1cf`, missed on 3 of 12 draws | 2.5 % or less | `make cfr-metrics` |
-| ACLR from CFR alone, same draws | 55.6 to 57.2 dBc on `243a1cf` | 55 dBc or better | `make cfr-metrics` |
+| PAPR at 0.01% CCDF, four-carrier OFDM, CFR on, 12 draws (symbol seeds 1 to 6 at 15 kHz and at 30 kHz) | 7.47 to 7.57 dB on `971ddb8`, missed on 11 of 12 draws | 7.5 dB or lower | `make cfr-metrics` (also the test `cfr_targets`) |
+| Per-carrier EVM with CFR, demodulated against the transmitted symbols, worst carrier of each draw, same draws | 2.08 to 2.71 % rms on `971ddb8`, missed on 3 of 12 draws | 2.5 % or less | `make cfr-metrics` |
+| ACLR from CFR alone, same draws | 55.6 to 57.2 dBc on `971ddb8` | 55 dBc or better | `make cfr-metrics` |
 | Real multipliers in one actuator | 52 | 56 at most | `make mults` |
 | Real multipliers in one receive path (`dr_rx_agc` 8, `dr_ddc` 170) | 178 | about 185, the plan's budget | `make mults` |
 | Per-carrier EVM through the receive chain, NumPy carriers at all three rates beside a blocker, seeds 1 and 2 | 0.078 to 0.105 % rms | 1 % or less | `make test-rx_numpy` |
