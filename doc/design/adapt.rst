@@ -889,6 +889,44 @@ the NMSE and the ``G_ref`` rescale.
      - ``dr_fifo`` in ``dr_loop_writer``, 32 entries of branch, bin and
        LUT code, ahead of the actuator requests
 
+Visits and housekeeping
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dr_loop_paths`` forms ``visit_allowed`` for every path from its enables,
+the loop enable, ``protect`` and the pending bits of ``dpd_status``. The
+round-robin pick at the idle point takes a path that is allowed, due (not
+converged, or past its tracking interval) and whose ``TX_GAIN`` on
+``path_cfg`` is nonzero. ``dr_adapt`` registers ``path_cfg`` once for the
+loop and forms ``gain_change`` from that copy, so the loop sees a new gain
+one cycle before the pulse. A cut to zero therefore keeps the path out from
+the cycle in which the loop first sees it. The rescale at the next idle
+point clears ``G_ref``. When the gain returns, the rescale from a zero old
+gain leaves ``G_ref`` as it is, so unless software has written it, the first
+accepted capture measures it again.
+
+After the pick, ``dr_loop_visit`` looks at ``visit_allowed`` once more, at
+the last solve beat, and drops the update of a path that can no longer be
+visited. The gain is not part of ``visit_allowed``, so a capture taken
+before a cut still commits its update.
+
+Housekeeping runs in ``dr_loop_sets``. The state ``T_HOUSE`` takes the first
+item that applies (identity, structure remap, software set, reload of the
+active set), runs its builds and load, and comes back once the load is
+committed. With nothing left the request is done and the visit goes on to
+the settle step. ``T_HOUSE`` does not look at the enables or at protection,
+so clearing the loop enable during a long identity load leaves the visit
+running to its solve. A trip meanwhile is met by ``dr_cap``, which rejects
+the capture with ``DR_CAP_PROTECT``. Housekeeping ends a visit only through
+a refused load, and a bank that software made pending after the pick
+refuses the next load at its first request.
+
+The identity and software-set flags in ``dr_loop_paths`` clear when
+``T_HOUSE`` takes their item. A path whose adaptation enable falls and rises
+again during its identity load is marked again and loads the identity once
+more. A ``COEFF_LOAD`` apply is used up by its load even when an enable is
+cleared during it. Assertions check that a request to ``dr_loop_sets`` ends
+refused only after a refused load and that no visit starts at zero gain.
+
 Slots
 ~~~~~
 

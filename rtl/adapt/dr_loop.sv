@@ -186,7 +186,6 @@ module dr_loop
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg_basis     (cfg.basis),
-      .visit_allowed (visit_allowed),
       .need_identity (need_identity),
       .apply_pending (apply_pending),
       .identity_taken(identity_taken),
@@ -441,6 +440,10 @@ module dr_loop
   end
 
 `ifndef SYNTHESIS
+  a_visit_start_gain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle && !rescale_found && !trip_found && next_found |-> path_cfg[next_path].txout.gain != '0);
+
   a_taken_path_visited :
   assert property (@(posedge clk) disable iff (!rst_n)
       rescale_taken || trip_taken |=> current == $past(

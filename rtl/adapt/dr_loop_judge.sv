@@ -282,7 +282,8 @@ module dr_loop_judge
         end
 
         // G_ref times old gain over new gain. A G_ref held at a zero old gain
-        // was written by software for the new gain, so it is kept.
+        // is the zero of the cut or a value software wrote for the new gain,
+        // so it is kept.
         if (rescaling && current_select[p] && gain_old != '0) begin
           if (gain_new == '0) begin
             ref_gain[p] <= '0;

@@ -57,13 +57,16 @@ module dr_loop_paths
   logic [31:0] visit_timer[P];
   path_t last_visit;
 
-  // Eligibility
+  // Eligibility. A visit starts only at a nonzero gain, because at zero the
+  // observation is only receiver noise. visit_allowed leaves the gain out, so
+  // the update of a capture taken before a cut still commits.
   always_comb begin
     for (int p = 0; p < P; p++) begin
       adapt_enable[p] = path_cfg[p].enable && path_cfg[p].dpd_enable && path_enable[p];
       visit_allowed[p] = adapt_enable[p] && loop_enable && !protect[p]
           && dpd_status[p].bank_pending == '0;
-      eligible[p] = visit_allowed[p] && (!converged[p] || visit_timer[p] >= track_interval);
+      eligible[p] = visit_allowed[p] && path_cfg[p].txout.gain != '0
+          && (!converged[p] || visit_timer[p] >= track_interval);
     end
   end
 

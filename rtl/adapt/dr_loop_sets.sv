@@ -15,7 +15,6 @@ module dr_loop_sets
     input logic rst_n,
 
     input  dr_corr_req_t [DR_MAX_PATHS-1:0] cfg_basis,
-    input  logic         [           P-1:0] visit_allowed,
     input  logic         [           P-1:0] need_identity,
     input  logic         [           P-1:0] apply_pending,
     output logic                            identity_taken,
@@ -135,7 +134,6 @@ module dr_loop_sets
   slot_t current_good;
   dr_corr_req_t current_basis;
   dr_corr_req_t current_cfg_basis;
-  logic current_allowed;
   logic current_need_identity;
   logic current_changed;
   logic current_apply;
@@ -165,15 +163,13 @@ module dr_loop_sets
         request_basis |= basis[p];
       end
     end
-    current_allowed = |(visit_allowed & current_select);
     current_need_identity = |(need_identity & current_select);
     current_changed = |(structure_changed & current_select);
     current_apply = |(apply_pending & current_select);
     current_stale = |((stale | bank_lost) & current_select);
     spare = spare_slot(current_active, current_good);
-    identity_taken = (state == T_HOUSE) && current_allowed && current_need_identity;
-    apply_taken = (state == T_HOUSE) && current_allowed && !current_need_identity
-        && !current_changed && current_apply;
+    identity_taken = (state == T_HOUSE) && current_need_identity;
+    apply_taken = (state == T_HOUSE) && !current_need_identity && !current_changed && current_apply;
   end
 
   assign request_ready = (state == T_IDLE);
@@ -308,17 +304,16 @@ module dr_loop_sets
           end
         end
 
-        // Each housekeeping load comes back here until nothing is left
+        // Each housekeeping load comes back here until nothing is left. The
+        // enables and protection are not looked at, because a visit that has
+        // started always runs on. A bank made pending meanwhile refuses the
+        // next load at its first request, which ends the visit.
         T_HOUSE: begin
           job <= '0;
           job.path <= current;
           job.target <= spare;
           house_return <= 1'b1;
-          if (!current_allowed) begin
-            done <= 1'b1;
-            refused <= 1'b1;
-            state <= T_IDLE;
-          end else if (current_need_identity) begin
+          if (current_need_identity) begin
             job.mode <= DR_LOOP_BUILD_IDENTITY;
             job.basis <= current_cfg_basis;
             job.source_basis <= current_cfg_basis;
@@ -483,6 +478,15 @@ module dr_loop_sets
   a_done_in_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_done |-> state == T_JOB && job_done_path == (P'(1) << current));
+
+  // A request ends refused only through a refused load
+  a_refused_by_load :
+  assert property (@(posedge clk) disable iff (!rst_n) done && refused |-> $past(
+      job_done && job_refused
+  ));
+
+  a_house_not_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) state == T_HOUSE |=> !(done && refused));
 
   a_build_not_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
