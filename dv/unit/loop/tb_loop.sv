@@ -828,8 +828,9 @@ module tb_loop;
     end
 
     // A pending bank keeps the path out, a software swap makes the loop reload
-    protect[0] = 1'b0;
     act_pending[0][~act_active[0]] = 1'b1;
+    wait_cycles(3);
+    protect[0] = 1'b0;
     begin
       captures_before = captures;
       wait_cycles(8000);
@@ -892,18 +893,27 @@ module tb_loop;
     step(0.0004);
     check_luts(0, basis32, "saturated software set");
 
-    // A cut to zero gain clears G_ref, so the next capture measures it again
+    // A cut to zero gain clears G_ref and keeps the path out until the gain returns
     align_magnitude = 0.9;
     change_gain(0, 16'h0000, 16'h2000);
-    step(0.0004);
-    if (from_float(align_ref_gain_seen) != 0.0) fail("alignment after a cut to zero gain");
+    nmse_script.push_back(0.0004);
+    wait_rescale(0.0, "a cut to zero gain");
+    captures_before = captures;
+    wait_cycles(8000);
+    if (captures != captures_before) fail("a path at zero gain was captured");
+    change_gain(0, 16'h2000, 16'h0000);
+    checkpoint();
+    if (from_float(align_ref_gain_seen) != 0.0) fail("alignment after the gain returned");
     if (from_float(status.ref_gain[0]) != from_float(to_float(0.9)))
-      fail("G_ref not measured again after a cut to zero gain");
+      fail("G_ref not measured again after the gain returned");
 
     // A G_ref written at zero gain holds through the next gain commit
+    change_gain(0, 16'h0000, 16'h2000);
+    nmse_script.push_back(0.0004);
+    wait_rescale(0.0, "a second cut to zero gain");
     send_command(DR_LOOP_CMD_REF_GAIN, 0, 1.75, 0.0);
     change_gain(0, 16'h4000, 16'h0000);
-    step(0.0004);
+    checkpoint();
     if (from_float(status.ref_gain[0]) != from_float(to_float(1.75)))
       fail("G_ref written at zero gain was not kept");
     if (from_float(align_ref_gain_seen) != from_float(to_float(1.75)))
@@ -926,6 +936,33 @@ module tb_loop;
       captures_before = captures;
       wait_cycles(2000);
       if (captures != captures_before || obs_select_valid) fail("visit with the loop enable clear");
+    end
+
+    // Clearing an enable during a housekeeping load does not cut the visit short
+    for (int pass = 0; pass < 2; pass++) begin
+      cfg.path_enable = 8'h00;
+      cfg.loop_enable = 1'b1;
+      wait_cycles(20);
+      while (status.busy) @(posedge clk);
+      cfg.path_enable = 8'h01;
+      @(negedge clk);
+      while (!(status.phase == DR_PHASE_SETTLE && dpd_lock[0])) @(negedge clk);
+      events_seen = '0;
+      captures_before = captures;
+      if (pass == 0) cfg.loop_enable = 1'b0;
+      else cfg.path_enable = 8'h00;
+      while (!corr_busy) begin
+        if (!status.busy) begin
+          fail($sformatf("pass %0d: visit ended in housekeeping", pass));
+          break;
+        end
+        @(negedge clk);
+      end
+      if (captures != captures_before + 1) fail($sformatf("pass %0d: no capture", pass));
+      nmse_script.push_back(0.0004);
+      while (status.busy) @(posedge clk);
+      if (events_seen.iter_done) fail($sformatf("pass %0d: update with an enable clear", pass));
+      $display("pass %0d: captures %0d, solves %0d", pass, captures - captures_before, runs);
     end
 
     if (errors == 0) $display("PASS");
