@@ -1523,6 +1523,75 @@ beat and the response beats of each solve.
        beat per lower-triangle entry, one vector beat per slot and, unless
        it failed, one response beat per slot
 
+Enables in a load and muted paths
+---------------------------------
+
+Both tests run on the two-path build with 1,024-sample captures and
+4,096-cycle frames, and read the visits from the phase probe of
+``adapt_capture_read``. ``adapt_enable_load`` uses the lock probe of
+``adapt_sw_lock`` as well.
+
+In ``adapt_enable_load`` the path drawn by ``dr_rand_enable_clear`` adapts
+with all eight branches at orders ``0x11111114``, ``SWITCH_SETTLE`` 300, so
+that its identity load holds ``dpd_lock`` for thousands of cycles. The same
+class draws, for each of five cases, which enable is cleared and the cycle
+of the clear inside the load, in the first, second and third third of the
+load in turn. The first case is the first visit after reset and clears the
+loop enable. After it one full visit commits an update, and before each of
+the four other cases ``ADAPT_CTRL`` is written to 1 (path bit clear) until
+the loop is idle, then the path bit is set again, so each visit starts with
+an identity load. At least one of these cases clears the loop enable and at
+least one the path bit. ``cg_clear`` samples the enable and the third, and
+is full on every seed.
+
+``adapt_mute_ref_gain`` adapts the path drawn by ``dr_rand_mute`` with
+branch 0 at order 3, two carriers and an observation of 0.6 times the
+amplifier output plus 0.5 LSB rms of noise on I and Q. The other path
+adapts with the same settings throughout. The cut is armed at a drawn delay
+after the third update, and the return at a drawn delay after the muted
+time. Expected values come from the interface specification, adaptation
+engine, sections "Visiting the paths" and "Gain changes". The 10 % bound on
+the returned ``G_ref`` holds because the converged predistorter makes the
+amplifier nearly linear, so the least-squares gain of the next capture is
+close to the one measured with the identity set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``adapt_enable_load``
+     - Before each clear ``ADAPT_STATUS`` reads phase 1 on the path, and the
+       ``ADAPT_CTRL`` write must answer before the lock falls. The visit
+       must then pass through phases 2, 3, 4, 6 and 5 at the ports of
+       ``dr_loop`` and end idle, with at most one phase 6 after the solve,
+       and the polled ``ADAPT_STATUS`` must show phases 1 to 5 in that
+       order. The path takes exactly one load, the identity set on every
+       enabled branch. ``CNT_ITER``, ``CNT_DIVERGE`` and ``CNT_SOLVE_FAIL``
+       stay zero, ``CNT_CAP_REJECT`` is at most ``CAP_RETRIES``, every
+       ``CNT_EVENT`` is zero but capture rejected, which equals the path's
+       rejects, and the iteration-done interrupt stays clear.
+       ``PATH_NMSE`` changes to a positive value, ``PATH_REF_GAIN`` is
+       nonzero, and ``PATH_ADAPT_STATUS`` shows no newer set. Both buffers
+       are read whole and found in the records of the actuator input and
+       the observation port, from a capture that started after the write
+       and later than the capture of the case before
+   * - ``adapt_mute_ref_gain``
+     - After three updates ``PATH_NMSE`` is below ``NMSE_TARGET`` and
+       ``PATH_REF_GAIN`` nonzero. ``TX_GAIN`` is then committed to zero
+       with the backoff unchanged for three of the path's visit periods.
+       Once the visit under way at the cut has ended, ``PATH_REF_GAIN``
+       reads zero and stays zero, no visit of the path starts, its
+       ``CNT_ITER``, ``CNT_CAP_REJECT`` and ``CNT_DIVERGE`` do not move,
+       it commits nothing and ``PATH_NMSE`` keeps its value. The other path
+       makes at least two updates meanwhile. After
+       ``0x4000`` is committed again, ``PATH_REF_GAIN`` after the first
+       visit must lie within 10 % of the value before the mute,
+       ``PATH_NMSE`` must be below -30 dB within three visits and after
+       the fifth, and no divergence, rollback or identity reload may be
+       counted
+
 Measurements and model checks
 =============================
 

@@ -821,6 +821,11 @@ whether an enabled branch has order zero, the highest order, the path, where
 the refusing commit fell in its gap and which side of the drain's end the
 edge access aimed at. Every coverpoint has two bins, and the test draws its
 two refusals on opposite sides of each, so the group is full on every seed.
+``cg_clear`` of ``adapt_enable_load`` samples, for every enable cleared
+during an identity load, which enable it was and the third of the load in
+which the clear fell. The test places its five cases in the thirds in turn
+and clears each enable at least once, so this group is full on every seed
+too.
 
 ``dv/coverage/bin_exclusions.tsv`` lists the bins that need not be hit, one
 row each with the bin and the reason. A ``*`` in the name stands for any

@@ -154,6 +154,12 @@ TESTS += adapt_sw_lock adapt_lock_drain
 $(eval $(call dr_adapt_test,adapt_sw_lock))
 $(eval $(call dr_adapt_test,adapt_lock_drain))
 
+# The loop or path enable cleared during an identity load, and a path muted
+# by TX_GAIN while the loop runs
+TESTS += adapt_enable_load adapt_mute_ref_gain
+$(eval $(call dr_adapt_test,adapt_enable_load))
+$(eval $(call dr_adapt_test,adapt_mute_ref_gain))
+
 # Capture rejects, rollbacks, identity reloads and failed solves on every
 # path of eight, and protection trips against the loop phases on two paths
 DR_PATH8_TESTS := adapt_path_rejects adapt_path_reload

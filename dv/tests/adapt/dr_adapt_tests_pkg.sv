@@ -22,6 +22,8 @@ package dr_adapt_tests_pkg;
   `include "dr_adapt_clamp_tests.svh"
   `include "dr_adapt_lock_tests.svh"
   `include "dr_adapt_drain_tests.svh"
+  `include "dr_adapt_enable_tests.svh"
+  `include "dr_adapt_mute_tests.svh"
 
   `define DR_ADAPT_TEST(name, class_name) \
     begin \
@@ -59,6 +61,8 @@ package dr_adapt_tests_pkg;
     `DR_ADAPT_TEST("adapt_engine_clamp", dr_adapt_engine_clamp_test)
     `DR_ADAPT_TEST("adapt_sw_lock", dr_adapt_sw_lock_test)
     `DR_ADAPT_TEST("adapt_lock_drain", dr_adapt_drain_test)
+    `DR_ADAPT_TEST("adapt_enable_load", dr_adapt_enable_load_test)
+    `DR_ADAPT_TEST("adapt_mute_ref_gain", dr_adapt_mute_test)
   endfunction
 
   `undef DR_ADAPT_TEST
