@@ -296,28 +296,27 @@ class dr_adapt_mute_test extends dr_adapt_test_base;
     commit_gain(16'h0000, cut);
     info($sformatf("TX_GAIN of path %0d is zero from cycle %0d", path, cut));
 
-    // The visit under way at the cut ends, and the rescale follows at the
-    // idle point after it
+    // The visit under way at the cut ends, and the rescale at the idle
+    // point after it makes G_ref zero
     mute_start = -1;
     while (mute_start < 0 && longint'(env.sys.cycle) < cut + VISIT_CYCLES) begin
+      bit ended;
       run_cycles(200);
-      if (dr_phase_log::value_at(
-              env.sys.cycle
-          ) == dr_adapt_map::PHASE_IDLE || (visits.size() != 0 && visits[$].start > cut))
-        mute_start = env.sys.cycle;
+      ended = dr_phase_log::value_at(env.sys.cycle) == dr_adapt_map::PHASE_IDLE ||
+          (visits.size() != 0 && visits[$].start > cut);
+      path_read(dr_adapt_map::PATH_REF_GAIN, path, value);
+      if (ended && value == 0) mute_start = env.sys.cycle;
     end
-    check(mute_start >= 0, "the visit under way at the cut did not end");
-    if (mute_start < 0) return;
-    run_cycles(200);
-    poll_paths();
-    path_read(dr_adapt_map::PATH_REF_GAIN, path, value);
-    check(value == 0, $sformatf(
-          "PATH_REF_GAIN of path %0d reads %f after the cut to zero",
+    check(mute_start >= 0, $sformatf(
+          "PATH_REF_GAIN of path %0d still %f %0d cycles after the cut to zero",
           path,
           dr_adapt_map::from_float(
               value
-          )
+          ),
+          VISIT_CYCLES
           ));
+    if (mute_start < 0) return;
+    poll_paths();
     path_read(dr_adapt_map::PATH_NMSE, path, nmse_bits);
     commits_before = adapt.commit_count(path);
     foreach (iterations_before[p]) begin
