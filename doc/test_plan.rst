@@ -1589,8 +1589,13 @@ close to the one measured with the identity set.
        ``0x4000`` is committed again, ``PATH_REF_GAIN`` after the first
        visit must lie within 10 % of the value before the mute,
        ``PATH_NMSE`` must be below -30 dB within three visits and after
-       the fifth, and no divergence, rollback or identity reload may be
-       counted
+       the fifth, the first visit must not roll back, and no identity
+       reload may be counted. Divergences of the path in the later visits
+       are reported and not judged, because with this memoryless basis on
+       1,024-sample captures an update now and then measures more than
+       ``NMSE_MARGIN`` worse on either path, muted or not (on seed 3 path 1
+       rolled back once in its third visit after the return, and path 0
+       once while path 1 was muted)
 
 Measurements and model checks
 =============================

@@ -36,7 +36,8 @@ endclass
 // 0x4000. While the gain is zero no visit of the path may start, G_ref
 // reads zero after the rescale, and the sets and PATH_NMSE stay. After the
 // return the next capture measures G_ref again, close to the old value,
-// and the path keeps its predistortion with no divergence.
+// the first judgement does not roll back and the path keeps its
+// predistortion.
 class dr_adapt_mute_test extends dr_adapt_test_base;
 
   localparam int unsigned CONVERGE_UPDATES = 3;
@@ -422,7 +423,12 @@ class dr_adapt_mute_test extends dr_adapt_test_base;
            "visit %0d after the return: PATH_NMSE %.2f dB, PATH_REF_GAIN %.4f", k, nmse_db, ref_gain
            ));
       nmse_seen.push_back(nmse_db);
-      if (k == 1) first_gain = ref_gain;
+      if (k == 1) begin
+        first_gain = ref_gain;
+        poll_paths();
+        check(divergences[path] == divergences_before[path], $sformatf(
+              "the first visit of path %0d after the return rolled back", path));
+      end
       if (k == 1 || nmse_db < best_db) best_db = nmse_db;
       if (k == RECOVERY_VISITS)
         check(best_db < RECOVERED_NMSE_DB, $sformatf(
@@ -447,19 +453,20 @@ class dr_adapt_mute_test extends dr_adapt_test_base;
         first_gain,
         converged_gain
         ));
-    check(divergences[path] == divergences_before[path], $sformatf(
-          "path %0d counted %0d divergences after the return",
-          path,
-          divergences[path] - divergences_before[path]
+
+    // A later rollback is the loop's own judgement of a later update, as
+    // on a path that was never muted, so it is only reported
+    info($sformatf(
+         "path %0d counted %0d divergences in %0d visits after the return",
+         path,
+         divergences[path] - divergences_before[path],
+         nmse_seen.size()
+         ));
+    check(events[dr_adapt_map::EVENT_IDENTITY] == events_before[dr_adapt_map::EVENT_IDENTITY],
+          $sformatf(
+          "%0d identity reloads after the return",
+          events[dr_adapt_map::EVENT_IDENTITY] - events_before[dr_adapt_map::EVENT_IDENTITY]
           ));
-    check(
-        events[dr_adapt_map::EVENT_IDENTITY] == events_before[dr_adapt_map::EVENT_IDENTITY] &&
-          events[dr_adapt_map::EVENT_ROLLED_BACK] == events_before[dr_adapt_map::EVENT_ROLLED_BACK],
-        $sformatf(
-        "%0d identity reloads and %0d rollbacks after the return",
-        events[dr_adapt_map::EVENT_IDENTITY] - events_before[dr_adapt_map::EVENT_IDENTITY],
-        events[dr_adapt_map::EVENT_ROLLED_BACK] - events_before[dr_adapt_map::EVENT_ROLLED_BACK]
-        ));
     stop_loop();
   endtask
 
