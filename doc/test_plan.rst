@@ -1555,6 +1555,10 @@ the returned ``G_ref`` holds because the converged predistorter makes the
 amplifier nearly linear, so the least-squares gain of the next capture is
 close to the one measured with the identity set.
 
+On seeds 1 to 3 the simulations took 29 to 33 CPU seconds for
+``adapt_enable_load`` and 39 to 53 for ``adapt_mute_ref_gain``, without the
+build of ``adapt_p2``.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
