@@ -53,8 +53,9 @@ export MACRO_PLACE_HALO = 2 2
 # margin keeps those repaired with room to spare.
 #
 # dr_txout routed short of fast-corner hold by 20.2 ps with 20 ps of margin,
-# dr_rx_agc by 12.2 ps and dr_cap by 0.5 ps, so these get a margin of 50 ps.
-ifneq ($(filter $(DR_TOP),dr_txout dr_rx_agc dr_cap),)
+# dr_rx_agc by 12.2 ps, dr_dpd_branch by 5.6 ps and dr_cap by 0.5 ps, so these
+# get a margin of 50 ps.
+ifneq ($(filter $(DR_TOP),dr_txout dr_rx_agc dr_dpd_branch dr_cap),)
 export HOLD_SLACK_MARGIN ?= 50
 endif
 export HOLD_SLACK_MARGIN ?= 20
