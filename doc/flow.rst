@@ -291,9 +291,70 @@ take some 280 hours. Layout is therefore run on
 units, ``dr_txout`` for the standard cells and ``dr_dpd_branch`` for the
 register-file macros. The macros are placed by the flow's macro placer with
 a halo of 2 um, and the platform's power grid ties their M4 pins to the M5
-stripes. Every layout below was run with the earlier constraints, which had a
-2,713 ps clock and a false path from ``rst_n`` in every run, so none of them
-timed the reset release and their summaries have no recovery or removal lines.
+stripes. 
+
+Sign-off layouts
+----------------
+
+The layouts that sign off the units today are those of the table below,
+run at 2,712 ps with the reset release timed. Each ran with
+``make pnr PNR_TOP=<unit> NUM_CORES=4`` on a copy of the commit named, one
+at a time, beside the team's simulations. All four take a hold margin of
+50 ps from ``syn/config.mk``, and other units keep 20 ps. In a unit run ``rst_n`` reaches the clear pin of every flop through the
+buffer tree that the flow builds, so recovery and removal are timed on
+every one of them, launched from the port delays of the virtual I/O clock.
+
+.. list-table:: Sign-off layouts at 2,712 ps
+   :header-rows: 1
+   :widths: 22 17 17 17 17 10
+
+   * - Unit and commit
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
+     - Reset endpoints
+   * - ``dr_rx_agc``, ``fce37c8``
+     - +624.2 / +1,180.2
+     - +101.8 / +12.3
+     - +1,209.5 / +1,418.7
+     - +112.0 / +167.8
+     - 978
+   * - ``dr_txout``, ``fce37c8``
+     - +149.2 / +950.5
+     - +111.8 / +14.2
+     - +1,093.5 / +1,392.7
+     - +116.5 / +178.1
+     - 1,632
+   * - ``dr_cap``, ``17f1159``
+     - +861.2 / +1,344.9
+     - +76.4 / +10.1
+     - +1,211.3 / +1,424.7
+     - +269.3 / +238.5
+     - 309
+   * - ``dr_dpd_branch``, ``2778044``
+     - +928.2 / +1,317.1
+     - +100.2 / +20.2
+     - +1,716.4 / +1,679.2
+     - +115.5 / +162.3
+     - 7
+
+The reset tree of each unit came out of the flow's buffering with more
+than 100 ps of removal slack and more than 1 ns of recovery slack at both
+corners, so the release has room at both ends of
+the cycle. A layout of ``dr_cap`` or ``dr_dpd_branch`` with the 20 ps
+margin missed fast-corner hold by 0.5 ps and 5.6 ps after detailed routing,
+as ``dr_txout`` and ``dr_rx_agc`` had before, so all four now take 50 ps.
+The routed ``dr_txout`` netlist passed ``make gls GLS_NETLIST=routed``.
+Detailed routing of ``dr_cap`` peaked at 18.3 GB on four threads, so it
+ran with at most two simulations beside it.
+
+Earlier layouts
+---------------
+
+The runs below were made with the earlier constraints, which had a 2,713 ps
+clock and a false path from ``rst_n`` in every run, so none of them timed
+the reset release and their summaries have no recovery or removal lines.
 
 .. list-table:: ``make pnr PNR_TOP=dr_txout``, first run
    :header-rows: 1
@@ -387,8 +448,7 @@ GLS_NETLIST=routed`` passed on this run's netlist. The fifth run, with
 and passed at both corners. The receive gain control ``dr_rx_agc`` (22,553 cells after
 synthesis) missed fast-corner hold in the same way with 20 ps, and passed
 with 50 ps taken from ``syn/config.mk`` (2,596 hold buffers, 39 minutes,
-detailed routing at 9.3 GB). The margin stays at 20 ps in ``syn/config.mk``
-for the other units, which pass with it.
+detailed routing at 9.3 GB).
 
 Gate-level check
 ================
@@ -413,6 +473,176 @@ other module of the product without a limit.
 
 Synthesis results
 =================
+
+Runs at 2,712 ps
+----------------
+
+These runs are the current figures. ``make synth-units`` ran the units on
+one core of the machine, beside the layouts and the team's simulations,
+on a copy of the commit named. ``dr_cfr_pulse`` and ``dr_loop`` were run
+on ``e700e42`` because their RTL changed after ``fce37c8``, and ``dr_duc``
+ran there too, with RTL unchanged. Slack is the worst setup slack before
+placement at the slow corner, data pins only, and the latest output is the
+arrival at an output port, input delay included.
+
+.. list-table:: Unit runs at 2,712 ps
+   :header-rows: 1
+   :widths: 20 11 10 10 16 13 8 12
+
+   * - ``SYNTH_TOP=``
+     - Cells
+     - Area
+     - Slack (ps)
+     - Failing endpoints
+     - Latest output (ps)
+     - Minutes
+     - Commit
+   * - ``dr_txout``
+     - 29,675
+     - 3,814
+     - +373.8
+     - 0 of 2,380
+     - 158
+     - 3
+     - ``fce37c8``
+   * - ``dr_tdd``
+     - 35,656
+     - 5,704
+     - +1,361.6
+     - 0 of 8,004
+     - 1,240
+     - 2
+     - ``fce37c8``
+   * - ``dr_regs``
+     - 56,348
+     - 7,743
+     - +1,180.3
+     - 0 of 14,424
+     - 582
+     - 3
+     - ``fce37c8``
+   * - ``dr_regs_rx``
+     - 45,331
+     - 6,886
+     - +985.2
+     - 0 of 11,969
+     - 1,445
+     - 3
+     - ``fce37c8``
+   * - ``dr_clip``
+     - 28,871
+     - 4,239
+     - +505.2
+     - 0 of 3,931
+     - 328
+     - 2
+     - ``fce37c8``
+   * - ``dr_cfr_table``
+     - 119,162
+     - 15,952
+     - +1,548.8
+     - 0 of 20,548
+     - 100
+     - 2
+     - ``fce37c8``
+   * - ``dr_cfr_stage``
+     - 124,351
+     - 17,135
+     - +412.7
+     - 0 of 11,725
+     - 1,074
+     - 9
+     - ``fce37c8``
+   * - ``dr_dpd_act``
+     - 153,409
+     - 24,288
+     - +1,261.9
+     - 0 of 13,386
+     - 272
+     - 12
+     - ``fce37c8``
+   * - ``dr_cap``
+     - 12,381
+     - 28,418
+     - +1,204.5
+     - 0 of 1,486
+     - 406
+     - 2
+     - ``fce37c8``
+   * - ``dr_adapt_regs``
+     - 15,643
+     - 2,271
+     - +1,299.0
+     - 0 of 4,063
+     - 333
+     - 1
+     - ``fce37c8``
+   * - ``dr_solve``
+     - 61,955
+     - 10,785
+     - +1,002.5
+     - 0 of 6,718
+     - 345
+     - 5
+     - ``fce37c8``
+   * - ``dr_align``
+     - 211,230
+     - 27,016
+     - +674.8
+     - 0 of 14,661
+     - 1,166
+     - 14
+     - ``fce37c8``
+   * - ``dr_rx_agc``
+     - 22,553
+     - 2,874
+     - +985.6
+     - 0 of 1,863
+     - 211
+     - 2
+     - ``fce37c8``
+   * - ``dr_dpd_branch``
+     - 16,304
+     - 2,589
+     - +1,261.9
+     - 0 of 1,269
+     - 98
+     - 2
+     - ``fce37c8``
+   * - ``dr_cfr_pulse``
+     - 19,008
+     - 2,269
+     - +543.1
+     - 0 of 1,005
+     - 1,403
+     - 2
+     - ``e700e42``
+   * - ``dr_loop``
+     - 71,107
+     - 12,130
+     - +797.7
+     - 0 of 11,514
+     - 435
+     - 3
+     - ``e700e42``
+   * - ``dr_duc``
+     - 347,790
+     - 45,192
+     - +717.2
+     - 0 of 29,387
+     - 1,239
+     - 21
+     - ``e700e42``
+
+The outputs past the 800 ps budget are listed paths of the boundary table,
+timed together with their neighbours by ``make joint-timing`` or inside the
+``dr_path`` and ``dr_rx_path`` runs, and ``s_axis_tready`` of ``dr_duc``,
+which leaves the product. ``dr_corr``, ``dr_path`` and ``dr_rx_path`` were
+not run again at 2,712 ps. Their latest runs, at 2,713 ps, are in the
+sections below.
+
+Runs at 2,713 ps
+----------------
 
 The units of one path and the shared blocks were run one after the other
 by ``make synth-units`` on one core of the shared machine, the engine units
@@ -807,6 +1037,14 @@ window of every path (``g_rx.u_rx``, 4,242 um2).
 
 Joint timing of the listed paths
 --------------------------------
+
+On ``fce37c8``, at 2,712 ps and on the netlists of the runs above, all 11
+listed paths of ``dr_regs``, ``dr_tdd`` and ``dr_regs_rx`` met flop to flop,
+the worst with +1,638 ps from ``commit_armed`` of ``dr_regs`` through
+``commit_take`` of ``dr_tdd`` into the actuator settings of ``dr_regs``.
+``commit_take`` left ``dr_tdd`` at 436 ps and ``req_ready`` left
+``dr_regs_rx`` at 514 ps at the latest. The figures further down in this
+section are from the earlier runs at 2,713 ps.
 
 A unit run gives every input the whole 800 ps budget, so a listed path
 from an input to an output looks late at the port even when its input

@@ -13,15 +13,17 @@ over AXI4-Lite through shadow registers committed at the frame strobe.
 Release 1.0 covers the transmit paths and the shared adaptation engine,
 complete and tested at the top level on two and eight paths. The closed loop
 meets its ACLR, NMSE and cycle targets on one path and its ACLR and NMSE
-targets on all eight paths at once, and every unit met the earlier clock
-of 2,713 ps before placement in the flow's synthesis (see Measured results
-and Area and timing). The receive chain is the first of the later features. It runs on
+targets on all eight paths at once, and every unit meets the clock of
+2,712 ps before placement in the flow's synthesis, three large units in
+runs at the earlier 2,713 ps (see Measured results and Area and timing).
+The CFR misses its PAPR and EVM targets on most of the symbol draws it is
+measured on. The receive chain is the first of the later features. It runs on
 every path of the product and is bit-exact against the reference model at
 the top level on two and eight paths, and its NumPy figures meet the
 customer's targets, with the gain control in manual and in automatic mode.
-Four unit layouts passed sign-off at both corners (`dr_dpd_branch`, `dr_cap`,
-`dr_txout` and the receive gain control `dr_rx_agc`) under the earlier
-constraints, which did not time the reset release. The known issues list what is missing or missed, among them
+Four unit layouts pass sign-off at both corners at 2,712 ps with the reset
+release timed (`dr_dpd_branch`, `dr_cap`, `dr_txout` and the receive gain
+control `dr_rx_agc`). The known issues list what is missing or missed, among them
 layouts of anything larger and the whole-product synthesis.
 
 ```
@@ -160,7 +162,12 @@ and every process it waited for, as `/usr/bin/time` reports them (5,655 s
 and 348 s). Other jobs ran on the machine's other six cores, and none on
 cores 0 and 1 apart from the last minutes of a stopped earlier run. The
 same measurement on `fedf300`, before the capture bench and the other new
-tests, gave 65.6 minutes and 103.8 CPU-minutes with 135 tests.
+tests, gave 65.6 minutes and 103.8 CPU-minutes with 135 tests. The latest
+run, on `54b8c9b` with `taskset -c 4-7` and `JOBS=4` while a layout used
+the machine's other cores, passed in 36.0 minutes and 100.1 CPU-minutes
+(5,770 s user and 234 s system): `153 passed, 0 failed`, the known failure
+`cfr_targets` counted apart, and the 42 fault rows with 30 killed, 11
+equivalent and m017 waived.
 
 Each Verilator build of a CI run goes through `scripts/verilator_lean.sh`,
 which deletes the precompiled headers, objects and archives of its output
@@ -185,10 +192,10 @@ These targets run outside CI:
 | `make coverage` | The whole suite, the slow tests included, in `build/coverage` with Verilator coverage on. It reports line and branch coverage of `rtl/`, the cover points of the test plan and the covergroup bins, and fails below 90% or on a point or bin never reached that is not excluded with its reason in `dv/coverage/` (see "Verification", section "Coverage") | `0eda2cc`: passed (see Measured results) |
 | `make adapt-metrics` | The two-path closed loop over five seeds, one line per seed | `a639b2b`: every target met on 5 of 5 seeds |
 | `make adapt-metrics-8-full` | The eight-path closed loop at 32 coefficients and 8,192-sample captures | Two attempts, neither finished (see Known issues) |
-| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | `d6b5223` for `dr_path`, `8229938` for `dr_regs`, `dr_tdd` and `dr_regs_rx`, `68b2213` and `23ab4f6` for `dr_rx_path`, `b977676` for `dr_loop` and `dr_corr`, earlier commits for the other units: every unit run met (see Area and timing) |
-| `make joint-timing` | The listed paths of the units of `dr_dfe` in the boundary table, timed from flop to flop on the netlists of `make synth` of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked under a top generated from `dr_dfe`. With `JOINT_TOP=dr_adapt` the listed path of `dr_align`, on the netlists of `dr_loop`, `dr_align` and `dr_corr` | `5d0c055`, on the `8229938` netlists: all 11 paths met, worst +1,678 ps (see Area and timing). `JOINT_TOP=dr_adapt` on the `7cdfa7e` netlists and RTL: met, +1,821 ps |
-| `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners | `dr_dpd_branch` on `d7f4b24`, `dr_cap` on `68b2213` and `dr_txout` on `77ee4a1` (with `HOLD_SLACK_MARGIN=50`): passed (see Layout and gate level) |
-| `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL, or with `GLS_NETLIST=routed` the netlist of its layout | `df5de7f` and, with pair protection, `41c0076`: passed on the synthesized netlist. Passed on the routed netlists of the fourth (`ce417d4`) and fifth (`77ee4a1`) `dr_txout` layouts, 3,996 cycles compared each, no mismatch, no unknown output |
+| `make synth SYNTH_TOP=<unit>`, `make synth-units` | The OpenROAD flow's synthesis with ASAP7 of one unit, or of every unit back to back | At 2,712 ps, `fce37c8` for most units and `e700e42` for `dr_duc`, `dr_cfr_pulse` and `dr_loop`. At 2,713 ps, `b977676` for `dr_corr`, `d6b5223` for `dr_path` and `23ab4f6` for `dr_rx_path`. Every unit run met (see Area and timing) |
+| `make joint-timing` | The listed paths of the units of `dr_dfe` in the boundary table, timed from flop to flop on the netlists of `make synth` of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked under a top generated from `dr_dfe`. With `JOINT_TOP=dr_adapt` the listed path of `dr_align`, on the netlists of `dr_loop`, `dr_align` and `dr_corr` | `fce37c8` at 2,712 ps, on the netlists of that commit: all 11 paths met, worst +1,638 ps (see Area and timing). `JOINT_TOP=dr_adapt` at 2,713 ps on the `7cdfa7e` netlists and RTL: met, +1,821 ps |
+| `make pnr PNR_TOP=<unit>` | The stock OpenROAD flow to a routed layout, with a summary of both corners that includes recovery and removal of the reset pins and the clock period | At 2,712 ps: `dr_rx_agc` and `dr_txout` on `fce37c8`, `dr_cap` on `17f1159`, `dr_dpd_branch` on `2778044` (see Layout and gate level) |
+| `make gls` | The synthesized `dr_txout` netlist in Icarus from X, against its RTL, or with `GLS_NETLIST=routed` the netlist of its layout | `df5de7f` and, with pair protection, `41c0076`: passed on the synthesized netlist. Passed on the routed netlist of the `fce37c8` layout, 3,996 cycles compared, no mismatch, no unknown output |
 | `make area AREA_TOP=<unit>` | A quick Yosys and ABC mapping without buffering, an estimate only | Earlier commits, estimates only |
 
 ## Measured results
@@ -250,36 +257,40 @@ stimulus itself) and an ACLR near 78 dBc.
 
 Area per path sets the die size. The figures below come from the OpenROAD
 flow's own synthesis with ASAP7 (`make synth SYNTH_TOP=<unit>`, run back to
-back by `make synth-units`, engine units with `FLOW_F=rtl/adapt/dr_engine.f`),
-timed at the slow corner before placement, data pins only, with the earlier
-clock of 2,713 ps. Areas
-are in um2 and include the memory macros at their liberty area. The flow
-notes ("Build and flow", section "Synthesis results") give every run with its
-commit and the latest output arrival of each unit.
+back by `make synth-units`), timed at the slow corner before placement,
+data pins only. Areas are in um2 and include the memory macros at their
+liberty area. The flow notes ("Build and flow", section "Synthesis
+results") give every run with the latest output arrival of each unit. Most
+units ran at the clock of 2,712 ps on `fce37c8`, and `dr_cfr_pulse` and
+`dr_loop`, whose RTL changed after it, on `e700e42` with `dr_duc`. `dr_corr`, `dr_path` and `dr_rx_path`
+were not run again and keep their figures at the earlier 2,713 ps (see
+Known issues).
 
-| Unit | Cells | Area | Worst slack (ps) | Failing endpoints |
-|---|---|---|---|---|
-| `dr_duc` (one per path) | 347,270 | 45,275 | +835 | 0 of 29,389 |
-| `dr_cfr_stage` (two per path) | 124,293 | 17,119 | +414 | 0 of 11,725 |
-| `dr_cfr_table` (one per path) | 119,162 | 15,952 | +1,550 | 0 of 20,548 |
-| `dr_cfr_pulse` (one per path) | 18,987 | 2,255 | +662 | 0 of 1,004 |
-| `dr_clip` (one per path) | 28,920 | 4,247 | +422 | 0 of 3,931 |
-| `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 153,409 | 24,288 | +1,263 | 0 of 13,386 |
-| `dr_txout` (one per path) | 29,675 | 3,814 | +375 | 0 of 2,380 |
-| `dr_regs` | 55,953 | 7,609 | +1,211 | 0 of 14,256 |
-| `dr_tdd`, with the receive window of every path | 35,557 | 5,701 | +1,363 | 0 of 8,004 |
-| `dr_regs_rx`, the receive pages of every path | 45,331 | 6,886 | +986 | 0 of 11,969 |
-| `dr_dpd_arb` (one per path), before its holding register, now counted in the `dr_path` run | 278 | 27 | +936 | 0 of 127 |
-| `dr_cap` (eight `fakeram7_2048x39`) | 12,644 | 28,440 | +1,273 | 0 of 1,486 |
-| `dr_align` | 211,328 | 27,005 | +676 | 0 of 14,661 |
-| `dr_adapt_regs` | 16,295 | 2,329 | +1,381 | 0 of 4,063 |
-| `dr_solve` | 61,955 | 10,785 | +1,004 | 0 of 6,718 |
-| `dr_loop` | 69,716 | 11,913 | +789 | 0 of 11,258 |
-| `dr_corr` | 556,938 | 64,541 | +407 | 0 of 23,302 |
-| `dr_path`, a whole path, with its actuator arbiter | 959,704 | 132,113 | +933 | 0 of 92,659 |
-| `dr_rx_path`, a whole receive path (one per path) | 417,537 | 57,232 | +656 | 0 of 46,788 |
+| Unit | Cells | Area | Worst slack (ps) | Failing endpoints | Commit, clock |
+|---|---|---|---|---|---|
+| `dr_duc` (one per path) | 347,790 | 45,192 | +717 | 0 of 29,387 | `e700e42`, 2,712 ps |
+| `dr_cfr_stage` (two per path) | 124,351 | 17,135 | +413 | 0 of 11,725 | `fce37c8`, 2,712 ps |
+| `dr_cfr_table` (one per path) | 119,162 | 15,952 | +1,549 | 0 of 20,548 | `fce37c8`, 2,712 ps |
+| `dr_cfr_pulse` (one per path) | 19,008 | 2,269 | +543 | 0 of 1,005 | `e700e42`, 2,712 ps |
+| `dr_clip` (one per path) | 28,871 | 4,239 | +505 | 0 of 3,931 | `fce37c8`, 2,712 ps |
+| `dr_dpd_act` (one per path, 16 `fakeregfile_128x64`) | 153,409 | 24,288 | +1,262 | 0 of 13,386 | `fce37c8`, 2,712 ps |
+| `dr_dpd_branch` (eight per actuator, two `fakeregfile_128x64`), laid out | 16,304 | 2,589 | +1,262 | 0 of 1,269 | `fce37c8`, 2,712 ps |
+| `dr_txout` (one per path) | 29,675 | 3,814 | +374 | 0 of 2,380 | `fce37c8`, 2,712 ps |
+| `dr_rx_agc` (one per receive path), laid out | 22,553 | 2,874 | +986 | 0 of 1,863 | `fce37c8`, 2,712 ps |
+| `dr_regs` | 56,348 | 7,743 | +1,180 | 0 of 14,424 | `fce37c8`, 2,712 ps |
+| `dr_tdd`, with the receive window of every path | 35,656 | 5,704 | +1,362 | 0 of 8,004 | `fce37c8`, 2,712 ps |
+| `dr_regs_rx`, the receive pages of every path | 45,331 | 6,886 | +985 | 0 of 11,969 | `fce37c8`, 2,712 ps |
+| `dr_cap` (eight `fakeram7_2048x39`) | 12,381 | 28,418 | +1,205 | 0 of 1,486 | `fce37c8`, 2,712 ps |
+| `dr_align` | 211,230 | 27,016 | +675 | 0 of 14,661 | `fce37c8`, 2,712 ps |
+| `dr_adapt_regs` | 15,643 | 2,271 | +1,299 | 0 of 4,063 | `fce37c8`, 2,712 ps |
+| `dr_solve` | 61,955 | 10,785 | +1,003 | 0 of 6,718 | `fce37c8`, 2,712 ps |
+| `dr_loop` | 71,107 | 12,130 | +798 | 0 of 11,514 | `e700e42`, 2,712 ps |
+| `dr_corr` | 556,938 | 64,541 | +407 | 0 of 23,302 | `b977676`, 2,713 ps |
+| `dr_path`, a whole path, with its actuator arbiter | 959,704 | 132,113 | +933 | 0 of 92,659 | `d6b5223`, 2,713 ps |
+| `dr_rx_path`, a whole receive path (one per path) | 417,537 | 57,232 | +656 | 0 of 46,788 | `23ab4f6`, 2,713 ps |
 
-Every unit met 2,713 ps before placement. The dual-band pair logic took `dr_dpd_act` from 144,163 cells and 23,094 um2 (`7cdfa7e`) to 153,409 cells and 24,288 um2 (`d5a5fbd`), both with +1,263 ps, and `dr_txout` from 29,157 cells and 3,723 um2 (+463 ps) to 29,675 cells and 3,814 um2 (+375 ps), all runs of `make synth SYNTH_TOP=<unit>`. The path sums below are from before the pair logic. One path, as a sum of the unit
+Every unit meets its clock before placement. The path sums below come
+from the earlier runs at 2,713 ps, before the pair logic. One path, as a sum of the unit
 runs (`dr_duc`, two `dr_cfr_stage`, `dr_cfr_table`, `dr_cfr_pulse`,
 `dr_clip`, `dr_dpd_act` and `dr_txout`), is 936,245 cells and 128,784 um2.
 The whole `dr_path`, synthesized as one unit with its actuator arbiter, is
@@ -324,14 +335,15 @@ because a unit run takes the whole input budget before its own logic.
 `make joint-timing` times every listed path of those units through
 the synthesized netlists of `dr_regs`, `dr_tdd` and `dr_regs_rx`, linked
 as `dr_dfe` connects them, from the launching flop to the capturing flop.
-All 11 paths meet, with the same constraints and corner as the unit runs.
+All 11 paths meet at 2,712 ps, with the same constraints and corner as the
+unit runs (netlists and run on `fce37c8`).
 
 | Path | Worst slack (ps) | Start flop | End flop |
 |---|---|---|---|
-| `dr_regs` flop, `dr_tdd` from `commit_armed` or `builds_busy` to `commit_take` or `commit_apply`, into `dr_regs` | +1,678 | `u_regs/commit_armed` | `u_regs/u_actuator/bin_delay[135]` |
-| The same, into `dr_regs_rx` | +2,049 | `u_regs/commit_armed` | `u_regs_rx/cfg[329]` |
-| `dr_regs` flop, `dr_tdd` to the status pulses `commit_deferred` and `table_late`, into `dr_regs` | +2,357 | `u_regs/commit_armed` | `u_regs/u_irq.irq_status_q[10]` |
-| `dr_regs` or `dr_tdd` flop, `dr_regs_rx` from `req`, `decision_slot`, `commit_armed` or `builds_busy` to `req_ready`, into `dr_regs` | +2,111 | `u_regs/u_forward_rx.reg_req[38]` | `u_regs/u_forward_rx.reg_req_valid` |
+| `dr_regs` flop, `dr_tdd` from `commit_armed` or `builds_busy` to `commit_take` or `commit_apply`, into `dr_regs` | +1,638 | `u_regs/commit_armed` | `u_regs/u_actuator/sample_delay[100]` |
+| The same, into `dr_regs_rx` | +2,048 | `u_regs/commit_armed` | `u_regs_rx/cfg[329]` |
+| `dr_regs` flop, `dr_tdd` to the status pulses `commit_deferred` and `table_late`, into `dr_regs` | +2,343 | `u_regs/commit_armed` | `u_regs/u_irq.irq_status_q[10]` |
+| `dr_regs` or `dr_tdd` flop, `dr_regs_rx` from `req`, `decision_slot`, `commit_armed` or `builds_busy` to `req_ready`, into `dr_regs` | +2,110 | `u_regs/u_forward_rx.reg_req[38]` | `u_regs/u_forward_rx.reg_req_valid` |
 
 In the joint run `commit_take` leaves `dr_tdd` at 436 ps at the latest and
 `req_ready` leaves `dr_regs_rx` at 514 ps, both within the 800 ps budget.
@@ -345,30 +357,20 @@ meets with +835 ps in the flow.
 
 ### Layout and gate level
 
+These layouts sign off the units laid out so far, at 2,712 ps with the
+reset release timed by recovery and removal checks at both corners. Each
+ran with `make pnr PNR_TOP=<unit>` on the commit named, whose RTL of the
+unit is that of the current tree. The flow notes ("Build and flow",
+section "Layout") keep the earlier runs.
+
 | Run | Result | Make target |
 |---|---|---|
-| `dr_txout` layout, first run | Routed with no DRC violation, core 9,110 um2 at 43.6% utilization. Setup +378.5 ps (WC) and +1,195 ps (BC), hold +47.8 ps (WC) and -3.2 ps, TNS -68.5 ps (BC). Power 14.66 mW (WC), 24.49 mW (BC) | `make pnr PNR_TOP=dr_txout` |
-| `dr_txout` layout with a 20 ps hold margin | Stopped unfinished after its first detailed-routing pass (5,411 violations left) | `make pnr PNR_TOP=dr_txout` |
-| `dr_txout` layout, third run, on `d7f4b24` (its RTL is unchanged since) | The first try was killed by the machine's memory at 70% of the first detailed-routing pass, while the team's simulations ran beside it. The second, with the port delays on the virtual I/O clock, needed 4,127 hold buffers in clock tree synthesis (5,189 before), reached +173.8 ps setup after global routing, and ended its first detailed-routing pass with 5,634 violations. It was stopped at 60% of the second pass (2,674 violations), because it could not finish before the session's end and its 8.5 GB put the final CI run at risk | `make pnr PNR_TOP=dr_txout` |
-| `dr_txout` layout, fourth run, on `ce417d4` (its RTL is unchanged since `d7f4b24`), with the same 20 ps hold margin | Routed with no router DRC violation, core 9,265 um2 at 45.0% utilization, 4,127 hold buffers from clock tree synthesis. Setup +193.9 ps (WC) and +981.8 ps (BC), hold +79.9 ps (WC) and -20.2 ps, TNS -544.5 ps (BC). Power 14.92 mW (WC), 24.92 mW (BC). Detailed routing took 35 minutes and peaked at 9.1 GB. It fails sign-off on fast-corner hold. `make gls GLS_NETLIST=routed` passed on its netlist | `make pnr PNR_TOP=dr_txout` |
-| `dr_txout` layout, fifth run, on `77ee4a1` (same RTL), with a 50 ps hold margin | Passed: every net routed with no router DRC violation, core 9,265 um2 at 48.6% utilization, 8,806 hold buffers from clock tree synthesis. Setup +190.6 ps (WC) and +979.2 ps (BC), hold +114.0 ps (WC) and +3.5 ps (BC), no negative slack. Power 15.45 mW (WC), 25.76 mW (BC). Detailed routing took 35 minutes on two threads and peaked at 9.5 GB | `make pnr PNR_TOP=dr_txout HOLD_SLACK_MARGIN=50` |
-| `dr_dpd_branch` layout (two `fakeregfile_128x64`), first two runs | The first stopped in clock tree synthesis at the resizer's buffer limit. The second, with the limit raised, placed and locked both macros and reached global routing at +749.8 ps setup (WC), and was stopped in detailed routing with 834 violations left | `make pnr PNR_TOP=dr_dpd_branch` |
-| `dr_dpd_branch` layout, third run, on `d7f4b24` (its RTL is unchanged since), with the port constraints of that commit | Passed: every net routed with no router DRC violation, both macros placed in the core, core 6,327 um2 at 45.6% utilization. Setup +740.7 ps (WC) and +1,340.7 ps (BC), hold +79.7 ps (WC) and +8.1 ps (BC), no negative slack. Power 5.32 mW (WC), 5.94 mW (BC). 87 minutes on two threads of a loaded machine | `make pnr PNR_TOP=dr_dpd_branch` |
-| `dr_cap` layout (eight `fakeram7_2048x39`), on `74a6d7c` | The first run stopped in clock tree synthesis at the resizer's buffer limit, with 7,299 hold buffers and a hold slack still at -306 ps, nearly all at input ports timed against the ideal clock at the port. The second, with the port delays on the virtual I/O clock, closed hold in clock tree synthesis with 5,484 buffers and reached +638.2 ps setup (WC) after global routing. Its detailed routing was killed twice by the machine's memory, at 12.4 GB, while other runs shared the machine | `make pnr PNR_TOP=dr_cap FLOW_F=rtl/adapt/dr_engine.f` |
-| `dr_cap` layout, third run, on `68b2213` (its RTL is unchanged since), started alone at the start of the work with the simulations kept small | Passed: every net routed with no router DRC violation, all eight macros placed, core 71,637 um2 at 41.1% utilization. Setup +769.3 ps (WC) and +1,221.4 ps (BC), hold +74.9 ps (WC) and +16.2 ps (BC), no negative slack. Power 23.61 mW (WC), 33.27 mW (BC). Detailed routing took 60 minutes on two threads and peaked at 16.6 GB, the whole run 80 minutes | `make pnr PNR_TOP=dr_cap` |
-| `dr_rx_agc` layout, first run, on `24565cc`, with the 20 ps hold margin (synthesis: 22,553 cells, +986.6 ps, `make synth SYNTH_TOP=dr_rx_agc`) | Routed with no router DRC violation, core 7,156 um2 at 44.3% utilization. Setup +743.8 ps (WC) and +1,228.5 ps (BC), hold +75.1 ps (WC) and -12.2 ps, TNS -212.6 ps (BC). Power 4.71 mW (WC), 7.63 mW (BC). It fails sign-off on fast-corner hold. 30 minutes, detailed routing peaked at 9.1 GB | `make pnr PNR_TOP=dr_rx_agc` |
-| `dr_rx_agc` layout, second run, same RTL, with the 50 ps hold margin that `syn/config.mk` now gives it | Passed: every net routed with no router DRC violation, core 7,156 um2 at 48.3% utilization, 2,596 hold buffers. Setup +721.6 ps (WC) and +1,217.3 ps (BC), hold +101.3 ps (WC) and +19.8 ps (BC), no negative slack. Power 5.31 mW (WC), 8.61 mW (BC). 39 minutes, detailed routing 22 minutes at a peak of 9.3 GB, with at most two simulations beside it | `make pnr PNR_TOP=dr_rx_agc` |
-| Gate-level check of the synthesized `dr_txout` netlist in Icarus, from X, against the RTL, on commit `df5de7f` | Every output known after reset and equal to the RTL's on all 3,996 cycles. The routed netlist of the first layout passed the same check on its older RTL, and was not run again | `make gls` |
-
-The runs of `dr_txout` and `dr_cap` after `d7f4b24` gave the port delays
-against the virtual I/O clock of the constraints (flow notes, section
-"Synthesis and layout"), which took the worst hold slack that `dr_cap`
-had to repair from -528 ps to -293 ps and let it through clock tree
-synthesis. The `dr_dpd_branch` run that passed
-still had the port delays against the clock at the port. Every layout in
-the table ran at 2,713 ps with a false path from `rst_n`, so none of them
-timed the reset release, which the layout summary now reports as recovery
-and removal at both corners.
+| `dr_rx_agc` on `fce37c8`, hold margin 50 ps | Passed: every net routed with no router DRC violation, core 7,156 um2 at 48.3% utilization, 2,489 hold buffers from clock tree synthesis. Setup +624.2 ps (WC) and +1,180.2 ps (BC), hold +101.8 and +12.3 ps, recovery +1,209.5 and +1,418.7 ps and removal +112.0 and +167.8 ps on 978 reset pins. Power 5.34 mW (WC), 8.65 mW (BC). 34 minutes on four threads, 8.8 GB at the peak | `make pnr PNR_TOP=dr_rx_agc` |
+| `dr_txout` on `fce37c8`, hold margin 50 ps | Passed: every net routed with no router DRC violation, core 9,511 um2 at 49.3% utilization, 9,704 hold buffers. Setup +149.2 ps (WC) and +950.5 ps (BC), hold +111.8 and +14.2 ps, recovery +1,093.5 and +1,392.7 ps and removal +116.5 and +178.1 ps on 1,632 reset pins. Power 15.99 mW (WC), 26.65 mW (BC). 36 minutes, 10.9 GB | `make pnr PNR_TOP=dr_txout` |
+| `dr_cap` on `17f1159` (eight `fakeram7_2048x39`), hold margin 50 ps | Passed: every net routed with no router DRC violation, all eight macros placed, core 71,623 um2 at 41.1% utilization. Setup +861.2 ps (WC) and +1,344.9 ps (BC), hold +76.4 and +10.1 ps, recovery +1,211.3 and +1,424.7 ps and removal +269.3 and +238.5 ps on 309 reset pins. Power 23.37 mW (WC), 32.97 mW (BC). 42 minutes, 18.3 GB at the peak. Its first run on `fce37c8`, with 20 ps of hold margin, missed fast-corner hold by 0.5 ps on one endpoint | `make pnr PNR_TOP=dr_cap` |
+| `dr_dpd_branch` on `2778044` (two `fakeregfile_128x64`), hold margin 50 ps | Passed: every net routed with no router DRC violation, both macros placed, core 6,483 um2 at 46.0% utilization, 715 hold buffers. Setup +928.2 ps (WC) and +1,317.1 ps (BC), hold +100.2 and +20.2 ps, recovery +1,716.4 and +1,679.2 ps and removal +115.5 and +162.3 ps on 7 reset pins. Power 5.38 mW (WC), 6.02 mW (BC). 19 minutes, 6.6 GB. Its first run on `17f1159`, with 20 ps of hold margin, missed fast-corner hold by 5.6 ps | `make pnr PNR_TOP=dr_dpd_branch` |
+| Gate-level check of the routed `dr_txout` netlist of the layout above, in Icarus from X, against the RTL | Every output known after reset and equal to the RTL's on all 3,996 cycles | `make gls GLS_NETLIST=routed` |
+| Gate-level check of the synthesized `dr_txout` netlist, on `df5de7f` and `41c0076` | Passed the same check | `make gls` |
 
 The whole product is not laid out on this machine. At about 8.5 million
 cells it would take some 280 hours to route at the flow's rate here.
@@ -432,9 +434,11 @@ open.
 | Dual-band predistortion (pairs of paths, a second observation receiver) is specified in the interface specification, section "Dual-band pairs", and only partly built. Built: the types and fields of `dr_pkg`, the register header, `PAIR_CTRL` and `STRUCT_SOURCE` in `dr_regs` (checked by `regs_access`, `regs_reset` and `regs_commit`, which reads `PATH_STATUS` bit 8 after a commit), the actuator's partner and joint indices with an index source per branch and the pair swap, and pair protection in `dr_txout`, with the partner wires between paths 2k and 2k+1 in `dr_dfe`. Not built: the second observation port, the engine's pair captures, alignment, correlation, solve and pair visits, and the engine's pair pulse, which `dr_dfe` ties low. `tx_pair_swap` and `tx_pair_protect` run the software pair swap and pair protection on pair 0 of the two-path build against the model. The loop's side of the pair has run in no project test: the common swap is proved on two small actuators (`make formal`) and asserted in `dr_dfe`, and out of pair mode the tests show both units unchanged. The other dual-band tests and the targets are planned and not in the suite (test plan, section "Dual-band tests") | The feature is built unit by unit behind its specification. The engine's pair side and the closed-loop pair tests come next |
 | The dual-band amplifier model folds the fifth- and seventh-order products of a pair to 368.64 MHz from a band centre, inside each receiver's passband from 88.6 MHz out. The dual-band basis cannot fit them, so they count in a pair's NMSE but not in its ACLR | An artefact of the composite at four times the band rate, on which products fold modulo 2,949.12 MHz. The band offset of 552.96 MHz keeps every product up to the seventh order out of the measured spans (verification description, section "Dual-band amplifier") |
 | `dual_numpy` checks the dual-band amplifier model and basis in NumPy only. No top-level test writes a pair capture yet, so the pair `lstsq` check has run only on records of the NumPy loop, and its receiver isolation check (about -174 dB against a limit of -70 dB) sees only linear leakage, not folded products | The dual-band RTL is not yet in the top level |
-| `dr_txout` and `dr_rx_agc` pass their layouts only with a hold margin of 50 ps, which doubles the hold buffers of `dr_txout` to 8,806. With the 20 ps that `syn/config.mk` gives the other units, fast-corner hold was missed by 20.2 ps (`dr_txout`) and 12.2 ps (`dr_rx_agc`). `syn/config.mk` now sets 50 ps for these two. The passing run of `dr_rx_agc` took it from the file, and the one of `dr_txout` from the command line. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
+| Every unit laid out passes only with a hold margin of 50 ps in `syn/config.mk`. With 20 ps, fast-corner hold was missed after detailed routing by 20.2 ps (`dr_txout`, at 2,713 ps), 12.2 ps (`dr_rx_agc`, at 2,713 ps), 5.6 ps (`dr_dpd_branch`) and 0.5 ps (`dr_cap`). The margin takes `dr_txout` to 9,704 hold buffers. No unit larger than `dr_cap` (about 30,000 cells with its hold buffers) and no whole path, receive path or product was laid out | Most likely the routed parasitics at the fast corner take more than 20 ps from the hold repair made before detailed routing (not checked path by path). A path is about 960,000 cells, some 30 hours of routing here at 30,000 cells an hour, and the product about 12 million |
+| `dr_corr`, `dr_path` and `dr_rx_path` were not synthesized again at 2,712 ps, and their figures are from runs at 2,713 ps. The `dr_path` run also predates the pair logic and the in-flight count of the pulse builder, and `dr_corr` the split of its MACs | Each takes one to two hours of Yosys here, which did not fit beside the four layouts. Their worst slacks (+407 ps and more) are far larger than the 1 ps by which the clock tightened, and every unit inside `dr_path` met in its own run at 2,712 ps |
+| The reset release is timed only in the unit layouts, from `rst_n` at the unit's port with the port delays of the constraints. The net from the reset synchronizer of `dr_dfe` to every flop of the product is timed in no run, because `dr_dfe` is neither synthesized nor laid out whole | A product layout would time it as an ordinary flop-to-pin path, since the false path from `rst_n` ends at the synchronizer |
 | `make synth` was not run on the whole product, neither at full size nor with two paths | The full-size `dr_dfe` is about 12 million cells before mapping, and one whole path alone takes about an hour of Yosys here, so one run is longer than a session. The boundary check of `make elab` covers the chains between the units of `dr_dfe` and between the units inside the paths and the engine, every unit of `dr_dfe` has its own run, and `make joint-timing` times the listed paths between `dr_regs`, `dr_tdd` and `dr_regs_rx` together |
-| The solve-time register of `dr_loop` has not been through the flow, and the joint timing of the engine (`make joint-timing JOINT_TOP=dr_adapt`) ran on the `make synth` netlists of `7cdfa7e`, before that register | The netlists of `dr_loop`, `dr_align` and `dr_corr` were made on `7cdfa7e`, and the run used a copy of the tree with that RTL, because the target refuses netlists older than the RTL. The register lies off the timed path, from `align_req_valid` of `dr_loop` through `pass_ready` of `dr_align` into `dr_corr`. `pass_ready` still arrives at 1,166 ps in the unit run of `dr_align`, which takes its input at 800 ps |
+| The joint timing of the engine (`make joint-timing JOINT_TOP=dr_adapt`) ran at 2,713 ps on the `make synth` netlists of `7cdfa7e`, before the solve-time register of `dr_loop`, which its own run at 2,712 ps on `e700e42` contains | The netlists of `dr_loop`, `dr_align` and `dr_corr` were made on `7cdfa7e`, and the run used a copy of the tree with that RTL, because the target refuses netlists older than the RTL. The register lies off the timed path, from `align_req_valid` of `dr_loop` through `pass_ready` of `dr_align` into `dr_corr`. `pass_ready` still arrives at 1,166 ps in the unit run of `dr_align`, which takes its input at 800 ps |
 | The full-size eight-path closed loop (32 coefficients, 8,192-sample captures, four iterations per path) did not finish. Its best run judged `PATH_NMSE` at the fourth visit of paths 0 to 2 only (-60.26, -63.90 and -58.63 dB) and gives no ACLR figure. On eight paths the ACLR and NMSE targets are measured at 16 coefficients and 2,048-sample captures | The run is about 13 million cycles, over four hours at the eight-path build's 800 cycles per second, longer than a session. Two attempts were made (`make adapt-metrics-8-full`) |
 | Of the receive chain only `dr_rx_agc` has been through the layout flow (passed on its second run, with a hold margin of 50 ps). `dr_ddc` and the whole receive path were not laid out | The receive path is 417,537 cells and `dr_ddc` most of it, far above the size that the flow routes here in a session |
 | `rx_agc_full_queue` turns every assertion off during its commit bursts, not only `a_dropped_change_spent` of the compensation, which must fail there | `$assertoff` in Verilator 5.052 ignores its scope. The outputs are still checked against the model in every cycle, and every assertion is on again between the bursts |
@@ -449,6 +453,8 @@ open.
 | Six fault rows (m020, m022, m024, m025, m026, m033) are proved equal to the original by a register-matching miter in SymbiYosys, not by eqy or mcy as the requirements name | eqy did not finish within the 600-second row limit on `dr_duc_halfband`, `dr_duc_x3`, `dr_cfr_pulse`, `dr_dpd_branch` or `dr_loop_regen`. The miter is also a formal equivalence proof, and m033 holds only from the all-zero state (see Proofs and faults) |
 | Mutant m017 (loop bound in `dr_nco_sync_select`, the NCO phase select that the transmit and receive sides share) is waived | Verilator returns path 0 for the out-of-range read it makes, so no simulation can see it |
 | Row m014 of the fault table names `clear` and `!clear` in `dr_corr_mac` since the split of `dr_corr`, an operator the draw script does not produce | The statement it faults moved into `dr_corr_mac`, where the parent's `state == S_SETUP` arrives as the port `clear`. The fault still inverts the same energy clear |
+| `adapt_mute_ref_gain` judges rollbacks only on the first visit after the gain returns, and its check that no visit of the muted path starts leaves out the first 16 cycles after the commit shows as applied. `adapt_enable_load` does not check that `G_ref` is kept through the identity loads. The drawn rounds of `tx_build_restart` alone caught the pulse-build fault on 3 of 5 seeds, and its directed round on every seed | With this basis and capture length an update sometimes measures worse than the rollback margin on either path, muted or not (one rollback at -30.7 dB on seed 3), so a later rollback is reported but not failed. The return to a nonzero gain can start a visit one or two cycles before the rescale is pending, because the loop sees the new gain a cycle before its `gain_change` pulse. That visit ends at its settle step with no capture, as the specification has it for a pending rescale |
+| The CFR figures of `cfr_targets` and `make cfr-metrics` depend on the cycle in which the carrier sources start, because the stimulus loop is not a whole number of NCO periods. The EVM includes the generator's own band-limit floor (about 0.4 % at 15 kHz and 0.8 % at 30 kHz) | The runs are deterministic for a given register sequence. Seed 1 at 30 kHz alone on path 0 gave 2.20 % and 56.56 dBc against 2.08 % and 57.23 dBc beside seed 2 |
 | Some checks rest on seed 1 or on one setting. `adapt_drift` needs the drift to push the last good set past the margin, `adapt_structure` needs the old basis to fit more than 0.5 dB worse than the new one, and `tx_cfr_burst` predicts its counts from peaks at the centre of each impulse, which was worked out from the filter and pulse taps and holds on seeds 1 to 7 but is not proved for every allowed setting | The tests fail, rather than pass, when their premise does not hold. None of them is in `make regress` |
 | `adapt_gain_step` counts divergences, rollbacks and identity reloads from 1,000 cycles after the step's strobe, and `regs_access` sees only two read-to-clear counters nonzero (the rest have no event source in that test and are preset only in `regs_saturation`). The scoreboard's floor of nonzero window samples uses the model's own window flag | An event in the first 1,000 cycles would not be counted. The counters' counting is checked by `regs_counters` and the transmit tests |
 | `loop_unit` cannot see a skipped load of a branch of order 0 | Its LUT copy starts at zero. `adapt_engine_clamp` catches it at the top level |
