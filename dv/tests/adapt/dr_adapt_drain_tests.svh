@@ -293,16 +293,6 @@ class dr_adapt_drain_test extends dr_adapt_protect_base;
     return found;
   endfunction
 
-  task wait_lock(int p, bit level, longint after, longint max_cycles, output longint cycle);
-    longint deadline;
-    deadline = env.sys.cycle + max_cycles;
-    cycle = dr_lock_log::bit_change(p, level, after);
-    while (cycle < 0 && longint'(env.sys.cycle) < deadline) begin
-      @(posedge env.sys.clk);
-      cycle = dr_lock_log::bit_change(p, level, after);
-    end
-  endtask
-
   // Next end of a solve (phase 5 to 6) on a visit of path p from now on,
   // or -1. Older ones are passed over.
   task wait_solve_end(int p, longint max_cycles, output longint cycle);

@@ -150,16 +150,6 @@ class dr_adapt_enable_load_test extends dr_adapt_test_base;
     if (value[23:16] != 0) reg_write("IRQ_STATUS", value & 32'h00ff_0000);
   endtask
 
-  task wait_lock_rise(longint after, longint max_cycles, output longint cycle);
-    longint deadline;
-    deadline = env.sys.cycle + max_cycles;
-    cycle = dr_lock_log::bit_change(path, 1, after);
-    while (cycle < 0 && longint'(env.sys.cycle) < deadline) begin
-      run_cycles(4);
-      cycle = dr_lock_log::bit_change(path, 1, after);
-    end
-  endtask
-
   // Polls ADAPT_STATUS until busy clears, keeping every phase read
   task wait_idle(longint max_cycles, output int polled[$], output longint idle_cycle);
     bit [31:0] status;
@@ -284,7 +274,7 @@ class dr_adapt_enable_load_test extends dr_adapt_test_base;
     // The path becomes adapting, and its visit starts with the identity load
     start = env.sys.cycle;
     adapt_write(dr_adapt_map::ADAPT_CTRL, ctrl_on);
-    wait_lock_rise(start, VISIT_CYCLES, rise);
+    wait_lock(path, 1, start, VISIT_CYCLES, rise);
     if (rise < 0) begin
       dr_report::error($sformatf("%s: no identity load within %0d cycles", what, VISIT_CYCLES));
       return;

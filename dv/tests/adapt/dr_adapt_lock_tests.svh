@@ -75,18 +75,6 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
     return dr_lock_log::bit_at(path, cycle);
   endfunction
 
-  // First cycle after after with the lock of the path at level, or -1
-  task wait_lock(bit level, longint after, longint max_cycles, output longint cycle);
-    longint deadline;
-    deadline = env.sys.cycle + max_cycles;
-    cycle = -1;
-    while (longint'(env.sys.cycle) < deadline) begin
-      cycle = dr_lock_log::bit_change(path, level, after);
-      if (cycle >= 0) return;
-      @(posedge env.sys.clk);
-    end
-  endtask
-
   // First change into phase after cycle after, or -1
   task wait_phase(int phase, longint after, longint max_cycles, output longint cycle);
     longint deadline;
@@ -251,7 +239,7 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
       access.aimed = rise_case;
       send(access, aim(solving + rise_offset, rise_case == EDGE_RISE_NEXT ? 0 : 1));
     end
-    wait_lock(1, solving, ROUND_CYCLES, rise);
+    wait_lock(path, 1, solving, ROUND_CYCLES, rise);
     if (rise < 0) return;
     loaded = 1;
     if (rise_offset < 0) send(access, -1);
@@ -275,7 +263,7 @@ class dr_adapt_sw_lock_test extends dr_adapt_test_base;
       access.aimed = fall_case;
       send(access, aim(rise + fall_offset, fall_case == EDGE_FALL_NEXT ? 0 : 1));
     end
-    wait_lock(0, rise, ROUND_CYCLES, fall);
+    wait_lock(path, 0, rise, ROUND_CYCLES, fall);
     if (fall < 0) return;
     if (fall_offset < 0) send(access, -1);
     if (fall_offset >= 0 && fall - rise != fall_offset)

@@ -419,6 +419,18 @@ virtual class dr_adapt_test_base extends dr_tx_test_base;
     end
   endtask
 
+  // First cycle after after with the lock of path p at level, or -1 once
+  // max_cycles have passed
+  task wait_lock(int p, bit level, longint after, longint max_cycles, output longint cycle);
+    longint deadline;
+    deadline = env.sys.cycle + max_cycles;
+    cycle = dr_lock_log::bit_change(p, level, after);
+    while (cycle < 0 && longint'(env.sys.cycle) < deadline) begin
+      @(posedge env.sys.clk);
+      cycle = dr_lock_log::bit_change(p, level, after);
+    end
+  endtask
+
   task wait_idle_loop(longint max_cycles);
     bit [31:0] status;
     longint deadline;
